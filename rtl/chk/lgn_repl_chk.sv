@@ -1,0 +1,102 @@
+// Assertions on the victim choice and the replacement row writes.
+// The reset only disables the assertions here, so its synchronous use is intended.
+// verilator lint_off SYNCASYNCNET
+module lgn_repl_chk
+  import lgn_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = NUM_PARTS
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                                    repl_tp_res_valid_t4_o,
+    input lgn_tp_out_e                             repl_tp_res_t4_o,
+    input logic        [    WAY_W-1:0]             repl_tp_way_t4_o,
+    input logic        [ NUM_WAYS-1:0]             tp_repl_busy_t4_i,
+    input logic        [ NUM_WAYS-1:0]             victim_t4,
+    input logic        [ NUM_WAYS-1:0]             eligible_t4,
+    input logic        [ NUM_WAYS-1:0]             avail_t4,
+    input logic                                    alloc_commit,
+    input logic                                    hit_commit,
+    input logic                                    miss_commit,
+    input logic                                    write_enable,
+    input logic                                    t4_parity_err,
+    input logic        [NUM_SLOTS-1:0][PART_W-1:0] base_recency,
+    input logic        [NUM_SLOTS-1:0][PART_W-1:0] next_recency
+);
+
+  function automatic logic is_permutation(input logic [NUM_SLOTS-1:0][PART_W-1:0] list);
+    logic [NUM_SLOTS-1:0] seen;
+    seen = '0;
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      seen[list[slot]] = 1'b1;
+    end
+    return seen == '1;
+  endfunction
+
+  // VICTIM
+  a_victim_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(victim_t4));
+
+  a_miss_has_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      repl_tp_res_valid_t4_o && repl_tp_res_t4_o == TP_OUT_MISS |->
+      victim_t4 != '0 && victim_t4 == (NUM_WAYS'(1) << repl_tp_way_t4_o));
+
+  a_victim_not_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (victim_t4 & tp_repl_busy_t4_i) == '0);
+
+  a_victim_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (victim_t4 & ~eligible_t4) == '0);
+
+  a_victim_available :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (victim_t4 & ~avail_t4) == '0);
+
+  a_result_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      repl_tp_res_valid_t4_o |-> repl_tp_res_t4_o inside {TP_OUT_MISS, TP_OUT_NO_ALLOC,
+      TP_OUT_SET_WAIT, TP_OUT_REPLAY});
+
+  a_set_wait_all_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      repl_tp_res_valid_t4_o && repl_tp_res_t4_o == TP_OUT_SET_WAIT |->
+      avail_t4 == '0 && (eligible_t4 & tp_repl_busy_t4_i) != '0);
+
+  // COMMITS AND ROW WRITES
+  a_alloc_is_miss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_commit |-> miss_commit);
+
+  a_one_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hit_commit && miss_commit));
+
+  a_access_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (hit_commit || miss_commit || t4_parity_err) |-> write_enable);
+
+  a_recency_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_enable && is_permutation(
+      base_recency
+  ) |-> is_permutation(
+      next_recency
+  ));
+
+endmodule
+
+bind lgn_repl lgn_repl_chk u_lgn_repl_chk (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .repl_tp_res_valid_t4_o(repl_tp_res_valid_t4_o),
+    .repl_tp_res_t4_o      (repl_tp_res_t4_o),
+    .repl_tp_way_t4_o      (repl_tp_way_t4_o),
+    .tp_repl_busy_t4_i     (tp_repl_busy_t4_i),
+    .victim_t4             (victim_t4),
+    .eligible_t4           (eligible_t4),
+    .avail_t4              (avail_t4),
+    .alloc_commit          (alloc_commit),
+    .hit_commit            (hit_commit),
+    .miss_commit           (miss_commit),
+    .write_enable          (write_enable),
+    .t4_parity_err         (t4_parity_err),
+    .base_recency          (base.recency),
+    .next_recency          (next_row.recency)
+);

@@ -1,0 +1,101 @@
+// Assertions on occupancy, quotas and the interval counter.
+// The reset only disables the assertions here, so its synchronous use is intended.
+// verilator lint_off SYNCASYNCNET
+module lgn_repl_part_chk
+  import lgn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                                      hit_valid_i,
+    input logic                                      miss_valid_i,
+    input logic                                      occ_inc_valid_i,
+    input logic [           PART_W-1:0]              occ_inc_part_i,
+    input logic                                      occ_dec_valid_i,
+    input logic [           PART_W-1:0]              occ_dec_part_i,
+    input logic [        NUM_PARTS-1:0][    WAY_W:0] occ_dec_count_i,
+    input logic [        NUM_PARTS-1:0][  OCC_W-1:0] occ_q,
+    input logic [        NUM_PARTS-1:0][QUOTA_W-1:0] quota_q,
+    input logic [INTERVAL_LOG2_MAX-1:0]              miss_count_q,
+    input logic [INTERVAL_LOG2_MAX-1:0]              interval_limit_q,
+    input logic                                      boundary,
+    input logic [        NUM_PARTS-1:0][   HG_W-1:0] phg_q,
+    input logic [        NUM_PARTS-1:0]              thrashing_q
+);
+
+  logic own_victim;
+  logic underflow;
+
+  assign own_victim = occ_dec_valid_i && occ_dec_part_i == occ_inc_part_i;
+
+  // A decrement never finds fewer lines than it removes
+  always_comb begin
+    underflow = 1'b0;
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      int count;
+      count = int'(occ_q[part]) - int'(occ_dec_count_i[part]);
+      if (occ_inc_valid_i && occ_inc_part_i == PART_W'(part)) begin
+        count = count + 1;
+      end
+      if (occ_dec_valid_i && occ_dec_part_i == PART_W'(part)) begin
+        count = count - 1;
+      end
+      if (count < 0) begin
+        underflow = 1'b1;
+      end
+    end
+  end
+
+  // OCCUPANCY
+  a_alloc_below_quota :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      occ_inc_valid_i && !own_victim |-> occ_q[occ_inc_part_i] < quota_q[occ_inc_part_i]);
+
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !underflow);
+
+  a_alloc_is_miss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occ_inc_valid_i |-> miss_valid_i);
+
+  // INTERVAL
+  a_one_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hit_valid_i && miss_valid_i));
+
+  a_count_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) miss_count_q <= interval_limit_q);
+
+  a_count_restarts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) boundary |=> miss_count_q == '0);
+
+  a_count_steps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      miss_valid_i && !boundary |=> miss_count_q == $past(
+      miss_count_q
+  ) + 1'b1);
+
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_part
+    a_thrashing_alternates :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        thrashing_q[part] |-> phg_q[part] <= HG_W'(1));
+  end
+
+endmodule
+
+bind lgn_repl_part lgn_repl_part_chk u_lgn_repl_part_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .hit_valid_i     (hit_valid_i),
+    .miss_valid_i    (miss_valid_i),
+    .occ_inc_valid_i (occ_inc_valid_i),
+    .occ_inc_part_i  (occ_inc_part_i),
+    .occ_dec_valid_i (occ_dec_valid_i),
+    .occ_dec_part_i  (occ_dec_part_i),
+    .occ_dec_count_i (occ_dec_count_i),
+    .occ_q           (occ_q),
+    .quota_q         (quota_q),
+    .miss_count_q    (miss_count_q),
+    .interval_limit_q(interval_limit_q),
+    .boundary        (boundary),
+    .phg_q           (phg_q),
+    .thrashing_q     (thrashing_q)
+);

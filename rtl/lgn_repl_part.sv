@@ -1,0 +1,360 @@
+// Per-partition replacement state, interval boundary, active configuration and counters.
+module lgn_repl_part
+  import lgn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // CONFIGURATION
+    input  lgn_part_cfg_t                               regs_repl_cfg_i,
+    input  logic                                        regs_repl_end_interval_i,
+    output logic                                        part_aging_miss_o,
+    output logic          [NUM_PARTS-1:0][NUM_WAYS-1:0] part_way_mask_o,
+    output logic          [NUM_PARTS-1:0]               part_stash_en_o,
+
+    // EVENTS OF THE OPERATION AT T4
+    input logic                          hit_valid_i,
+    input logic [   PART_W-1:0]          hit_req_part_i,
+    input logic [   PART_W-1:0]          hit_owner_i,
+    input logic [     HG_W-1:0]          hit_hg_i,
+    input logic                          miss_valid_i,
+    input logic [   PART_W-1:0]          miss_part_i,
+    input logic                          occ_inc_valid_i,
+    input logic [   PART_W-1:0]          occ_inc_part_i,
+    input logic                          occ_dec_valid_i,
+    input logic [   PART_W-1:0]          occ_dec_part_i,
+    input logic [NUM_PARTS-1:0][WAY_W:0] occ_dec_count_i,
+
+    // STATE SEEN BY THE VICTIM CHOICE
+    output logic [NUM_PARTS-1:0][HG_W-1:0] part_phg_o,
+    output logic [NUM_PARTS-1:0]           part_at_quota_o,
+    output logic [NUM_PARTS-1:0]           part_over_quota_o,
+    output logic                           part_quota_changed_o,
+    output logic                           part_boundary_q_o,
+
+    // COUNTER READS
+    input  logic                     regs_repl_cnt_valid_i,
+    input  lgn_cnt_req_t             regs_repl_cnt_req_i,
+    output logic                     repl_regs_cnt_valid_o,
+    output logic         [CNT_W-1:0] repl_regs_cnt_value_o
+);
+
+  localparam int unsigned MISS_CNT_W = INTERVAL_LOG2_MAX;
+  localparam int unsigned OCC_CALC_W = OCC_W + 2;
+
+  // ACTIVE CONFIGURATION
+  logic                                aging_miss_q;
+  logic [ NUM_PARTS-1:0][NUM_WAYS-1:0] way_mask_q;
+  logic [ NUM_PARTS-1:0][ QUOTA_W-1:0] quota_q;
+  logic [ NUM_PARTS-1:0]               stash_en_q;
+  logic                                cfg_init_q;
+  logic [MISS_CNT_W-1:0]               interval_limit_q;
+  logic [MISS_CNT_W-1:0]               interval_limit_next;
+  logic                                boundary;
+  logic                                cfg_load;
+
+  always_comb begin
+    logic [INTERVAL_LOG2_W-1:0] log2;
+    log2 = regs_repl_cfg_i.interval_log2;
+    if (log2 > INTERVAL_LOG2_W'(INTERVAL_LOG2_MAX)) begin
+      log2 = INTERVAL_LOG2_W'(INTERVAL_LOG2_MAX);
+    end
+    interval_limit_next = MISS_CNT_W'((MISS_CNT_W + 1)'(1) << log2) - MISS_CNT_W'(1);
+  end
+
+  assign cfg_load = boundary || cfg_init_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aging_miss_q     <= 1'b0;
+      way_mask_q       <= '0;
+      quota_q          <= '0;
+      stash_en_q       <= '0;
+      interval_limit_q <= '0;
+      cfg_init_q       <= 1'b1;
+    end else begin
+      if (cfg_load) begin
+        aging_miss_q     <= regs_repl_cfg_i.aging_miss;
+        way_mask_q       <= regs_repl_cfg_i.way_mask;
+        quota_q          <= regs_repl_cfg_i.quota;
+        stash_en_q       <= regs_repl_cfg_i.stash_en;
+        interval_limit_q <= interval_limit_next;
+      end
+      if (cfg_init_q) begin
+        cfg_init_q <= 1'b0;
+      end
+    end
+  end
+
+  assign part_aging_miss_o = aging_miss_q;
+  assign part_way_mask_o   = way_mask_q;
+  assign part_stash_en_o   = stash_en_q;
+
+  // INTERVAL COUNTER
+  logic [MISS_CNT_W-1:0] miss_count_q;
+  logic                  miss_count_last;
+
+  assign miss_count_last = miss_count_q == interval_limit_q;
+  assign boundary = regs_repl_end_interval_i || (miss_valid_i && miss_count_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_count_q <= '0;
+    end else if (boundary || miss_valid_i) begin
+      miss_count_q <= boundary ? '0 : miss_count_q + MISS_CNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_boundary_q_o <= 1'b0;
+    end else begin
+      part_boundary_q_o <= boundary;
+    end
+  end
+
+  // HIT-GAP LEARNING AND BOUNDARY UPDATE
+  logic [NUM_PARTS-1:0][HG_W-1:0] phg_q;
+  logic [NUM_PARTS-1:0][HG_W-1:0] sphg_q;
+  logic [NUM_PARTS-1:0]           hit_flag_q;
+  logic [NUM_PARTS-1:0]           miss_flag_q;
+  logic [NUM_PARTS-1:0]           miss_only_q;  // previous interval had misses and no hits
+  logic [NUM_PARTS-1:0]           thrashing_q;
+  logic [NUM_PARTS-1:0]           phase_q;
+
+  logic [NUM_PARTS-1:0][HG_W-1:0] phg_next;
+  logic [NUM_PARTS-1:0][HG_W-1:0] sphg_next;
+  logic [NUM_PARTS-1:0]           hit_flag_next;
+  logic [NUM_PARTS-1:0]           miss_flag_next;
+  logic [NUM_PARTS-1:0]           miss_only_next;
+  logic [NUM_PARTS-1:0]           thrashing_next;
+  logic [NUM_PARTS-1:0]           phase_next;
+
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      logic [HG_W-1:0] sphg_post;
+      logic            hit_post;
+      logic            miss_post;
+
+      // This operation's own hit and miss belong to the ending interval
+      sphg_post = sphg_q[part];
+      hit_post  = hit_flag_q[part];
+      miss_post = miss_flag_q[part];
+      if (hit_valid_i && hit_owner_i == PART_W'(part)) begin
+        hit_post = 1'b1;
+        if (hit_hg_i > sphg_q[part]) begin
+          sphg_post = hit_hg_i;
+        end
+      end
+      if (miss_valid_i && miss_part_i == PART_W'(part)) begin
+        miss_post = 1'b1;
+      end
+
+      phg_next[part]       = phg_q[part];
+      miss_only_next[part] = miss_only_q[part];
+      thrashing_next[part] = thrashing_q[part];
+      phase_next[part]     = phase_q[part];
+      sphg_next[part]      = sphg_post;
+      hit_flag_next[part]  = hit_post;
+      miss_flag_next[part] = miss_post;
+
+      if (boundary) begin
+        if (hit_post) begin
+          phg_next[part] = (sphg_post == HG_W'(HG_MAX)) ? HG_W'(HG_MAX) : sphg_post + HG_W'(1);
+          miss_only_next[part] = 1'b0;
+          thrashing_next[part] = 1'b0;
+          phase_next[part] = 1'b0;
+        end else if (miss_post && !miss_only_q[part]) begin
+          phg_next[part]       = HG_W'(HG_MAX);
+          miss_only_next[part] = 1'b1;
+        end else if (miss_post) begin
+          phg_next[part]       = HG_W'(phase_q[part]);
+          thrashing_next[part] = 1'b1;
+          phase_next[part]     = !phase_q[part];
+        end
+        sphg_next[part]      = '0;
+        hit_flag_next[part]  = 1'b0;
+        miss_flag_next[part] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+        phg_q[part] <= HG_W'(HG_MAX);
+      end
+      sphg_q      <= '0;
+      hit_flag_q  <= '0;
+      miss_flag_q <= '0;
+      miss_only_q <= '0;
+      thrashing_q <= '0;
+      phase_q     <= '0;
+    end else if (boundary || hit_valid_i || miss_valid_i) begin
+      phg_q       <= phg_next;
+      sphg_q      <= sphg_next;
+      hit_flag_q  <= hit_flag_next;
+      miss_flag_q <= miss_flag_next;
+      miss_only_q <= miss_only_next;
+      thrashing_q <= thrashing_next;
+      phase_q     <= phase_next;
+    end
+  end
+
+  assign part_phg_o = phg_q;
+
+  // OCCUPANCY
+  logic [NUM_PARTS-1:0][OCC_W-1:0] occ_q;
+  logic [NUM_PARTS-1:0][OCC_W-1:0] occ_next;
+  logic [NUM_PARTS-1:0]            occ_change;
+
+  // The early terms are summed first so that the victim owner, which settles last, only
+  // selects between two precomputed values.
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      logic signed [OCC_CALC_W-1:0] early;
+      logic signed [OCC_CALC_W-1:0] early_less;
+      logic                         inc;
+      logic                         dec_late;
+
+      inc = occ_inc_valid_i && occ_inc_part_i == PART_W'(part);
+      dec_late = occ_dec_valid_i && occ_dec_part_i == PART_W'(part);
+      early = $signed({2'b00, occ_q[part]}) + $signed(OCC_CALC_W'(inc)) -
+          $signed(OCC_CALC_W'(occ_dec_count_i[part]));
+      early_less = early - OCC_CALC_W'(1);
+      if (dec_late) begin
+        early = early_less;
+      end
+      if (early < 0) begin
+        occ_next[part] = '0;
+      end else if (early > $signed(OCC_CALC_W'({OCC_W{1'b1}}))) begin
+        occ_next[part] = '1;
+      end else begin
+        occ_next[part] = OCC_W'(early);
+      end
+      occ_change[part] = inc || dec_late || (occ_dec_count_i[part] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_q <= '0;
+    end else begin
+      for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+        if (occ_change[part]) begin
+          occ_q[part] <= occ_next[part];
+        end
+      end
+    end
+  end
+
+  // QUOTA STATUS
+  logic [NUM_PARTS-1:0] at_quota;
+  logic [NUM_PARTS-1:0] over_quota;
+  logic [NUM_PARTS-1:0] at_quota_q;
+  logic [NUM_PARTS-1:0] over_quota_q;
+
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      at_quota[part]   = occ_q[part] >= quota_q[part];
+      over_quota[part] = occ_q[part] > quota_q[part];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_quota_q   <= '0;
+      over_quota_q <= '0;
+    end else begin
+      at_quota_q   <= at_quota;
+      over_quota_q <= over_quota;
+    end
+  end
+
+  assign part_at_quota_o      = at_quota;
+  assign part_over_quota_o    = over_quota;
+  assign part_quota_changed_o = (at_quota != at_quota_q) || (over_quota != over_quota_q);
+
+  // HIT AND MISS COUNTERS
+  logic [NUM_PARTS-1:0][CNT_W-1:0] hit_count_q;
+  logic [NUM_PARTS-1:0][CNT_W-1:0] miss_count_part_q;
+  logic                            hit_inc_q;
+  logic [   PART_W-1:0]            hit_inc_part_q;
+  logic                            miss_inc_q;
+  logic [   PART_W-1:0]            miss_inc_part_q;
+  logic [    CNT_W-1:0]            hit_count_sum;
+  logic [    CNT_W-1:0]            miss_count_sum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_inc_q       <= 1'b0;
+      hit_inc_part_q  <= '0;
+      miss_inc_q      <= 1'b0;
+      miss_inc_part_q <= '0;
+    end else begin
+      hit_inc_q  <= hit_valid_i;
+      miss_inc_q <= miss_valid_i;
+      if (hit_valid_i) begin
+        hit_inc_part_q <= hit_req_part_i;
+      end
+      if (miss_valid_i) begin
+        miss_inc_part_q <= miss_part_i;
+      end
+    end
+  end
+
+  assign hit_count_sum  = hit_count_q[hit_inc_part_q] + CNT_W'(1);
+  assign miss_count_sum = miss_count_part_q[miss_inc_part_q] + CNT_W'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_count_q       <= '0;
+      miss_count_part_q <= '0;
+    end else begin
+      if (hit_inc_q) begin
+        hit_count_q[hit_inc_part_q] <= hit_count_sum;
+      end
+      if (miss_inc_q) begin
+        miss_count_part_q[miss_inc_part_q] <= miss_count_sum;
+      end
+    end
+  end
+
+  // COUNTER READ
+  logic                     cnt_req_q;
+  lgn_cnt_req_t             cnt_req_data_q;
+  logic                     cnt_rsp_q;
+  logic         [CNT_W-1:0] cnt_value_q;
+  logic         [CNT_W-1:0] cnt_value;
+
+  always_comb begin
+    unique case (cnt_req_data_q.kind)
+      CNT_HIT:  cnt_value = hit_count_q[cnt_req_data_q.part];
+      CNT_MISS: cnt_value = miss_count_part_q[cnt_req_data_q.part];
+      CNT_OCC:  cnt_value = CNT_W'(occ_q[cnt_req_data_q.part]);
+      default:  cnt_value = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_req_q      <= 1'b0;
+      cnt_req_data_q <= '0;
+      cnt_rsp_q      <= 1'b0;
+      cnt_value_q    <= '0;
+    end else begin
+      cnt_req_q <= regs_repl_cnt_valid_i;
+      cnt_rsp_q <= cnt_req_q;
+      if (regs_repl_cnt_valid_i) begin
+        cnt_req_data_q <= regs_repl_cnt_req_i;
+      end
+      if (cnt_req_q) begin
+        cnt_value_q <= cnt_value;
+      end
+    end
+  end
+
+  assign repl_regs_cnt_valid_o = cnt_rsp_q;
+  assign repl_regs_cnt_value_o = cnt_value_q;
+
+endmodule

@@ -1,0 +1,152 @@
+// Victim choice: per-way keys at T3 and an all-pairs comparison at T4.
+module lgn_repl_victim
+  import lgn_pkg::*;
+#(
+    parameter int unsigned SET_W = 11
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // KEYS AT T3
+    input logic                             t3_valid_i,
+    input logic [    SET_W-1:0]             set_t3_i,
+    input logic [   PART_W-1:0]             part_t3_i,
+    input logic                             safe_t3_i,        // parity recovery order
+    input logic [ NUM_WAYS-1:0]             valid_t3_i,
+    input logic [ NUM_WAYS-1:0][  HG_W-1:0] hg_t3_i,
+    input logic [ NUM_WAYS-1:0][PART_W-1:0] owner_t3_i,
+    input logic [NUM_PARTS-1:0][PART_W-1:0] recency_t3_i,
+    input logic [ NUM_WAYS-1:0]             ue_t3_i,
+    input logic [ NUM_WAYS-1:0]             way_mask_t3_i,
+    input logic                             at_quota_t3_i,
+    input logic [NUM_PARTS-1:0]             over_quota_t3_i,
+    input logic [NUM_PARTS-1:0][  HG_W-1:0] phg_t3_i,
+
+    // CHOICE AT T4
+    input  logic [NUM_WAYS-1:0] busy_t4_i,
+    output logic [NUM_WAYS-1:0] eligible_t4_o,
+    output logic [NUM_WAYS-1:0] avail_t4_o,
+    output logic [NUM_WAYS-1:0] victim_t4_o,
+    output logic [   WAY_W-1:0] victim_way_t4_o
+);
+
+  localparam int unsigned CLASS_W = 2;
+  localparam int unsigned LIFE_W = HG_W + 1;
+  localparam int unsigned KEY_W = CLASS_W + LIFE_W + PART_W;
+
+  typedef enum logic [CLASS_W-1:0] {
+    CLASS_INVALID = 2'd0,
+    CLASS_OVER    = 2'd1,
+    CLASS_LIFE    = 2'd2,
+    CLASS_SAFE    = 2'd3
+  } key_class_e;
+
+  typedef struct packed {
+    key_class_e        cls;
+    logic [LIFE_W-1:0] life;     // remaining life plus 15
+    logic [PART_W-1:0] recency;  // 15 minus the owner's position, least recent first
+  } key_t;
+
+  // MONITOR SET
+  logic              monitor;
+  logic [PART_W-1:0] monitor_owner;
+
+  assign monitor       = is_monitor_set(32'(set_t3_i), SET_W);
+  assign monitor_owner = monitor_part(set_t3_i[8:0]);
+
+  // RECENCY POSITION OF EVERY PARTITION
+  logic [NUM_PARTS-1:0][PART_W-1:0] position;
+
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      position[part] = PART_W'(NUM_PARTS - 1);
+      for (int unsigned slot = NUM_PARTS; slot > 0; slot--) begin
+        if (recency_t3_i[slot-1] == PART_W'(part)) begin
+          position[part] = PART_W'(slot - 1);
+        end
+      end
+    end
+  end
+
+  // PER-WAY KEYS
+  key_t [NUM_WAYS-1:0] key;
+  logic [NUM_WAYS-1:0] eligible;
+  logic [NUM_WAYS-1:0] candidate;
+
+  always_comb begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      logic [  HG_W-1:0] effective;
+      logic [PART_W-1:0] owner;
+
+      owner = owner_t3_i[way];
+      effective = (monitor && owner == monitor_owner) ? HG_W'(HG_MAX) : phg_t3_i[owner];
+
+      key[way] = '0;
+      if (!valid_t3_i[way]) begin
+        key[way].cls = CLASS_INVALID;
+      end else if (safe_t3_i) begin
+        key[way].cls = CLASS_SAFE;
+      end else begin
+        key[way].cls = over_quota_t3_i[owner] ? CLASS_OVER : CLASS_LIFE;
+        key[way].life = LIFE_W'({1'b0, effective}) - LIFE_W'({1'b0, hg_t3_i[way]})
+                      + LIFE_W'(HG_MAX);
+        key[way].recency = PART_W'(NUM_PARTS - 1) - position[owner];
+      end
+
+      eligible[way] = way_mask_t3_i[way]
+                    && (!at_quota_t3_i || (valid_t3_i[way] && owner == part_t3_i));
+      candidate[way] = eligible[way] && !ue_t3_i[way];
+    end
+  end
+
+  // T4 REGISTERS
+  key_t [NUM_WAYS-1:0] key_q;
+  logic [NUM_WAYS-1:0] eligible_q;
+  logic [NUM_WAYS-1:0] candidate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_q       <= '0;
+      eligible_q  <= '0;
+      candidate_q <= '0;
+    end else if (t3_valid_i) begin
+      key_q       <= key;
+      eligible_q  <= eligible;
+      candidate_q <= candidate;
+    end
+  end
+
+  // ALL-PAIRS COMPARISON
+  logic [NUM_WAYS-1:0] avail;
+  logic [NUM_WAYS-1:0][NUM_WAYS-1:0] wins;
+
+  assign avail = candidate_q & ~busy_t4_i;
+
+  always_comb begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      for (int unsigned other = 0; other < NUM_WAYS; other++) begin
+        if (other == way) begin
+          wins[way][other] = 1'b1;
+        end else if (way < other) begin
+          wins[way][other] = !avail[other] || (KEY_W'(key_q[way]) <= KEY_W'(key_q[other]));
+        end else begin
+          wins[way][other] = !avail[other] || (KEY_W'(key_q[way]) < KEY_W'(key_q[other]));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    victim_way_t4_o = '0;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      victim_t4_o[way] = avail[way] && (&wins[way]);
+      if (victim_t4_o[way]) begin
+        victim_way_t4_o = victim_way_t4_o | WAY_W'(way);
+      end
+    end
+  end
+
+  assign eligible_t4_o = eligible_q;
+  assign avail_t4_o    = avail;
+
+endmodule
