@@ -50,30 +50,31 @@ module lgn_llc
     output logic llc_irq_maint_o
 );
 
-  logic rst_sync_n;
+  logic                                                              rst_sync_n;
 
   // DISTRIBUTOR TO SLICES
-  logic           [NUM_SLICES-1:0]                                 dist_slice_req_valid;
-  logic           [NUM_SLICES-1:0]                                 slice_dist_req_ready;
-  lgn_slice_req_t [NUM_SLICES-1:0]                                 dist_slice_req;
-  logic           [NUM_SLICES-1:0][ NUM_PORTS-1:0]                 slice_dist_rsp_valid;
-  lgn_rsp_t       [NUM_SLICES-1:0][ NUM_PORTS-1:0]                 slice_dist_rsp;
-  logic           [NUM_SLICES-1:0][ NUM_PORTS-1:0]                 dist_slice_rsp_pop;
-  logic           [NUM_SLICES-1:0][ NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant;
+  logic           [NUM_SLICES-1:0]                                   dist_slice_req_valid;
+  logic           [NUM_SLICES-1:0]                                   slice_dist_req_ready;
+  lgn_slice_req_t [NUM_SLICES-1:0]                                   dist_slice_req;
+  logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  slice_dist_rsp_valid;
+  lgn_rsp_t       [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  slice_dist_rsp;
+  lgn_rsp_t       [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  slice_rsp_unstamped;
+  logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  dist_slice_rsp_pop;
+  logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant;
 
   // REGISTERS TO SLICES
-  lgn_part_cfg_t                                                   regs_slice_cfg;
-  logic                                                            regs_slice_end_interval;
-  logic           [          15:0]                                 regs_slice_scrub_period;
-  logic           [NUM_SLICES-1:0]                                 regs_slice_mt_valid;
-  lgn_mt_cmd_t                                                     regs_slice_mt_cmd;
-  logic           [NUM_SLICES-1:0]                                 slice_regs_mt_done;
-  logic           [NUM_SLICES-1:0]                                 slice_regs_sweep_done;
-  logic           [NUM_SLICES-1:0]                                 regs_slice_cnt_valid;
-  lgn_cnt_req_t                                                    regs_slice_cnt_req;
-  logic           [NUM_SLICES-1:0]                                 slice_regs_cnt_valid;
-  logic           [NUM_SLICES-1:0][     CNT_W-1:0]                 slice_regs_cnt_value;
-  lgn_err_evt_t   [NUM_SLICES-1:0][NUM_ERR_SRC-1:0]                slice_regs_err;
+  lgn_part_cfg_t                                                     regs_slice_cfg;
+  logic                                                              regs_slice_end_interval;
+  logic           [          15:0]                                   regs_slice_scrub_period;
+  logic           [NUM_SLICES-1:0]                                   regs_slice_mt_valid;
+  lgn_mt_cmd_t                                                       regs_slice_mt_cmd;
+  logic           [NUM_SLICES-1:0]                                   slice_regs_mt_done;
+  logic           [NUM_SLICES-1:0]                                   slice_regs_sweep_done;
+  logic           [NUM_SLICES-1:0]                                   regs_slice_cnt_valid;
+  lgn_cnt_req_t                                                      regs_slice_cnt_req;
+  logic           [NUM_SLICES-1:0]                                   slice_regs_cnt_valid;
+  logic           [NUM_SLICES-1:0][      CNT_W-1:0]                  slice_regs_cnt_value;
+  lgn_err_evt_t   [NUM_SLICES-1:0][NUM_ERR_SRC-1:0]                  slice_regs_err;
 
   // RESET
   lgn_rst_sync u_rst_sync (
@@ -84,22 +85,22 @@ module lgn_llc
 
   // DISTRIBUTOR
   lgn_dist u_dist (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_sync_n),
-      .port_dist_req_valid_i(port_llc_req_valid_i),
-      .dist_port_req_ready_o(llc_port_req_ready_o),
-      .port_dist_req_i     (port_llc_req_i),
-      .dist_port_rsp_valid_o(llc_port_rsp_valid_o),
-      .port_dist_rsp_ready_i(port_llc_rsp_ready_i),
-      .dist_port_rsp_o     (llc_port_rsp_o),
-      .dist_port_grant_o   (llc_port_grant_o),
-      .dist_slice_req_valid_o(dist_slice_req_valid),
-      .slice_dist_req_ready_i(slice_dist_req_ready),
-      .dist_slice_req_o    (dist_slice_req),
-      .slice_dist_rsp_valid_i(slice_dist_rsp_valid),
-      .slice_dist_rsp_i    (slice_dist_rsp),
-      .dist_slice_rsp_pop_o(dist_slice_rsp_pop),
-      .slice_dist_grant_i  (slice_dist_grant),
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_sync_n),
+      .port_dist_req_valid_i  (port_llc_req_valid_i),
+      .dist_port_req_ready_o  (llc_port_req_ready_o),
+      .port_dist_req_i        (port_llc_req_i),
+      .dist_port_rsp_valid_o  (llc_port_rsp_valid_o),
+      .port_dist_rsp_ready_i  (port_llc_rsp_ready_i),
+      .dist_port_rsp_o        (llc_port_rsp_o),
+      .dist_port_grant_o      (llc_port_grant_o),
+      .dist_slice_req_valid_o (dist_slice_req_valid),
+      .slice_dist_req_ready_i (slice_dist_req_ready),
+      .dist_slice_req_o       (dist_slice_req),
+      .slice_dist_rsp_valid_i (slice_dist_rsp_valid),
+      .slice_dist_rsp_i       (slice_dist_rsp),
+      .dist_slice_rsp_pop_o   (dist_slice_rsp_pop),
+      .slice_dist_grant_i     (slice_dist_grant),
       .slice_dist_sweep_done_i(slice_regs_sweep_done)
   );
 
@@ -107,39 +108,47 @@ module lgn_llc
   lgn_regs #(
       .SETS(SETS)
   ) u_regs (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_sync_n),
-      .apb_regs_psel_i        (apb_llc_psel_i),
-      .apb_regs_penable_i     (apb_llc_penable_i),
-      .apb_regs_pwrite_i      (apb_llc_pwrite_i),
-      .apb_regs_paddr_i       (apb_llc_paddr_i),
-      .apb_regs_pwdata_i      (apb_llc_pwdata_i),
-      .apb_regs_pstrb_i       (apb_llc_pstrb_i),
-      .apb_regs_pprot_i       (apb_llc_pprot_i),
-      .regs_apb_pready_o      (llc_apb_pready_o),
-      .regs_apb_prdata_o      (llc_apb_prdata_o),
-      .regs_apb_pslverr_o     (llc_apb_pslverr_o),
-      .regs_slice_cfg_o       (regs_slice_cfg),
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_sync_n),
+      .apb_regs_psel_i          (apb_llc_psel_i),
+      .apb_regs_penable_i       (apb_llc_penable_i),
+      .apb_regs_pwrite_i        (apb_llc_pwrite_i),
+      .apb_regs_paddr_i         (apb_llc_paddr_i),
+      .apb_regs_pwdata_i        (apb_llc_pwdata_i),
+      .apb_regs_pstrb_i         (apb_llc_pstrb_i),
+      .apb_regs_pprot_i         (apb_llc_pprot_i),
+      .regs_apb_pready_o        (llc_apb_pready_o),
+      .regs_apb_prdata_o        (llc_apb_prdata_o),
+      .regs_apb_pslverr_o       (llc_apb_pslverr_o),
+      .regs_slice_cfg_o         (regs_slice_cfg),
       .regs_slice_end_interval_o(regs_slice_end_interval),
       .regs_slice_scrub_period_o(regs_slice_scrub_period),
-      .regs_slice_mt_valid_o  (regs_slice_mt_valid),
-      .regs_slice_mt_cmd_o    (regs_slice_mt_cmd),
-      .slice_regs_mt_done_i   (slice_regs_mt_done),
-      .slice_regs_sweep_done_i(slice_regs_sweep_done),
-      .regs_slice_cnt_valid_o (regs_slice_cnt_valid),
-      .regs_slice_cnt_req_o   (regs_slice_cnt_req),
-      .slice_regs_cnt_valid_i (slice_regs_cnt_valid),
-      .slice_regs_cnt_value_i (slice_regs_cnt_value),
-      .slice_regs_err_i       (slice_regs_err),
-      .regs_irq_error_o       (llc_irq_error_o),
-      .regs_irq_maint_o       (llc_irq_maint_o)
+      .regs_slice_mt_valid_o    (regs_slice_mt_valid),
+      .regs_slice_mt_cmd_o      (regs_slice_mt_cmd),
+      .slice_regs_mt_done_i     (slice_regs_mt_done),
+      .slice_regs_sweep_done_i  (slice_regs_sweep_done),
+      .regs_slice_cnt_valid_o   (regs_slice_cnt_valid),
+      .regs_slice_cnt_req_o     (regs_slice_cnt_req),
+      .slice_regs_cnt_valid_i   (slice_regs_cnt_valid),
+      .slice_regs_cnt_value_i   (slice_regs_cnt_value),
+      .slice_regs_err_i         (slice_regs_err),
+      .regs_irq_error_o         (llc_irq_error_o),
+      .regs_irq_maint_o         (llc_irq_maint_o)
   );
 
   // SLICES
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+    // Every slice is built from one specialization, so the slice index of a RETRY is
+    // stamped here rather than by a per-slice parameter.
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_stamp
+      always_comb begin
+        slice_dist_rsp[slice][port] = slice_rsp_unstamped[slice][port];
+        slice_dist_rsp[slice][port].slice = SLICE_W'(slice);
+      end
+    end
+
     lgn_slice #(
-        .SETS    (SETS),
-        .SLICE_ID(slice)
+        .SETS(SETS)
     ) u_slice (
         .clk_i                    (clk_i),
         .rst_ni                   (rst_sync_n),
@@ -147,7 +156,7 @@ module lgn_llc
         .slice_dist_req_ready_o   (slice_dist_req_ready[slice]),
         .dist_slice_req_i         (dist_slice_req[slice]),
         .slice_dist_rsp_valid_o   (slice_dist_rsp_valid[slice]),
-        .slice_dist_rsp_o         (slice_dist_rsp[slice]),
+        .slice_dist_rsp_o         (slice_rsp_unstamped[slice]),
         .dist_slice_rsp_pop_i     (dist_slice_rsp_pop[slice]),
         .slice_dist_grant_o       (slice_dist_grant[slice]),
         .slice_mem_ar_valid_o     (llc_mem_ar_valid_o[slice]),

@@ -83,6 +83,7 @@ module lgn_slice
   lgn_cam_rsp_t                         trk_tp_cam;
   logic           [    LINE_ADDR_W-1:0] tp_trk_busy_line;
   logic           [       NUM_WAYS-1:0] trk_tp_busy_ways;
+  logic           [       NUM_WAYS-1:0][TRK_W-1:0] trk_tp_busy_trk;
   logic                                 trk_axi_rd_valid;
   logic                                 axi_trk_rd_ready;
   lgn_mem_rd_t                          trk_axi_rd;
@@ -225,6 +226,7 @@ module lgn_slice
       .trk_tp_cam_i          (trk_tp_cam),
       .tp_trk_busy_line_o    (tp_trk_busy_line),
       .trk_tp_busy_ways_i    (trk_tp_busy_ways),
+      .trk_tp_busy_trk_i     (trk_tp_busy_trk),
       .tp_out_valid_o        (tp_out_valid),
       .tp_out_o              (tp_out),
       .tp_da_req_valid_o     (tp_da_req_valid),
@@ -269,6 +271,7 @@ module lgn_slice
       .trk_tp_cam_o              (trk_tp_cam),
       .tp_trk_busy_line_i        (tp_trk_busy_line),
       .trk_tp_busy_ways_o        (trk_tp_busy_ways),
+      .trk_tp_busy_trk_o         (trk_tp_busy_trk),
       .tp_out_valid_i            (tp_out_valid),
       .tp_out_i                  (tp_out),
       .trk_axi_rd_valid_o        (trk_axi_rd_valid),

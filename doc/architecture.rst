@@ -1,0 +1,285 @@
+Logone-LLC architecture
+=======================
+
+The cache is eight identical slices behind one distributor (``lgn_dist``), with one
+register block (``lgn_regs``) on APB4. Everything runs on one 450 MHz clock and one
+reset, released through ``lgn_rst_sync``. A slice holds SETS sets of 16 ways of 64-byte
+lines, 2 MiB at the default 2048 sets. The layout build uses 512 sets. What is seen at
+the ports is specified in the interface document, and this note describes how we build
+it.
+
+Units
+-----
+
+.. code-block:: text
+
+    ports ─> dist ─> ingress ─> class queues ─> tag pipeline <─ maintenance, scrub, drain
+                       │ retry, grant, error       │ tag RAM, repl RAM, tracker CAM
+                       v                           v
+    ports <─ dist <─ slice response <─ data array <─ hit       trackers ─> AXI master ─> memory
+                       ^                           miss ─────────^    │         │
+                       └──────── line buffer (fill and write-back) <──┘<────────┘
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Unit
+     - Module
+     - Job
+   * - Distributor
+     - ``lgn_dist``, ``lgn_dist_rsp``
+     - port registers, slice hash, per-slice round-robin over port heads, response
+       matching from slices to ports, grant fan-out
+   * - Ingress
+     - ``lgn_ingress``, ``lgn_ingress_credit``
+     - legality checks, tracker admission, retry and credit, class queues, write beats
+       into the line buffer
+   * - Tag pipeline
+     - ``lgn_tag_pipe``, ``lgn_tag_issue``, ``lgn_tag_check``
+     - issue arbitration, one lookup per cycle, SECDED on tags, set hazards, outcome
+   * - Replacement
+     - ``lgn_repl``, ``lgn_repl_part``, ``lgn_repl_victim``
+     - replacement RAM read-modify-write with same-set bypass, parity, victim choice,
+       hit-gap learning, intervals, way masks, quotas, occupancy, counters
+   * - Trackers
+     - ``lgn_tracker``, ``lgn_tracker_entry``, ``lgn_tracker_cam``, ``lgn_tracker_age``,
+       ``lgn_tracker_slot``
+     - 64 trackers, address CAM, same-line chains, set waiters, wake-up, memory
+       request scheduling
+   * - Data array
+     - ``lgn_data_array``, ``lgn_data_bank``
+     - four banks of 288-bit entries, SECDED per 64 bits, read-modify-write, poison
+   * - Line buffer
+     - ``lgn_line_buffer``
+     - request line and victim line per tracker, fill merge, responses from lines in
+       flight
+   * - AXI master
+     - ``lgn_axi_master``
+     - AR, AW and W issue, R and B return, ID and beat checks, error responses
+   * - Maintenance
+     - ``lgn_maint``
+     - reset sweep, clean and invalidate walks, quota drain, patrol scrub
+   * - Slice response
+     - ``lgn_slice_resp``
+     - one response queue per port, reservation of hit response space
+   * - Registers
+     - ``lgn_regs``, ``lgn_regs_err``
+     - APB4, pending configuration, error records, interrupts, counter access
+
+Shared pieces live in ``rtl/lib``: the package, SECDED encoder and decoder, FIFOs,
+round-robin arbiters, the reset synchronizer, and the RAM wrappers (single-port and
+one-read-one-write), which map to ASAP7 macros in synthesis and to behavioral models
+with bit-flip injection in simulation.
+
+Life of a request
+-----------------
+
+The distributor registers each port, hashes the address and arbitrates per slice among
+the port heads that target it. A request's beats stay together, and a slice takes at
+most one beat per cycle. Ingress checks the header in one cycle. An illegal request is
+answered with ERROR on the spot and takes no tracker. A legal one gets a free tracker,
+its write beats go into the tracker's request line, and the tracker index is pushed
+into its class queue after the last beat.
+
+The tag pipeline issues one operation per cycle. Its sources, from the highest
+priority: tag row writes, woken trackers, the two class queue heads in round-robin,
+and the maintenance engine, which gets at least one slot in 16 while it has work. The
+tag RAM is single-port and its macros have no write mask, so every tag row write (a new
+line, a dirty bit, a correction, an invalidation) is a whole row, built from the
+corrected row that the operation read, and takes an issue slot of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - T0
+     - issue, set index to the tag RAM and the replacement RAM, line address to the CAM,
+       response space reserved for a read
+   * - T1
+     - RAM reads
+   * - T2
+     - SECDED correction of the 16 tag entries, forwarding of same-set writes, tag
+       compare, CAM result
+   * - T3
+     - hit way, busy ways, per-way victim keys
+   * - T4
+     - victim choice, outcome, replacement update, tracker update, data array request
+
+Outcomes at T4 are read hit, write hit, miss (victim allocated), parked (joined the
+chain of a tracker holding the line), set wait, no allocation, hit on a victim line,
+wait for a victim's write response, and replay. A miss rewrites the victim's tag entry
+at once with the new tag and owner, and a dirty victim is read into the tracker's
+victim line and written back. A read or partial write issues an AXI read, and the fill
+lands in the request line under the write strobes. The merged line is written into the
+data array, the requested beats are returned from the line buffer, and the chain behind
+the tracker is woken.
+
+A tracker is free again when its response has been handed to the slice response unit,
+its memory write has had its B, and no other tracker still has to read its victim
+line.
+
+Hazards and forwarding
+----------------------
+
+These rules are what keep two operations on one line or one set from corrupting data
+or hanging.
+
+- CAM entries are made at the T4 outcome, never at acceptance. A tracker holds its line
+  address while its fill or memory write is outstanding or while it is parked, and its
+  victim address from victim choice to the write-back's B. Hits never enter the CAM, so
+  hot-line reads never wait on each other.
+- The CAM answer at T2 reflects outcomes up to one cycle after the operation's T0. The
+  tag pipeline forwards the two younger outcomes itself, and an operation whose inputs
+  went stale is replayed in order.
+- A set-waiting tracker enters the CAM at its T4 outcome and keeps the entry through
+  every reissue, so a later request to its line chains behind it rather than
+  overtaking it. A reissue ignores its own entry.
+- When a tracker is told to wait on a link whose entry has ended since the lookup, it
+  reissues at once instead of waiting for a wake that will not come.
+- Busy ways (an allocation in flight) never hit, are never victims, and are skipped by
+  maintenance and scrubbing. The busy-way test at T4 uses the tracker state of that
+  cycle, and every end of an allocation wakes its set, oldest waiter first.
+- The replacement unit keeps its own same-set bypass. A miss whose victim keys (formed
+  at T3) could be stale because the previous operation changed the same row, an
+  interval ended, or a quota status changed, is replayed.
+- No AXI read or write is issued for a line while a write-back of it is chosen or
+  outstanding. A read that finds the line in the victim buffer is served from there,
+  and a write waits for the B and then misses.
+- A victim line stays in its tracker until every reader that matched it has taken its
+  data.
+- Accesses to one data array entry are performed in arrival order, and a correction is
+  an atomic read, correct and write inside the bank.
+
+Ordering
+--------
+
+Class queues are FIFOs and every same-line conflict goes through a CAM chain, so
+requests of one port and class to one line complete in acceptance order. Between
+classes or ports the order is free, and each request sees the effects of every request
+before it in tag pipeline order. Reads and writes sit in separate class queues so that
+a read can never park behind a write that parks behind it.
+
+Replacement
+-----------
+
+The replacement RAM is one-read-one-write, read at T0 and written after T4 by every
+operation. A row holds, per way, valid, HG, owner and a parity bit, and the set's
+partition recency list with one parity bit per 16 bits (228 bits). Valid and owner are
+also in the tag entry, so a parity error can be repaired from the tags and occupancy
+never depends on one array alone.
+
+The 16-way victim choice does not fit one cycle as a comparator tree (about 30 gate
+levels). T3 builds a key per way (rule, remaining life, recency rank) and T4 compares
+all pairs and reduces. Per-partition state (PHG, sPHG, flags, thrash state, occupancy,
+active configuration) is in flops, 16 entries per slice.
+
+Data array and line buffer
+--------------------------
+
+The data array has four banks of single-port macros with 288-bit entries. Beat b of a
+line in set s sits in bank 2b + s[0], so the two beats of a line are in different banks
+and consecutive sets alternate. Each bank has its own queue. A partial write is a
+read-modify-write inside the bank, because the macros have no write mask.
+
+The line buffer gives each tracker a request line and a victim line in
+one-read-one-write RAMs, banked by line kind and beat. Fills, victim reads, write-backs
+and responses need about one write and one and a half reads a cycle under dirty
+misses, which a single macro could not give, and flops would cost about 70,000 cells
+that do not shrink with the set count. Data and strobes carry SECDED.
+
+Memories
+--------
+
+The RAM wrappers tile each array over the ASAP7 macro that gives the smallest area with
+a fixed cost per macro (``lgn_macro_pkg``). The counts below follow from that rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 22 28 28
+
+   * - Array
+     - Ports
+     - Rows x bits
+     - Macros at 2048 sets
+     - Macros at 512 sets
+   * - tag
+     - single
+     - SETS x 768 (800 at 512 sets)
+     - 20 fakeram7_2048x39
+     - 8 fakeram7_256x256
+   * - replacement
+     - 1R1W
+     - SETS x 228
+     - 64 fakeregfile_128x64
+     - 16 fakeregfile_128x64
+   * - data, per bank
+     - single
+     - 8 SETS x 288
+     - 64 fakeram7_2048x39
+     - 16 fakeram7_2048x39
+   * - line buffer, per bank
+     - 1R1W
+     - 64 x 327
+     - 6 fakeregfile_64x64
+     - 6 fakeregfile_64x64
+
+At 2048 sets a slice stores 1.6 Mbit of tags, 467 Kbit of replacement state, 18.9 Mbit
+of data and 84 Kbit of line buffer, about 21.0 Mbit in all. At 512 sets it stores
+about 5.3 Mbit. The data array and line buffer have four banks each. Everything else,
+including the trackers, the CAM and the response queues, is in flops.
+
+Hit latency
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Cycles
+   * - port register and slice arbitration
+     - 2
+   * - ingress check and tracker admission
+     - 1
+   * - class queue to issue
+     - 1
+   * - tag pipeline T1 to T4
+     - 4
+   * - bank queue and SRAM read
+     - 2
+   * - SECDED correction
+     - 1
+   * - slice response queue
+     - 1
+   * - port arbitration and output register
+     - 2
+   * - total (the specification's limit is 16)
+     - 14
+
+Bandwidth and miss throughput
+-----------------------------
+
+- Hits. The tag pipeline takes one operation per cycle, and a 2-beat read needs one
+  lookup every two cycles. The data array and the slice response path move one beat a
+  cycle. A read hit holds its tracker for about 14 cycles, so full-rate hits need about
+  seven trackers. Per-port response queues with request, grant and accept matching in
+  the distributor keep one slow port from blocking the others, which a single queue
+  per slice would cap near 62% of a beat per port.
+- Misses. With 160-cycle memory latency a fill holds one of 48 read slots for about
+  165 cycles, which gives 0.29 fills a cycle against the 0.25 needed. A miss holds its
+  tracker for about 190 cycles, and reads can use 58 trackers (64 less the write and
+  maintenance reserves), which gives 0.30. Each miss costs two tag slots (lookup and
+  row write), two bank writes and at most three response transfers (two DATA beats
+  and a RETRY), and its grant goes on a sideband without ready.
+
+Reset
+-----
+
+One reset domain covers the block, its requesters and its memory fabric, because a
+response to a request from before a reset could otherwise be matched to a new request
+with the same ID. After reset each slice's maintenance engine sweeps the tag and
+replacement rows through the tag pipeline, one set a cycle, and the distributor keeps
+every port's ready low until all slices have finished.

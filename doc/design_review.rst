@@ -1,0 +1,217 @@
+Design review
+=============
+
+The plan was reviewed twice before design work by reviewers who had no part in it and
+saw only the requirements and the plan. Each finding below was shown with a failing
+case. DR-1 to DR-20 come from the first review and SR-1 to SR-6 from the second. Every
+one is fixed in the architecture and the interface specification unless the fix
+column says otherwise. The last column names the test or run written for the case.
+Its result comes from that run and is not recorded here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - DR-1
+     - Two lookups of one line issue a cycle apart. The younger compares the CAM before
+       the older's outcome exists, so both miss (the line lands in two ways), or the
+       younger reads a dirty victim's old row and fetches the line before the victim's
+       write-back, losing the dirty bytes.
+     - data corruption
+     - CAM entries are made at the T4 outcome. T4 results are forwarded to younger
+       operations in T1 to T3, or a stale younger operation is replayed in order.
+       Memory order also covers write-backs that are chosen but not yet issued.
+     - same_cycle_miss
+   * - DR-2
+     - With CAM entries made at acceptance, a read and a later write to one line sit in
+       different class queues. The write issues first and parks behind the read, then
+       the read parks behind the write, and neither wakes.
+     - hang
+     - CAM entries at T4 only. Order is defined per port and class and is free between
+       classes and ports.
+     - chains
+   * - DR-3
+     - Eight ports read one resident line. Every hit enters the CAM, so each read parks
+       behind a hit that never wakes it.
+     - hang
+     - Hits never enter the CAM.
+     - hot_line
+   * - DR-4
+     - A miss sees its only eligible way busy. That allocation ends before the miss
+       registers as a set waiter, and no other wake comes. The same happens with a
+       full-line write or a failed fill on the busy way.
+     - hang
+     - Every end of an allocation wakes its set. The busy test at T4 uses that cycle's
+       tracker state. Waiters wake oldest first.
+     - one_way_wait
+   * - DR-5
+     - A read finds a single-bit error in a beat and a partial write to that beat
+       follows a cycle later. The correction is queued behind the write and restores
+       the old bytes.
+     - data corruption
+     - A correction is one atomic read, correct and write in the bank, and a younger
+       access to the entry waits for it.
+     - ecc_single_bit_race
+   * - DR-6
+     - A flush of every line reaches a way whose partial-write miss waits for its fill,
+       and writes the old contents under the new address or drops the acknowledged
+       write.
+     - data corruption
+     - Maintenance and scrubbing skip busy ways and return to them. A flush is done
+       only after the allocations in flight at its start have ended.
+     - flush_under_misses, invalidate_under_misses
+   * - DR-7
+     - A double-bit error hits the tag entry of a way whose fill is in flight. The row
+       is rewritten invalid and the acknowledged write is lost.
+     - data corruption
+     - An uncorrectable entry on a busy way is rebuilt from its tracker.
+     - ecc_tag_double_busy
+   * - DR-8
+     - A double-bit tag error on an invalid way whose stale owner is partition 0
+       decrements partition 0 below zero. The count wraps, the partition never
+       allocates again and a drain never ends.
+     - hang, quota broken
+     - A parity-protected valid bit sits in the replacement entry. Occupancy moves only
+       for a valid line and never below zero. A drain ends after one pass and logs a
+       partition still over quota.
+     - ecc_tag_double_occupancy, repl_invalidate
+   * - DR-9
+     - A faulty port resends a retried request as credited before any grant. It gets
+       ERROR but the owed credit stays, a tracker is reserved for a port that will
+       never use it, and in time every tracker is reserved.
+     - hang
+     - A credited request without a reservation cancels one owed credit. A reservation
+       unused for 4096 cycles returns to the pool.
+     - faulty_port, credit_grant_timeout, retry and credit model (``make model``)
+   * - DR-10
+     - A stray B with a live write ID arrives before that write's W beats, releasing the
+       write-back hazard, and a read returns old memory data. An R before its AR
+       handshake is taken the same way.
+     - data corruption
+     - An R matches only after its AR handshake and up to its beat count. A B matches
+       only after the last W beat of its ID. Everything else is stray.
+     - rand_axi_stray
+   * - DR-11
+     - Reset while a read is outstanding. After the sweep a new read with the same ID
+       takes the old data. A reset between two W beats lets the fabric finish the old
+       burst with new data.
+     - data corruption
+     - The block, its requesters and the memory fabric share one reset domain, and
+       the specification says so. Pre-reset responses are not claimed to be caught.
+     - rand_reset, reset_first_cycle
+   * - DR-12
+     - In miss mode a partition reused at HG 0 never sets its hit flag, is judged
+       thrashing, and its lines become preferred victims.
+     - wrong result
+     - The hit flag is set on every hit.
+     - exact_miss, repl_miss_mode
+   * - DR-13
+     - The lookup right after the interval-ending miss formed its victim keys with the
+       old PHG and configuration, so the reference model predicts another victim.
+     - wrong result
+     - The next lookup uses the new values even when already in flight (replayed if
+       its keys are stale).
+     - repl_rollover (same cycle), exact_access (order around each boundary)
+   * - DR-14
+     - Uniform read hits from eight ports to eight slices. A single response queue per
+       slice waits on one busy port and caps the return side near 62% of a beat per
+       port.
+     - target missed
+     - One response queue per port in each slice, with request, grant and accept
+       matching in the distributor.
+     - no test yet
+   * - DR-15
+     - In a miss flood each admitted request costs RETRY, grant and resend, four
+       response transfers per fill at 0.25 fills a cycle, and reads can use only 54
+       trackers.
+     - target missed
+     - Grants go on a sideband vector without ready. Class reserves drop to 4, leaving
+       58 trackers for reads. Ports hold requests while a grant is owed.
+     - retry_credit (function only); no throughput test yet
+   * - DR-16
+     - A reuse partition pauses for two intervals while a streamer causes the misses.
+       It is judged thrashing at PHG 0 or 1 and its lines are evicted as expired.
+     - target missed
+     - An interval without access leaves a partition's state unchanged. Thrashing
+       needs misses without hits.
+     - exact_pause, repl_pause; no isolation test yet
+   * - DR-17
+     - The line buffer needs about one write and one and a half reads a cycle under
+       dirty misses, and in flops it costs about 70,000 cells that do not shrink with
+       the set count.
+     - layout size
+     - One-read-one-write RAMs banked by line kind and beat.
+     - no test yet
+   * - DR-18
+     - A partition at its quota whose lines in a set all sit outside its new mask gets
+       no allocation in that set.
+     - minor
+     - None. Masks limit allocation only, and other partitions evict those lines in
+       time. The specification states it.
+     - waymask_dirty, repl_quota
+   * - DR-19
+     - A 16-way victim choice as a four-level comparator tree is about 30 gate levels,
+       over the 2.22 ns cycle.
+     - timing
+     - Per-way keys at T3, all-pairs comparison at T4.
+     - no test yet
+   * - DR-20
+     - At 512 sets each partition's 32 monitor sets are 6.25% of the slice, and a
+       streamer at PHG 15 can hold up to 15 ways there.
+     - minor
+     - None. It is inherent to monitor sets at the maximum hit-gap. Isolation is
+       measured at 2048 sets.
+     - no test yet
+   * - SR-1
+     - A write waits for its set. A younger write to the same line from the same port
+       and class arrives, finds no CAM entry, allocates and completes, and the older
+       write then lands over it.
+     - data corruption
+     - A set-waiting tracker enters the CAM at its outcome and keeps the entry through
+       every reissue, so later requests to the line chain behind it. Its own reissue
+       ignores the entry.
+     - one_way_wait
+   * - SR-2
+     - A read matches a victim line in the write-back buffer. The victim's write
+       completes, its tracker is freed and reused, and the read takes the new
+       occupant's data. A request told to wait on a link that has already ended
+       waits forever.
+     - data corruption, hang
+     - A tracker stays allocated until every reader of its victim line has taken its
+       data. A request whose link ended since its lookup reissues at once.
+     - writeback_hit, chains_evict
+   * - SR-3
+     - A flush walks past a dirty line whose write-back is still outstanding and
+       reports done. Software reads memory and finds the old data.
+     - data corruption
+     - A flush reports done only after every memory write pending or outstanding at
+       the end of its walk has had its B.
+     - rand_flush, maint_scopes
+   * - SR-4
+     - Poison stored as two inverted check bits. One further bit flip makes the
+       syndrome match a data column, so the word is corrected into clean, wrong data.
+     - data corruption
+     - Poison XORs the check bits with 0x7F, of weight 7. It matches no column and no
+       double flip, so one more flip still decodes as uncorrectable.
+     - ecc_poison_flip
+   * - SR-5
+     - The line buffer holds dirty victim and write data without a code. A bit flip
+       there is written back to memory as clean data.
+     - data corruption
+     - Line buffer data and strobes carry SECDED. Uncorrectable words are poisoned and
+       logged.
+     - no test yet
+   * - SR-6
+     - A core reads lines stashed by an I/O partition. The hits are credited to the
+       reader, so the I/O partition sees only misses, is judged thrashing, and its
+       stashed lines are evicted before they are read. The same hits would also age
+       and clear lines under the wrong partition's rules.
+     - wrong result, target missed
+     - A hit on another partition's line leaves its HG alone and sets the owner's hit
+       flag and sPHG. Aging and recency follow the requesting partition.
+     - repl_victim_rules (replacement unit); no stash test yet

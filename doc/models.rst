@@ -1,0 +1,255 @@
+Protocol models
+===============
+
+Two protocols of the slice are model-checked with rumur before their RTL is
+written: retry and credit between the requester ports and ingress
+(``model/credit.m``), and the tag pipeline with its trackers, CAM and
+memory ordering (``model/tag_pipe.m``). Both are Murphi models at the
+smallest size at which requests collide. ``make model`` installs rumur if it
+is missing, generates C from each model, compiles it with ``cc -O2 -mcx16``
+and runs it, and fails when a model finds an error or gives no result within
+``MODEL_TIMEOUT`` seconds. Outputs go to ``build/model/``. The target is not
+part of CI.
+
+The commands that ``make model`` runs are, for each model::
+
+   rumur --threads 2 --deadlock-detection stuttering --output build/model/credit.c build/model/credit.m
+   rumur --threads 2 --deadlock-detection stuck --output build/model/tag_pipe.c build/model/tag_pipe.m
+   cc -O2 -mcx16 -o build/model/<model>.bin build/model/<model>.c -lpthread
+   timeout 600 ./build/model/<model>.bin
+
+The reserve run (``credit_reserve``) is ``credit.m`` with three trackers and
+one reserved tracker per class, made by ``sed`` into ``build/model``.
+
+Retry and credit model
+----------------------
+
+The model has one slice, two ports and both classes. Port 0 is well behaved.
+It holds new requests of a class while one of its requests of that class
+waits for a grant, and it spends a grant only on a retried request. Port 1
+misbehaves. It sends credited requests whether or not it holds a grant, it
+never uses a grant, and at some point it may fall silent for good. Each port
+has a request queue and a response queue into the slice. Grants have no
+queue, so they can overtake the RETRY they answer.
+
+The slice keeps per (port, class) an owed count and a reservation count, and
+per tracker a state (free, reserved for a port and class, busy). It follows
+the rules of the architecture (retry while any credit of the class is owed,
+ERROR and one cancelled owed credit for a credited request without a
+reservation, time-out of an unused reservation) plus the decisions below.
+
+Sizes are scaled down. The base run has two trackers and no class reserve
+(4 of 64 scales to 0 of 2), so both classes share every tracker. The reserve
+run has three trackers and one reserved per class. The maintenance reserve
+is not modeled. The good port has two requester IDs and the bad port one.
+Owed counts saturate at 2.
+
+The checks are:
+
+- reservations per (port, class) equal the trackers reserved for it;
+- for the good port, owed plus reserved equals its retried requests not yet
+  readmitted, and reserved equals grants in flight plus grants it holds plus
+  credited resends in flight, so no credit or reservation is lost;
+- class reserves hold;
+- the good port never receives ERROR, an unexpected RETRY or an unexpected
+  response, and its owed count never saturates;
+- no deadlock (stuttering), and from every state the good port can drain and
+  every reserved tracker can come back (rumur liveness, which checks that a
+  state is reachable, also after the bad port falls silent);
+- bounded overtaking: while the good port could take a free tracker, at most
+  three trackers go to others before it gets one.
+
+Tag pipeline model
+------------------
+
+The model is one set of two ways and three lines that map to it, so two lines
+conflict and a third forces evictions. Port 0 sends two requests and port 1
+one, each a READ, a full-line WRITE or a partial WRITE to any of the three
+lines, at any time. Each request owns one tracker. The set starts empty, or
+with lines 0 and 1 dirty.
+
+Every ``clock`` rule is one cycle. It applies the outcome of the op in T4,
+moves T0 to T3 on, and issues one op. Woken trackers issue before the class
+queue heads, which alternate between the classes. The model keeps these
+tables:
+
+- the tag row (valid, line, dirty per way) and the data of each way;
+- tracker state, line CAM entries with the chain tail per line, and victim
+  entries while a write-back is chosen or outstanding;
+- per op in the pipeline, the CAM view of its line taken at T2 and the busy
+  ways taken into T4;
+- the wake queue and the queue of responses that trackers hand over;
+- memory, which completes fills and write-backs in any order, and fails any
+  fill it chooses.
+
+Forwarding is modeled as the plan states it. The tag row seen at T4 includes
+every older outcome. The CAM view includes every older T4 outcome, but not an
+entry that a tracker event removed after T2, so an op can name a link that
+has ended. The busy ways are those at the start of the T4 cycle. The victim
+is the lowest invalid way, else any way that is not busy (the replacement
+policy is left free).
+
+Data is one value per line. A write stores a value unique to its tracker, and
+a reference image takes the value of each write at the point where it
+takes effect in tag pipeline order. The checks are:
+
+- a line is in at most one way, and two allocations never share a way;
+- every read (hit, fill or write-back buffer) returns the image value;
+- once every request is done, each line's cached copy and, for a clean or
+  absent line, memory equal the image;
+- responses of one port, class and line are handed over in acceptance order;
+- a lookup never hits a way with an allocation in flight, and a victim way
+  never has one;
+- no deadlock (stuck), and every request can complete (rumur liveness).
+
+Decisions
+---------
+
+These were needed to make the models pass, and the specification must state
+them.
+
+Retry and credit:
+
+- Grants are level-triggered. In every cycle in which a free tracker can be
+  taken by a class with credits owed, one grant is made, whatever freed the
+  tracker (completion, time-out, reset, or a reserve that stopped binding).
+- The grant is decided first in a cycle, and ingress admission sees only the
+  trackers left after it.
+- Grants use one round-robin pointer per class over ports and a pointer that
+  alternates between the classes. Each moves only past what it granted. The
+  pointers reset to port 0 and the READ class.
+- A port counts grants per slice and class even before the RETRY they answer
+  arrives, and spends one on any retried request of that slice and class.
+- A well-behaved port spends a grant within the 4096-cycle time-out. The
+  model lets only the misbehaving port's reservations expire.
+
+Tag pipeline:
+
+- A tracker holds its line CAM entry from its T4 outcome until its response
+  has been handed to the slice response unit. The chain successor is woken
+  then, not when the allocation ends.
+- Every allocating miss holds a line entry, including a full-line write that
+  needs no memory access, so a lookup never meets a busy way without one.
+- A write that gets VIC_WAIT takes a line entry, so younger ops of its line
+  park behind it.
+- A reissue by a tracker that already holds a line entry (set waiter, woken
+  chain member, VIC_WAIT) ignores the line's chain. Ignoring only its own
+  entry would park a chain head behind its own successor.
+- When an op at T4 is reissued because its link has ended, the younger ops of
+  its line in T0 to T3 are reissued with it, in order.
+- A SET_WAIT outcome in a cycle in which a wake event for its set occurs is
+  reissued at once.
+- A failed fill keeps its way busy until its FILL_FAIL op has rewritten the
+  way invalid. The ERROR response and the wake event for the set come at that
+  T4.
+- Responses that trackers hand over (ACK, ERROR, and DATA from the line
+  buffer) leave in the order in which they became ready. DATA of read hits
+  leaves in T4 order.
+
+Counterexamples
+---------------
+
+Each counterexample below was produced by a model run without the rule that
+now fixes it. The directed top-level test that reproduces each one is listed
+with the verification plan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Failing run
+     - Fixing rule
+   * - CR-1
+     - Admission and grant decided independently. Port 1 streams READs into
+       every tracker that frees while port 0's retried WRITE waits. The
+       overtaking bound fails.
+     - Grant first in the cycle.
+   * - CR-2
+     - One grant per tracker-free event. A tracker that is already free, or
+       returns by time-out, stays free while credits are owed. Deadlock.
+     - Level-triggered grants.
+   * - CR-3
+     - Reserve run with one round-robin over (port, class) pairs. Grants of
+       the class that the reserve allows place port 1 ahead of port 0 every
+       time. Port 0 is overtaken four times and the pattern repeats.
+     - Per-class pointers over ports.
+   * - CR-4
+     - The good port drops a grant that arrives before its RETRY. The
+       reservation invariant fails after eight steps.
+     - Ports count grants per slice and class.
+   * - TP-1
+     - Port 1 reads line A twice. The first read misses. When its fill lands,
+       the chained second read is woken, hits, and its DATA leaves before the
+       first read's DATA from the line buffer.
+     - Line entry held until the response is handed over.
+   * - TP-2
+     - Port 0 writes line A in full. Port 1 reads A twice. The first read's
+       CAM view names the write, which completes before the read reaches T4,
+       so the read is reissued. The second read, one op behind, hits and
+       answers first.
+     - Younger ops of the line are reissued with it.
+   * - TP-3
+     - The set starts with lines 0 and 1 dirty. Port 1 reads line 2 and
+       evicts line 0. Port 0 writes line 0 in full twice. The first write gets
+       VIC_WAIT, the write-back completes, and the second write, whose view
+       still names the write-back, is reissued ahead of the first. The ACKs
+       come back out of order.
+     - VIC_WAIT takes a line entry.
+
+We also confirmed the two DR-9 rules with the credit model. Without the
+cancelled owed credit and without the time-out, a port that never uses its
+grant hangs its class (deadlock in a 23-step trace). With the time-out alone
+the slice still makes progress.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Result
+     - Time
+   * - credit
+     - 2,906,124
+     - pass
+     - 135 s on 8 threads
+   * - tag_pipe
+     - 6,312,644
+     - pass
+     - 170 s on 8 threads
+   * - credit_reserve
+     - 12,979,424 without the liveness properties
+     - no error, but over the time budget
+     - 1,146 s on 4 threads
+
+These times were taken on a shared machine under heavy load (a load average
+near 48 on 8 cores), so they are not the two-core times that the budget
+names. The ``credit_reserve`` run is over the five-minute budget and ``make
+model`` fails on it until it is cut down. Its liveness properties have not
+been run to completion.
+
+What the models leave out
+-------------------------
+
+- Credit: the maintenance reserve, more than two ports, the 256 owed limit
+  (scaled to 2), the real time-out length, and grant and response latency
+  other than "any order".
+- Tag pipeline, to stay near the time budget: port 1 sends one request, not
+  two, so per-port order is checked for port 0 only, and a chain has at most
+  three members. A run with two requests per port found no error in the
+  first 13.2 million states but did not finish within 200 seconds.
+- Tag pipeline contents: one set, no replacement state (the victim is free),
+  no way masks, quotas or no-allocation outcome, no stashing, no maintenance,
+  scrubbing or draining, no ECC or poison, and one data value per line. A
+  partial write therefore wins the whole fill merge, and stale memory data
+  shows up only through reads.
+- The tag row write slot is not modeled as a separate issue. The row seen at
+  T4 is taken as exact, which is what the forwarding rule claims.
+- Data array bank queues are modeled as performing each access when the tag
+  pipeline or tracker issues it, which equals in-order service of one entry.
+- Trackers are never reused, so the rule that keeps a tracker until its
+  VIC_HIT readers have taken the victim data is not exercised.
+- The reset sweep, AXI IDs and stray responses, and write-back buffer hits
+  on partly captured victims.

@@ -1,0 +1,195 @@
+Verification plan
+=================
+
+The cache is verified at two levels. The hardest units (replacement, tag pipeline,
+data array and the front end) have benches of their own under ``dv/unit``. Everything
+that can be seen at the ports is verified in the top-level bench, which drives
+``lgn_llc`` through its eight requester ports, eight AXI4 masters and the APB4 slave,
+and checks it against a transaction-level model of the memory image and of the
+replacement state. The bench and the tests were written from the specification
+(``doc/interface.rst``) and not from the RTL.
+
+Top-level bench
+---------------
+
+The bench is plain SystemVerilog classes (``dv/tb``). One loop in the environment
+drives every interface at the falling clock edge and samples it a time step later, so
+each model sees a handshake in the cycle it completes at the next rising edge, and
+the order of the models inside a cycle is fixed. Every random choice goes through one
+generator seeded from ``+SEED``, so a seed gives the same run on any machine. The
+design RAM models start from random contents (``+verilator+rand+reset+2``), and a
+line that memory has never seen reads as a fixed function of the seed and its address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Model
+     - Behaviour
+   * - Requester agent (8)
+     - Sends reads, writes and stashes of one or two beats with strobes and poison,
+       and malformed requests. Follows retry and credit: a RETRY parks the request
+       and counts an owed credit for its slice and class, grants are counted even
+       when they come before their RETRY, a parked request is resent with
+       ``credited`` set when a grant is in hand, and new requests for that slice and
+       class wait meanwhile. Keeps requester IDs unique among outstanding requests.
+       Applies random gaps and random ``rsp_ready`` backpressure.
+   * - AXI4 memory (8)
+     - One shared image. Latency per burst from a range, reordering across IDs,
+       read interleaving, random ready and valid on every channel, SLVERR and DECERR
+       on R and B, RUSER poison, stray R and B with unknown IDs, R before its AR
+       handshake, B before the last W beat, and a beat past the end of a burst. A
+       write answered with an error leaves memory unchanged.
+   * - APB4 driver
+     - Setup and access phases, wait states counted, PSLVERR returned.
+   * - Reference model
+     - The expected contents of every line touched (data and poison per 64-bit
+       word). With one request per slice in flight it also runs the replacement
+       model of each slice and predicts every hit, miss and dirty victim.
+
+Checks
+------
+
+Every test runs these checks on every transfer:
+
+- Read data and poison are those of the model. A read whose lifetime overlaps a
+  write to the same bytes may return either value, and a byte covered by no such
+  write must match exactly.
+- A legal request gets DATA (read) or ACK (write, stash). ERROR is allowed only for
+  an illegal request, where it is required, or when memory returned an error for the
+  line during the request's lifetime.
+- Exactly one final response per accepted request, with the right beats, ``last``
+  flags, contiguous beats, and RETRY naming the request's own slice and class.
+- Every request is answered within the specification's bound of 64 (2L + 128) + S
+  cycles, where L is the longest memory transaction seen so far and S counts the
+  cycles in which a port held ``rsp_ready`` low with a response offered.
+- AXI bursts are ARLEN and AWLEN 1, size 32 bytes, INCR and line aligned, in the
+  slice that the hash selects. Valid and payload hold until ready. W ``last`` is on
+  the second beat. At most one AXI transaction per line is open at a time, which
+  catches a line held in two ways and any read that overtakes a write-back.
+- During reset no port accepts a request. After reset every port is ready within
+  SETS + 18 cycles, and no AR or AW comes before that.
+- In exact mode a fill of a line that the replacement model holds is an error, a
+  predicted miss must have its AR and a predicted hit must have none, and every
+  predicted dirty victim must be written back exactly once.
+- After a full clean, memory equals the model's image, compared at the moment the
+  flush reports done.
+- Concurrent assertions in the design's bound checkers run in every test.
+
+Writes from different ports or classes to the same bytes have no defined order, so
+random tests never put two such writes in flight at once. Directed tests that share a
+line give each port its own bytes.
+
+Tests
+-----
+
+The tests are listed in ``dv/tests/list.txt`` with their set count and seed, and
+``make test`` runs them through ``dv/run_tests.sh``. Each test prints ``TEST
+PASSED`` or ``TEST FAILED`` with its first reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Group
+     - Tests and what they show
+   * - Main path
+     - ``smoke_*``: read miss and hit, write hit and miss (full line without a
+       fill, partial with one), sparse strobes, one- and two-beat reads.
+   * - Random traffic
+     - ``rand_mix``, ``rand_backpressure``, ``rand_dirty_evict``, ``rand_flush``,
+       ``rand_hot_lines``, ``rand_poison``, ``rand_malformed``, ``rand_long``
+       (2048 sets): eight ports over conflict sets with evictions, backpressure
+       on every channel, flush and compare.
+   * - Memory interface
+     - ``rand_axi_reorder``, ``rand_axi_interleave``, ``rand_axi_in_order``,
+       ``rand_axi_errors``, ``rand_axi_stray``.
+   * - Replacement
+     - ``exact_access``, ``exact_miss``, ``exact_masks``, ``exact_quota``,
+       ``exact_pause``: every hit, miss and dirty victim predicted, in both aging
+       modes, with masks, quotas, stash enables and a paused partition.
+   * - Retry and credit
+     - ``retry_credit``, ``retry_one_set``, ``faulty_port``, ``credit_other_class``,
+       ``credit_grant_timeout``, ``credit_grant_before_retry``.
+   * - Hazards
+     - ``writeback_hit``, ``chains``, ``chains_evict``, ``same_cycle_miss``,
+       ``hot_line``, ``one_way_wait``.
+   * - Maintenance
+     - ``flush_under_misses``, ``invalidate_under_misses``, ``maint_scopes``.
+   * - Errors and ECC
+     - ``malformed``, ``ecc_single_bit_race``, ``ecc_double_bit_partial_write``,
+       ``ecc_poison_flip``, ``ecc_tag_double_busy``, ``ecc_tag_double_occupancy``.
+   * - Configuration
+     - ``waymask_dirty``, ``quota_occupancy``, ``stash_enable``, ``apb_registers``.
+   * - Reset
+     - ``rand_reset``, ``reset_first_cycle``.
+
+No result of these tests on the design is recorded here yet. The bench and every test
+have been built, and their checks have run only against a loopback stand-in for the
+design. The stand-in has no cache, so the hit, miss and victim checks have not yet
+met a real hit.
+
+Corner cases of the requirements:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Test
+   * - Hit on a line in the write-back buffer
+     - ``writeback_hit``
+   * - Partial write into a line with a double-bit error
+     - ``ecc_double_bit_partial_write``
+   * - Way mask that excludes ways holding the partition's dirty lines
+     - ``waymask_dirty``
+   * - All trackers on one set with retries pending
+     - ``retry_one_set``
+   * - Interval rollover in the same cycle as a hit that raises sPHG
+     - not at the top level (see below)
+
+Design review findings with a top-level test: DR-1 ``same_cycle_miss``, DR-2
+``chains``, DR-3 ``hot_line``, DR-4 ``one_way_wait``, DR-5 ``ecc_single_bit_race``,
+DR-6 ``flush_under_misses``, DR-7 ``ecc_tag_double_busy``, DR-8
+``ecc_tag_double_occupancy``, DR-9 ``faulty_port`` and ``credit_grant_timeout``,
+DR-10 ``rand_axi_stray``, DR-11 ``rand_reset`` and ``reset_first_cycle``, DR-12
+``exact_miss``, DR-13 ``exact_access``, DR-16 ``exact_pause``, DR-18
+``waymask_dirty``. DR-14, DR-15 and DR-20 are measured by the performance tests,
+DR-17 and DR-19 by synthesis.
+
+Cover points
+------------
+
+The bench counts, and the tests print, the events that show a case was reached:
+RETRY responses and grants per port, grants that came before their RETRY, reads
+answered while their line was being written back, memory reads outstanding at most,
+predicted hits, misses and write-backs in exact mode, and injected memory errors and
+stray beats. A directed test fails when the case it was written for is not reached.
+Functional coverage through covergroups is not collected yet.
+
+Not tested yet
+--------------
+
+- The interval rollover in the same cycle as a hit that raises sPHG. The exact tests
+  keep one request per slice in flight, so two operations of one slice never share a
+  cycle. The replacement unit bench covers the same-cycle case.
+- The overtaking bound between ports in the retry protocol (CR-3 of the protocol
+  model).
+- Bit flips in the replacement RAM and the line buffer, and the patrol scrubber, at
+  the top level.
+- Hit and miss counters against the replacement model, and the error records after
+  stray and failed memory responses.
+- Reset alone of a clock domain other than the block's own, since the block has one.
+
+Known weaknesses of the bench
+-----------------------------
+
+- The read check accepts, byte by byte, any value written by an overlapping write,
+  so a read that mixes old and new bytes of one write is not caught.
+- The victim of a clean line is checked only through later hits and misses, and a
+  victim is told by its line, not by its way.
+- Random traffic keeps writes of different ports and classes to one line apart in
+  time, so same-byte races between ports are left to the directed chain tests, which
+  use disjoint bytes.
+- A memory error makes every ERROR on that line acceptable for the lifetime of the
+  requests it overlaps, including requests that did not use the failed fill.

@@ -1,0 +1,515 @@
+-- CONFIGURATION
+
+const
+  NUM_TRACKERS: 2;
+  CLASS_RESERVE: 0;     -- trackers per class the other class can't take
+  NUM_IDS: 2;           -- requester IDs of the good port
+  BAD_IDS: 1;
+  OWED_MAX: 2;          -- owed count saturates here
+  GOOD: 0;
+  BAD: 1;
+  OVERTAKE_LIMIT: 3;
+
+type
+  port_t: 0..1;
+  class_t: 0..1;
+  tracker_t: 0..NUM_TRACKERS-1;
+  id_t: 0..NUM_IDS-1;
+  bad_id_t: 0..BAD_IDS-1;
+  owed_t: 0..OWED_MAX;
+  count_t: 0..NUM_TRACKERS;
+  depth_t: 0..NUM_IDS;
+  slot_t: 0..NUM_IDS-1;
+  overtake_t: 0..OVERTAKE_LIMIT;
+
+  request_t: record
+    id: id_t;
+    cls: class_t;
+    credited: boolean;
+  end;
+
+  response_kind_t: enum {RSP_RETRY, RSP_ERROR, RSP_DONE};
+
+  response_t: record
+    kind: response_kind_t;
+    id: id_t;
+  end;
+
+  tracker_state_t: enum {TRK_FREE, TRK_RESERVED, TRK_BUSY};
+
+  tracker_entry_t: record
+    state: tracker_state_t;
+    port: port_t;
+    cls: class_t;
+    id: id_t;
+  end;
+
+  -- The good port can't tell SENT, RETRY_FLIGHT and ADMITTED apart. They are split
+  -- only so that the invariants can count what the slice owes it.
+  good_state_t: enum {G_IDLE, G_SENT, G_RETRY_FLIGHT, G_WAIT_GRANT, G_RESENT,
+                      G_ADMITTED, G_DONE_FLIGHT};
+
+  good_entry_t: record
+    state: good_state_t;
+    cls: class_t;
+  end;
+
+var
+  -- CHANNELS
+  req_queue: array [port_t] of array [slot_t] of request_t;
+  req_count: array [port_t] of depth_t;
+  rsp_queue: array [port_t] of array [slot_t] of response_t;
+  rsp_count: array [port_t] of depth_t;
+  grant_flight: array [class_t] of count_t;  -- to the good port
+
+  -- PORTS
+  good: array [id_t] of good_entry_t;
+  banked: array [class_t] of count_t;   -- grants the good port holds
+  bad_busy: array [bad_id_t] of boolean;
+  bad_silent: boolean;
+
+  -- SLICE
+  trackers: array [tracker_t] of tracker_entry_t;
+  owed: array [port_t] of array [class_t] of owed_t;
+  reserved: array [port_t] of array [class_t] of count_t;
+  rr_class: class_t;
+  rr_port: array [class_t] of port_t;
+
+  -- STARVATION WATCH
+  overtaken: array [class_t] of overtake_t;
+
+-- QUEUES
+
+procedure push_request(p: port_t; i: id_t; c: class_t; credited: boolean);
+begin
+  assert req_count[p] < NUM_IDS "request queue overflow";
+  req_queue[p][req_count[p]].id := i;
+  req_queue[p][req_count[p]].cls := c;
+  req_queue[p][req_count[p]].credited := credited;
+  req_count[p] := req_count[p] + 1;
+end;
+
+procedure pop_request(p: port_t);
+begin
+  for k: slot_t do
+    if k < req_count[p] - 1 then
+      req_queue[p][k] := req_queue[p][k + 1];
+    end;
+  end;
+  req_count[p] := req_count[p] - 1;
+  undefine req_queue[p][req_count[p]];
+end;
+
+procedure push_response(p: port_t; kind: response_kind_t; i: id_t);
+begin
+  assert rsp_count[p] < NUM_IDS "response queue overflow";
+  rsp_queue[p][rsp_count[p]].kind := kind;
+  rsp_queue[p][rsp_count[p]].id := i;
+  rsp_count[p] := rsp_count[p] + 1;
+end;
+
+procedure pop_response(p: port_t);
+begin
+  for k: slot_t do
+    if k < rsp_count[p] - 1 then
+      rsp_queue[p][k] := rsp_queue[p][k + 1];
+    end;
+  end;
+  rsp_count[p] := rsp_count[p] - 1;
+  undefine rsp_queue[p][rsp_count[p]];
+end;
+
+-- ADMISSION
+
+function taken(c: class_t): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for t: tracker_t do
+    if trackers[t].state != TRK_FREE & trackers[t].cls = c then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function free_count(): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for t: tracker_t do
+    if trackers[t].state = TRK_FREE then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- A class may take a free tracker when the other class still finds its reserve after it.
+function admissible(c: class_t): boolean;
+var other_short: 0..CLASS_RESERVE;
+begin
+  if taken(1 - c) >= CLASS_RESERVE then
+    other_short := 0;
+  else
+    other_short := CLASS_RESERVE - taken(1 - c);
+  end;
+  return free_count() > other_short;
+end;
+
+function owed_in_class(c: class_t): boolean;
+begin
+  return exists p: port_t do owed[p][c] > 0 end;
+end;
+
+function eligible(p: port_t; c: class_t): boolean;
+begin
+  return owed[p][c] > 0 & admissible(c);
+end;
+
+function class_eligible(c: class_t): boolean;
+begin
+  return exists p: port_t do eligible(p, c) end;
+end;
+
+function grant_pending(): boolean;
+begin
+  return exists p: port_t do exists c: class_t do eligible(p, c) end end;
+end;
+
+function first_free(): tracker_t;
+begin
+  for t: tracker_t do
+    if trackers[t].state = TRK_FREE then
+      return t;
+    end;
+  end;
+  error "no free tracker";
+  return 0;
+end;
+
+function good_holding(c: class_t): boolean;
+begin
+  return exists i: id_t do good[i].state = G_WAIT_GRANT & good[i].cls = c end;
+end;
+
+-- Count the trackers taken by others while the good port could have had one.
+procedure watch_overtake(p: port_t; c: class_t);
+begin
+  for gc: class_t do
+    if eligible(GOOD, gc) then
+      if p = GOOD & c = gc then
+        overtaken[gc] := 0;
+      else
+        assert overtaken[gc] < OVERTAKE_LIMIT "good port overtaken too often";
+        overtaken[gc] := overtaken[gc] + 1;
+      end;
+    end;
+  end;
+end;
+
+-- START
+
+startstate "reset"
+begin
+  for p: port_t do
+    undefine req_queue[p];
+    req_count[p] := 0;
+    undefine rsp_queue[p];
+    rsp_count[p] := 0;
+    for c: class_t do
+      owed[p][c] := 0;
+      reserved[p][c] := 0;
+    end;
+  end;
+  for i: id_t do
+    good[i].state := G_IDLE;
+    undefine good[i].cls;
+  end;
+  for i: bad_id_t do
+    bad_busy[i] := false;
+  end;
+  bad_silent := false;
+  for c: class_t do
+    banked[c] := 0;
+    grant_flight[c] := 0;
+    overtaken[c] := 0;
+  end;
+  for t: tracker_t do
+    trackers[t].state := TRK_FREE;
+    undefine trackers[t].port;
+    undefine trackers[t].cls;
+    undefine trackers[t].id;
+  end;
+  rr_class := 0;
+  for c: class_t do
+    rr_port[c] := 0;
+  end;
+end;
+
+-- GOOD PORT
+
+ruleset i: id_t; c: class_t do
+  rule "good port sends new request"
+    good[i].state = G_IDLE & !good_holding(c)
+  ==>
+  begin
+    push_request(GOOD, i, c, false);
+    good[i].state := G_SENT;
+    good[i].cls := c;
+  end;
+end;
+
+ruleset i: id_t do
+  rule "good port resends with a credit"
+    good[i].state = G_WAIT_GRANT & banked[good[i].cls] > 0
+  ==>
+  begin
+    banked[good[i].cls] := banked[good[i].cls] - 1;
+    push_request(GOOD, i, good[i].cls, true);
+    good[i].state := G_RESENT;
+  end;
+end;
+
+-- A grant can overtake the RETRY it answers, because grants have no queue. The port
+-- banks it per class and spends it on the next retried request of that class.
+ruleset c: class_t do
+  rule "good port takes grant"
+    grant_flight[c] > 0
+  ==>
+  begin
+    grant_flight[c] := grant_flight[c] - 1;
+    banked[c] := banked[c] + 1;
+  end;
+end;
+
+rule "good port takes response"
+  rsp_count[GOOD] > 0
+==>
+var i: id_t;
+begin
+  i := rsp_queue[GOOD][0].id;
+  switch rsp_queue[GOOD][0].kind
+  case RSP_RETRY:
+    assert good[i].state = G_RETRY_FLIGHT "unexpected RETRY at good port";
+    good[i].state := G_WAIT_GRANT;
+  case RSP_ERROR:
+    error "ERROR at good port";
+  case RSP_DONE:
+    assert good[i].state = G_DONE_FLIGHT "unexpected response at good port";
+    good[i].state := G_IDLE;
+    undefine good[i].cls;
+  end;
+  pop_response(GOOD);
+end;
+
+-- BAD PORT
+
+-- It sends credited or uncredited requests at will and ignores grants, so it resends
+-- without a grant and leaves grants unused. Its grant pulses are not kept.
+ruleset i: bad_id_t; c: class_t; credited: boolean do
+  rule "bad port sends"
+    !bad_busy[i] & !bad_silent
+  ==>
+  begin
+    push_request(BAD, i, c, credited);
+    bad_busy[i] := true;
+  end;
+end;
+
+-- After this the bad port sends nothing more, so the progress properties below must
+-- hold without its help.
+rule "bad port falls silent"
+  !bad_silent
+==>
+begin
+  bad_silent := true;
+end;
+
+rule "bad port takes response"
+  rsp_count[BAD] > 0
+==>
+begin
+  assert bad_busy[rsp_queue[BAD][0].id] "response for an idle ID";
+  bad_busy[rsp_queue[BAD][0].id] := false;
+  pop_response(BAD);
+end;
+
+-- SLICE INGRESS
+
+-- Grants go first. A free tracker that an owed pair can take is reserved in the
+-- cycle it becomes free, before any request at ingress is considered.
+ruleset p: port_t do
+  rule "ingress takes request"
+    req_count[p] > 0 & !grant_pending()
+  ==>
+  var head: request_t;
+      t: tracker_t;
+  begin
+    head := req_queue[p][0];
+    pop_request(p);
+
+    if head.credited then
+      if reserved[p][head.cls] > 0 then
+        t := 0;
+        while !(trackers[t].state = TRK_RESERVED & trackers[t].port = p
+                & trackers[t].cls = head.cls) do
+          t := t + 1;
+        end;
+        trackers[t].state := TRK_BUSY;
+        trackers[t].id := head.id;
+        reserved[p][head.cls] := reserved[p][head.cls] - 1;
+        if p = GOOD then
+          assert good[head.id].state = G_RESENT "credited request not expected";
+          good[head.id].state := G_ADMITTED;
+        end;
+      else
+        if owed[p][head.cls] > 0 then
+          owed[p][head.cls] := owed[p][head.cls] - 1;
+        end;
+        push_response(p, RSP_ERROR, head.id);
+      end;
+
+    elsif owed_in_class(head.cls) | !admissible(head.cls) then
+      if owed[p][head.cls] < OWED_MAX then
+        owed[p][head.cls] := owed[p][head.cls] + 1;
+      else
+        assert p != GOOD "owed count saturated for good port";
+      end;
+      push_response(p, RSP_RETRY, head.id);
+      if p = GOOD then
+        good[head.id].state := G_RETRY_FLIGHT;
+      end;
+
+    else
+      watch_overtake(p, head.cls);
+      t := first_free();
+      trackers[t].state := TRK_BUSY;
+      trackers[t].port := p;
+      trackers[t].cls := head.cls;
+      trackers[t].id := head.id;
+      if p = GOOD then
+        good[head.id].state := G_ADMITTED;
+      end;
+    end;
+  end;
+end;
+
+-- SLICE GRANT
+
+rule "grant"
+  grant_pending()
+==>
+var p: port_t;
+    c: class_t;
+    t: tracker_t;
+begin
+  c := rr_class;
+  if !class_eligible(c) then
+    c := 1 - c;
+  end;
+  p := rr_port[c];
+  if !eligible(p, c) then
+    p := 1 - p;
+  end;
+  watch_overtake(p, c);
+
+  t := first_free();
+  trackers[t].state := TRK_RESERVED;
+  trackers[t].port := p;
+  trackers[t].cls := c;
+  owed[p][c] := owed[p][c] - 1;
+  reserved[p][c] := reserved[p][c] + 1;
+  if p = GOOD then
+    grant_flight[c] := grant_flight[c] + 1;
+  end;
+  rr_class := 1 - c;
+  rr_port[c] := 1 - p;
+end;
+
+-- TRACKERS
+
+ruleset t: tracker_t do
+  rule "tracker completes"
+    trackers[t].state = TRK_BUSY
+  ==>
+  begin
+    push_response(trackers[t].port, RSP_DONE, trackers[t].id);
+    if trackers[t].port = GOOD then
+      assert good[trackers[t].id].state = G_ADMITTED "completion not expected";
+      good[trackers[t].id].state := G_DONE_FLIGHT;
+    end;
+    trackers[t].state := TRK_FREE;
+    undefine trackers[t].port;
+    undefine trackers[t].cls;
+    undefine trackers[t].id;
+  end;
+
+  -- The good port is assumed to spend a grant well within the time-out, so only the
+  -- bad port's reservations expire.
+  rule "reservation times out"
+    trackers[t].state = TRK_RESERVED & trackers[t].port = BAD
+  ==>
+  begin
+    reserved[BAD][trackers[t].cls] := reserved[BAD][trackers[t].cls] - 1;
+    trackers[t].state := TRK_FREE;
+    undefine trackers[t].port;
+    undefine trackers[t].cls;
+  end;
+end;
+
+-- ACCOUNTING
+
+function good_pending(c: class_t; s: good_state_t): depth_t;
+var n: depth_t;
+begin
+  n := 0;
+  for i: id_t do
+    if good[i].state = s & good[i].cls = c then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function reserved_trackers(p: port_t; c: class_t): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for t: tracker_t do
+    if trackers[t].state = TRK_RESERVED & trackers[t].port = p & trackers[t].cls = c then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+invariant "reservations match reserved trackers"
+  forall p: port_t do forall c: class_t do
+    reserved[p][c] = reserved_trackers(p, c)
+  end end;
+
+invariant "good port owed plus reserved equals its retried requests"
+  forall c: class_t do
+    owed[GOOD][c] + reserved[GOOD][c]
+      = good_pending(c, G_RETRY_FLIGHT) + good_pending(c, G_WAIT_GRANT)
+        + good_pending(c, G_RESENT)
+  end;
+
+invariant "good port reservations are in flight, banked or being spent"
+  forall c: class_t do
+    reserved[GOOD][c] = grant_flight[c] + banked[c] + good_pending(c, G_RESENT)
+  end;
+
+invariant "class reserves hold"
+  forall c: class_t do
+    taken(c) <= NUM_TRACKERS - CLASS_RESERVE
+  end;
+
+-- PROGRESS
+
+liveness "good port can drain"
+  forall i: id_t do good[i].state = G_IDLE end;
+
+liveness "reserved trackers come back"
+  forall t: tracker_t do trackers[t].state = TRK_FREE end;

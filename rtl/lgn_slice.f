@@ -1,0 +1,33 @@
+rtl/lgn_pkg.sv
+rtl/lib/lgn_ecc_pkg.sv
+rtl/lib/lgn_macro_pkg.sv
+rtl/lib/lgn_fault_pkg.sv
+rtl/lib/lgn_rst_sync.sv
+rtl/lib/lgn_fifo.sv
+rtl/lib/lgn_rr_arb.sv
+rtl/lib/lgn_secded_enc.sv
+rtl/lib/lgn_secded_dec.sv
+rtl/lib/lgn_ram_sp_cell.sv
+rtl/lib/lgn_ram_1r1w_cell.sv
+rtl/lib/lgn_ram_sp.sv
+rtl/lib/lgn_ram_1r1w.sv
+rtl/lgn_ingress_credit.sv
+rtl/lgn_ingress.sv
+rtl/lgn_repl_victim.sv
+rtl/lgn_repl_part.sv
+rtl/lgn_repl.sv
+rtl/lgn_tag_issue.sv
+rtl/lgn_tag_check.sv
+rtl/lgn_tag_pipe.sv
+rtl/lgn_tracker_age.sv
+rtl/lgn_tracker_cam.sv
+rtl/lgn_tracker_slot.sv
+rtl/lgn_tracker_entry.sv
+rtl/lgn_tracker.sv
+rtl/lgn_data_bank.sv
+rtl/lgn_data_array.sv
+rtl/lgn_line_buffer.sv
+rtl/lgn_axi_master.sv
+rtl/lgn_slice_resp.sv
+rtl/lgn_maint.sv
+rtl/lgn_slice.sv

@@ -1,0 +1,14 @@
+// Black box of the ASAP7 fakeregfile_32x46 one-read-one-write macro, for elaboration only.
+(* blackbox *)
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+endmodule
