@@ -214,11 +214,11 @@ Results
    * - credit
      - 2,906,124
      - pass
-     - 135 s on 8 threads
+     - 112 s on 8 threads
    * - tag_pipe
      - 6,312,644
      - pass
-     - 170 s on 8 threads
+     - 170 s on 8 threads alone, 449 s through ``make model`` beside the reserve run
    * - credit_reserve
      - 12,979,424 without the liveness properties
      - no error, but over the time budget
@@ -226,9 +226,10 @@ Results
 
 These times were taken on a shared machine under heavy load (a load average
 near 48 on 8 cores), so they are not the two-core times that the budget
-names. The ``credit_reserve`` run is over the five-minute budget and ``make
-model`` fails on it until it is cut down. Its liveness properties have not
-been run to completion.
+names. No run has been timed on two cores. The ``credit_reserve`` run is
+over the five-minute budget and ``make model`` fails on it until it is cut
+down. Its liveness properties have not been run to completion. The
+``tag_pipe`` run may also exceed five minutes on two cores.
 
 What the models leave out
 -------------------------

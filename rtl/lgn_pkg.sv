@@ -485,15 +485,15 @@ package lgn_pkg;
   endfunction
 
   function automatic logic err_is_request(input lgn_err_code_e code);
-    return code[4:3] == 2'd0;
+    return code < ERR_TAG_CE;
   endfunction
 
   function automatic logic err_is_correctable(input lgn_err_code_e code);
-    return code[4:3] == 2'd1;
+    return (code >= ERR_TAG_CE) && (code < ERR_TAG_UE);
   endfunction
 
   function automatic logic err_is_uncorrectable(input lgn_err_code_e code);
-    return code[4:3] == 2'd2;
+    return code >= ERR_TAG_UE;
   endfunction
 
 endpackage

@@ -20,9 +20,9 @@ package lgn_ecc_pkg;
   // order. Weight 7 is never used, so the poison syndrome matches no column.
   function automatic column_table_t build_table(input int unsigned check_w);
     column_table_t columns;
-    int unsigned index;
+    int unsigned   index;
     columns = '0;
-    index = 0;
+    index   = 0;
     for (int unsigned weight = 3; weight <= 5; weight += 2) begin
       for (int unsigned value = 1; value < (1 << check_w); value++) begin
         if (popcount(SECDED_MAX_CHECK_W'(value)) == weight && index < SECDED_MAX_DATA_W) begin

@@ -1,4 +1,6 @@
 // ASAP7 SRAM macro table and the tiling choice of the RAM wrappers.
+`ifdef SYNTHESIS
+
 package lgn_macro_pkg;
 
   localparam int unsigned FLOP_MAX_BITS = 4096;  // the flow's limit for inferred memories
@@ -57,3 +59,5 @@ package lgn_macro_pkg;
   endfunction
 
 endpackage
+
+`endif

@@ -1,4 +1,6 @@
 // One ASAP7 one-read-one-write macro chosen by its index in the macro table.
+`ifdef SYNTHESIS
+
 module lgn_ram_1r1w_cell #(
     parameter int unsigned MACRO = 0,
     localparam int unsigned MACRO_DEPTH = lgn_macro_pkg::RF_DEPTH[MACRO],
@@ -53,3 +55,5 @@ module lgn_ram_1r1w_cell #(
   end
 
 endmodule
+
+`endif

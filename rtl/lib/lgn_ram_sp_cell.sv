@@ -1,4 +1,6 @@
 // One ASAP7 single-port macro chosen by its index in the macro table.
+`ifdef SYNTHESIS
+
 module lgn_ram_sp_cell #(
     parameter int unsigned MACRO = 0,
     localparam int unsigned MACRO_DEPTH = lgn_macro_pkg::SP_DEPTH[MACRO],
@@ -97,3 +99,5 @@ module lgn_ram_sp_cell #(
   end
 
 endmodule
+
+`endif

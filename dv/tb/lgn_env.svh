@@ -1,0 +1,365 @@
+class lgn_env;
+  typedef logic [lgn_pkg::LINE_ADDR_W-1:0] line_addr_t;
+
+  virtual lgn_clock_if clock_vif;
+  virtual lgn_apb_if apb_vif;
+  int unsigned sets;
+  longint cycle;
+  longint cycle_limit = 3_000_000;
+
+  lgn_memory_image image;
+  lgn_ref_model model;
+  lgn_requester port[lgn_pkg::NUM_PORTS];
+  lgn_axi_memory mem[lgn_pkg::NUM_SLICES];
+  lgn_apb_driver apb;
+  lgn_reg_helper regs;
+
+  // RESET
+  bit in_reset = 1'b1;
+  int unsigned reset_remaining = 8;
+  int unsigned resets;
+  longint reset_release_cycle = -1;
+
+  // END-OF-TEST OPTIONS
+  bit flush_at_end;  // clean everything and compare memory with the model
+  longint drain_limit = 200_000;
+
+  // Interrupt and port observations
+  int unsigned irq_error_cycles;
+  int unsigned irq_maint_cycles;
+
+  function new(int unsigned sets, bit [63:0] seed, virtual lgn_clock_if clock_vif,
+               virtual lgn_port_if port_vif[lgn_pkg::NUM_PORTS],
+               virtual lgn_axi_if axi_vif[lgn_pkg::NUM_SLICES], virtual lgn_apb_if apb_vif);
+    this.sets = sets;
+    this.clock_vif = clock_vif;
+    this.apb_vif = apb_vif;
+    image = new(seed);
+    model = new(image, sets);
+    foreach (port[index]) port[index] = new(index, port_vif[index], model);
+    foreach (mem[slice]) mem[slice] = new(slice, axi_vif[slice], image, model);
+    apb = new(apb_vif);
+    regs = new(apb, model);
+    clock_vif.rst_n = 1'b0;
+    set_reset_flags(1'b1);
+  endfunction
+
+  function void set_reset_flags(bit value);
+    foreach (port[index]) port[index].in_reset = value;
+    foreach (mem[slice]) mem[slice].in_reset = value;
+    apb.in_reset = value;
+  endfunction
+
+  // CLOCK LOOP
+  task run_clock();
+    forever begin
+      @(negedge clock_vif.clk_i);
+      cycle++;
+      lgn_report::cycle = cycle;
+      model.cycle = cycle;
+      foreach (port[index]) port[index].cycle = cycle;
+      foreach (mem[slice]) mem[slice].cycle = cycle;
+
+      if (in_reset) begin
+        if (reset_remaining == 0) begin
+          in_reset = 0;
+          set_reset_flags(1'b0);
+          reset_release_cycle = cycle;
+        end else begin
+          reset_remaining--;
+        end
+      end
+      clock_vif.rst_n = !in_reset;
+
+      foreach (port[index]) port[index].drive();
+      foreach (mem[slice]) mem[slice].drive();
+      apb.drive();
+      #1;
+      foreach (port[index]) port[index].stalled = 1'b0;
+      foreach (port[index]) port[index].sample();
+      foreach (mem[slice]) mem[slice].sample();
+      apb.sample();
+      if (stall_seen()) lgn_report::stall_cycles++;
+      if (cycle % 64 == 0) update_latency_bound();
+      check_reset_release();
+      if (apb_vif.irq_error) irq_error_cycles++;
+      if (apb_vif.irq_maint) irq_maint_cycles++;
+
+      if (cycle >= cycle_limit) begin
+        lgn_report::fail($sformatf("cycle limit %0d reached", cycle_limit));
+        $display("TEST FAILED: %s", lgn_report::first_reason);
+        $finish;
+      end
+    end
+  endtask
+
+  function bit stall_seen();
+    foreach (port[index]) if (port[index].stalled) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void update_latency_bound();
+    longint bound = 0;
+    foreach (mem[slice]) if (mem[slice].latency_bound() > bound) bound = mem[slice].latency_bound();
+    lgn_report::latency_bound = bound;
+  endfunction
+
+  // After reset the ports are ready within SETS + 16 cycles of the internal release, which
+  // follows rst_ni by two cycles, and no AXI request comes before that
+  bit ready_seen;
+
+  function void check_reset_release();
+    if (in_reset || reset_release_cycle < 0) begin
+      ready_seen = 0;
+      return;
+    end
+    if (ready_seen) return;
+    if (port[0].vif.req_ready) begin
+      ready_seen = 1'b1;
+      return;
+    end
+    foreach (mem[slice]) begin
+      if (mem[slice].vif.ar_valid || mem[slice].vif.aw_valid)
+        lgn_report::fail($sformatf("slice %0d requests memory before the ports are ready", slice));
+    end
+    if (cycle - reset_release_cycle == longint'(sets) + 18 + 1)
+      lgn_report::fail($sformatf("port 0 not ready %0d cycles after reset", sets + 18));
+  endfunction
+
+  // Assert reset for some cycles; every testbench model forgets its state with the design
+  task reset_dut(int unsigned cycles);
+    @(posedge clock_vif.clk_i);
+    in_reset = 1'b1;
+    reset_remaining = cycles;
+    set_reset_flags(1'b1);
+    foreach (port[index]) port[index].reset();
+    foreach (mem[slice]) mem[slice].reset();
+    apb.reset();
+    model.reset();
+    regs.reset();
+    resets++;
+    while (in_reset) @(posedge clock_vif.clk_i);
+  endtask
+
+  // WAITING
+  task wait_cycles(int unsigned count);
+    repeat (count) @(posedge clock_vif.clk_i);
+  endtask
+
+  task wait_ready(longint limit = 20000);
+    longint start = cycle;
+    while (in_reset) @(posedge clock_vif.clk_i);
+    while (!port[0].vif.req_ready) begin
+      @(posedge clock_vif.clk_i);
+      if (cycle - start > limit) begin
+        lgn_report::fail($sformatf("port 0 ready not seen within %0d cycles of reset", limit));
+        return;
+      end
+    end
+  endtask
+
+  function bit ports_busy();
+    foreach (port[index]) if (port[index].busy()) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit memory_busy();
+    foreach (mem[slice]) if (!mem[slice].idle()) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task wait_ports_idle(longint limit = 200_000);
+    longint start = cycle;
+    while (ports_busy()) begin
+      @(posedge clock_vif.clk_i);
+      if (cycle - start > limit) begin
+        lgn_report::fail($sformatf("ports still busy %0d cycles into the drain", limit));
+        return;
+      end
+    end
+  endtask
+
+  // Wait until memory has been quiet for a while, so write-backs have finished
+  task wait_memory_quiet(int unsigned quiet = 300, longint limit = 200_000);
+    longint start = cycle;
+    int unsigned calm = 0;
+    int unsigned last_writes = 0;
+    int unsigned last_reads = 0;
+    while (calm < quiet) begin
+      int unsigned writes = 0;
+      int unsigned reads = 0;
+      @(posedge clock_vif.clk_i);
+      foreach (mem[slice]) begin
+        writes += mem[slice].writes;
+        reads += mem[slice].reads;
+      end
+      if (memory_busy() || writes != last_writes || reads != last_reads) calm = 0;
+      else calm++;
+      last_writes = writes;
+      last_reads  = reads;
+      if (cycle - start > limit) begin
+        lgn_report::fail($sformatf("memory traffic did not stop within %0d cycles", limit));
+        foreach (mem[slice]) lgn_report::info(mem[slice].describe());
+        return;
+      end
+    end
+  endtask
+
+  task drain();
+    wait_ports_idle(drain_limit);
+    wait_memory_quiet(300, drain_limit);
+  endtask
+
+  // END OF TEST
+  task finish();
+    drain();
+    if (model.exact) model.check_exact_residue();
+    if (flush_at_end) check_flush();
+  endtask
+
+  task check_flush();
+    bit exact = model.exact;
+    model.exact = 0;
+    regs.flush_all(1'b0);
+    // Memory must match as soon as the flush reports done, before any further waiting
+    void'(model.compare_memory());
+    model.exact = exact;
+  endtask
+
+  function void flip(int unsigned ram_id, int unsigned row, int unsigned bit_index);
+    lgn_fault_pkg::flip(ram_id, row, bit_index);
+  endfunction
+
+  // ADDRESSES
+  function int unsigned set_bits();
+    return $clog2(sets);
+  endfunction
+
+  function int unsigned set_of_line(line_addr_t line);
+    return int'(line) & (sets - 1);
+  endfunction
+
+  // The k-th line above base_tag that falls in the given slice and set
+  function line_addr_t line_in(int unsigned slice, int unsigned set, int unsigned k,
+                               int unsigned base_tag = 4096);
+    int unsigned found = 0;
+    for (int unsigned tag = base_tag;; tag++) begin
+      line_addr_t line = (line_addr_t'(tag) << set_bits()) | line_addr_t'(set);
+      if (int'(lgn_pkg::slice_of_line(line)) == slice) begin
+        if (found == k) return line;
+        found++;
+      end
+    end
+  endfunction
+
+  static function logic [lgn_pkg::ADDR_W-1:0] addr_of(line_addr_t line, int unsigned offset = 0);
+    return {line, 6'(offset)};
+  endfunction
+
+  // RANDOM TRAFFIC
+  lgn_tb_request writes_in_flight[line_addr_t][$];
+
+  function bit write_allowed(line_addr_t line, int unsigned port_index, int unsigned cls);
+    if (!writes_in_flight.exists(line)) return 1'b1;
+    while (writes_in_flight[line].size() != 0 && writes_in_flight[line][0].done)
+    void'(writes_in_flight[line].pop_front());
+    foreach (writes_in_flight[line][index]) begin
+      lgn_tb_request other = writes_in_flight[line][index];
+      if (!other.done && (other.port != port_index || other.cls() != cls)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function lgn_tb_request random_request(lgn_traffic_cfg cfg, int unsigned port_index);
+    lgn_tb_request request;
+    int unsigned choice = lgn_random::range(0, 99);
+    line_addr_t line = cfg.address_base[lgn_pkg::ADDR_W-1:lgn_pkg::OFFSET_W] +
+        line_addr_t'(lgn_random::range(
+        0, cfg.address_lines - 1
+    ));
+    int unsigned part = cfg.parts[lgn_random::range(0, cfg.parts.size()-1)];
+    int unsigned offset;
+    int unsigned len;
+    logic [lgn_pkg::OPC_W-1:0] opcode;
+
+    if (cfg.conflict_sets != 0) begin
+      int unsigned set = cfg.conflict_set_base + lgn_random::range(0, cfg.conflict_sets - 1);
+      line =
+          line_in(lgn_random::range(0, 7), set % sets, lgn_random::range(0, cfg.conflict_tags - 1));
+    end
+    if (cfg.hot_lines != 0 && lgn_random::percent(cfg.hot_percent))
+      line = line_in(0, 5, lgn_random::range(0, cfg.hot_lines - 1));
+
+    if (choice < cfg.read_percent) opcode = lgn_pkg::OPC_READ;
+    else if (choice < cfg.read_percent + cfg.write_percent) opcode = lgn_pkg::OPC_WRITE;
+    else opcode = lgn_pkg::OPC_STASH;
+    if (opcode != lgn_pkg::OPC_READ && !write_allowed(line, port_index, 1))
+      opcode = lgn_pkg::OPC_READ;
+
+    if (opcode == lgn_pkg::OPC_READ) begin
+      if (lgn_random::percent(cfg.two_beat_read_percent)) begin
+        offset = lgn_random::range(0, 31);
+        len = lgn_random::range(32 - offset, 63 - offset);
+      end else begin
+        offset = lgn_random::range(0, 63);
+        len = lgn_random::range(0, (offset < 32 ? 31 : 63) - offset);
+      end
+    end else if (lgn_random::percent(cfg.full_line_percent)) begin
+      offset = 0;
+      len = 63;
+    end else begin
+      offset = lgn_random::range(0, 63);
+      len = lgn_random::range(0, 63 - offset);
+    end
+
+    request = lgn_tb_request::make(opcode, addr_of(line, offset), len, part);
+    if (request.is_write() && !request.full_line()) begin
+      for (int index = 0; index < 64; index++)
+      if (request.strobe[index] && lgn_random::percent(10)) request.strobe[index] = 0;
+    end
+    if (request.is_write() && lgn_random::percent(cfg.poison_percent))
+      request.beat_poison[lgn_random::range(request.first_beat(), request.last_beat())] = 1'b1;
+
+    if (lgn_random::percent(cfg.malformed_percent)) begin
+      case (lgn_random::range(
+          0, 2
+      ))
+        0: request.opcode = 4'(lgn_random::range(3, 15));
+        1: begin
+          request.addr[5:0] = 6'(lgn_random::range(1, 63));
+          request.len = 64 - int'(request.addr[5:0]) +
+              lgn_random::range(0, int'(request.addr[5:0]) - 1);
+        end
+        default: request.part = lgn_random::range(16, 255);
+      endcase
+      request.expect_error = 1'b1;
+    end
+    if (request.is_write() && !request.expect_error) writes_in_flight[line].push_back(request);
+    return request;
+  endfunction
+
+  task traffic_on_port(lgn_traffic_cfg cfg, int unsigned port_index);
+    for (int unsigned count = 0; count < cfg.requests_per_port; count++) begin
+      lgn_tb_request request;
+      while (port[port_index].outstanding_count() + port[port_index].pending.size() >=
+             cfg.max_outstanding)
+      @(posedge clock_vif.clk_i);
+      request = random_request(cfg, port_index);
+      port[port_index].send(request);
+      @(posedge clock_vif.clk_i);
+    end
+  endtask
+
+  task random_traffic(lgn_traffic_cfg cfg);
+    for (int unsigned index = 0; index < lgn_pkg::NUM_PORTS; index++) begin
+      if (cfg.ports[index]) begin
+        automatic int unsigned port_index = index;
+        fork
+          traffic_on_port(cfg, port_index);
+        join_none
+      end
+    end
+    wait fork;
+    wait_ports_idle(drain_limit);
+  endtask
+endclass

@@ -1,0 +1,377 @@
+class lgn_requester;
+  virtual lgn_port_if vif;
+  lgn_ref_model model;
+  int unsigned index;
+
+  // KNOBS
+  int unsigned request_gap_percent = 0;
+  int unsigned response_ready_percent = 100;
+  int unsigned max_outstanding = 32;
+  bit hold_while_owed = 1'b1;
+  bit ignore_grants;  // a faulty port: drops retried requests and never uses its grants
+  longint response_bound_floor = 2000;
+
+  // COUNTERS
+  int unsigned sent;
+  int unsigned accepted;
+  int unsigned retried;
+  int unsigned errors;
+  int unsigned data_beats;
+  int unsigned grants;
+  int unsigned early_grants;  // grants that came before the RETRY they answer
+  int unsigned completed;
+
+  // STATE
+  lgn_tb_request pending[$];
+  lgn_tb_request parked[lgn_pkg::NUM_SLICES][2][$];
+  int unsigned credits[lgn_pkg::NUM_SLICES][2];
+  lgn_tb_request outstanding[int unsigned];
+  lgn_tb_request current;  // request on the request channel
+  int unsigned current_beat;
+  bit current_credited;
+  bit response_open;  // a DATA response is between its first and last beat
+  int unsigned response_rid;
+  bit in_reset;
+  bit stalled;  // held rsp_ready low with a response offered this cycle
+  longint cycle;
+
+  function new(int unsigned index, virtual lgn_port_if vif, lgn_ref_model model);
+    this.index = index;
+    this.vif   = vif;
+    this.model = model;
+    idle_outputs();
+  endfunction
+
+  function void idle_outputs();
+    vif.req_valid = 1'b0;
+    vif.req = '0;
+    vif.rsp_ready = 1'b0;
+  endfunction
+
+  // TEST CALLS
+  function void send(lgn_tb_request request);
+    request.port = index;
+    request.done = 0;
+    if (!request.legal_header()) request.expect_error = 1'b1;
+    pending.push_back(request);
+  endfunction
+
+  task execute(lgn_tb_request request);
+    send(request);
+    while (!request.done) @(posedge vif.clk_i);
+  endtask
+
+  task wait_idle();
+    while (busy()) @(posedge vif.clk_i);
+  endtask
+
+  function bit busy();
+    int unsigned parked_count = 0;
+    foreach (parked[slice, cls]) parked_count += parked[slice][cls].size();
+    return pending.size() != 0 || outstanding.size() != 0 || current != null || parked_count != 0;
+  endfunction
+
+  function int unsigned outstanding_count();
+    return outstanding.size();
+  endfunction
+
+  // Drop everything; the design forgets it too
+  function void reset();
+    foreach (outstanding[rid]) begin
+      outstanding[rid].dropped = 1'b1;
+      outstanding[rid].done = 1'b1;
+      outstanding[rid].done_cycle = cycle;
+    end
+    outstanding.delete();
+    foreach (parked[slice, cls]) begin
+      foreach (parked[slice][cls][position]) begin
+        parked[slice][cls][position].dropped = 1'b1;
+        parked[slice][cls][position].done = 1'b1;
+        parked[slice][cls][position].done_cycle = cycle;
+      end
+      parked[slice][cls].delete();
+      credits[slice][cls] = 0;
+    end
+    if (current != null) begin
+      current.dropped = 1'b1;
+      current.done = 1'b1;
+      current.done_cycle = cycle;
+      current = null;
+    end
+    response_open = 0;
+  endfunction
+
+  // SELECTION
+  function bit rid_free(output int unsigned rid);
+    for (int unsigned attempt = 0; attempt < 256; attempt++) begin
+      int unsigned candidate = lgn_random::range(0, 255);
+      if (!outstanding.exists(candidate)) begin
+        rid = candidate;
+        return 1'b1;
+      end
+    end
+    for (int unsigned candidate = 0; candidate < 256; candidate++) begin
+      if (!outstanding.exists(candidate)) begin
+        rid = candidate;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function bit blocked(lgn_tb_request request);
+    int unsigned slice = request.slice();
+    int unsigned cls = request.cls();
+    if (!hold_while_owed) return 1'b0;
+    return parked[slice][cls].size() != 0;
+  endfunction
+
+  function void pick_next();
+    int unsigned rid;
+    if (outstanding.size() >= max_outstanding) return;
+    if (!rid_free(rid)) return;
+
+    // Resend a retried request once a credit is in hand
+    foreach (parked[slice, cls]) begin
+      if (parked[slice][cls].size() != 0 && credits[slice][cls] != 0) begin
+        credits[slice][cls]--;
+        start(parked[slice][cls].pop_front(), rid, 1'b1);
+        return;
+      end
+    end
+
+    if (!lgn_random::percent(100 - request_gap_percent)) return;
+    foreach (pending[position]) begin
+      if (!blocked(pending[position])) begin
+        lgn_tb_request request = pending[position];
+        pending.delete(position);
+        start(request, rid, request.force_credited);
+        return;
+      end
+    end
+  endfunction
+
+  function void start(lgn_tb_request request, int unsigned rid, bit credited);
+    request.rid = rid;
+    request.credited = credited;
+    current = request;
+    current_beat = request.has_data() ? request.first_beat() : 0;
+    if (request.send_cycle < 0) begin
+      request.send_cycle = cycle;
+      request.stalls_at_send = lgn_report::stall_cycles;
+      model.note_send(request);
+      sent++;
+    end
+    outstanding[rid] = request;
+  endfunction
+
+  function lgn_pkg::lgn_req_t beat_payload();
+    lgn_pkg::lgn_req_t payload = '0;
+    payload.addr = current.addr;
+    payload.len = current.len[lgn_pkg::LEN_W-1:0];
+    payload.opcode = current.opcode;
+    payload.part = current.part[lgn_pkg::PART_ID_W-1:0];
+    payload.rid = current.rid[lgn_pkg::RID_W-1:0];
+    payload.credited = current.credited;
+    if (current.has_data()) begin
+      for (int index = 0; index < 32; index++) begin
+        int unsigned line_byte = current_beat * 32 + index;
+        payload.data[index*8+:8] = current.data[line_byte];
+        payload.strb[index] = current.strobe[line_byte] &&
+            (current.raw_strobes || current.in_range(line_byte));
+      end
+      payload.poison = current.beat_poison[current_beat];
+      payload.last   = current_beat == current.last_beat();
+    end else begin
+      payload.last = 1'b1;
+    end
+    return payload;
+  endfunction
+
+  // CYCLE
+  function void drive();
+    if (in_reset) begin
+      idle_outputs();
+      return;
+    end
+    if (current == null) pick_next();
+    if (current != null) begin
+      vif.req_valid = 1'b1;
+      vif.req = beat_payload();
+    end else begin
+      vif.req_valid = 1'b0;
+      vif.req = '0;
+    end
+    vif.rsp_ready = lgn_random::percent(response_ready_percent);
+  endfunction
+
+  function void sample ();
+    if (in_reset) begin
+      if (vif.req_ready)
+        lgn_report::fail($sformatf("port %0d: request ready high during reset", index));
+      return;
+    end
+
+    // Grants
+    for (int bit_index = 0; bit_index < lgn_pkg::GRANT_W; bit_index++) begin
+      if (vif.grant[bit_index]) begin
+        if (!ignore_grants) credits[bit_index/2][bit_index%2]++;
+        if (parked[bit_index/2][bit_index%2].size() == 0) early_grants++;
+        grants++;
+      end
+    end
+
+    // Request beat
+    if (vif.req_valid && vif.req_ready) begin
+      if (current_beat == current.first_beat() || !current.has_data()) current.accept_cycle = cycle;
+      if (vif.req.last) begin
+        current = null;
+      end else begin
+        current_beat++;
+      end
+    end
+
+    if (vif.rsp_valid && vif.rsp_ready) take_response(vif.rsp);
+    if (vif.rsp_valid && !vif.rsp_ready) stalled = 1'b1;
+
+    if (cycle % 256 == 0) check_bound();
+  endfunction
+
+  // The specification's bound, 64 (2L + 128) + S, from the first offer of the request
+  function longint bound_for(lgn_tb_request request);
+    longint bound = 64 * (2 * lgn_report::latency_bound + 128) +
+        (lgn_report::stall_cycles - request.stalls_at_send);
+    return (bound < response_bound_floor) ? response_bound_floor : bound;
+  endfunction
+
+  function void check_bound();
+    foreach (outstanding[rid]) begin
+      if (cycle - outstanding[rid].send_cycle > bound_for(outstanding[rid])) begin
+        lgn_report::fail($sformatf(
+                         "%s: no response within %0d cycles",
+                         outstanding[rid].describe(),
+                         bound_for(
+                             outstanding[rid]
+                         )
+                         ));
+        outstanding[rid].done = 1'b1;
+        outstanding[rid].dropped = 1'b1;
+        outstanding.delete(rid);
+        break;
+      end
+    end
+    foreach (parked[slice, cls]) begin
+      if (parked[slice][cls].size() != 0 && cycle - parked[slice][cls][0].send_cycle > bound_for(
+              parked[slice][cls][0]
+          )) begin
+        lgn_report::fail($sformatf(
+                         "%s: retried and never granted within %0d cycles",
+                         parked[slice][cls][0].describe(),
+                         bound_for(
+                             parked[slice][cls][0]
+                         )
+                         ));
+        parked[slice][cls][0].done = 1'b1;
+        parked[slice][cls][0].dropped = 1'b1;
+        void'(parked[slice][cls].pop_front());
+      end
+    end
+  endfunction
+
+  function void take_response(lgn_pkg::lgn_rsp_t rsp);
+    lgn_tb_request request;
+    int unsigned   rid = int'(rsp.rid);
+    if (response_open && rid != response_rid) begin
+      lgn_report::fail($sformatf(
+                       "port %0d: rid %0d interleaved into the DATA response of rid %0d",
+                       index,
+                       rid,
+                       response_rid
+                       ));
+    end
+    if (!outstanding.exists(rid)) begin
+      lgn_report::fail($sformatf(
+                       "port %0d: %s response for rid %0d, which is not outstanding",
+                       index,
+                       rsp.rtype.name(),
+                       rid
+                       ));
+      return;
+    end
+    request = outstanding[rid];
+    if (request.first_beat_cycle < 0) request.first_beat_cycle = cycle;
+
+    case (rsp.rtype)
+      lgn_pkg::RSP_RETRY: begin
+        check_single(request, rsp);
+        if (int'(rsp.slice) != request.slice() || int'(rsp.cls) != request.cls())
+          lgn_report::fail(
+              $sformatf(
+              "%s: RETRY names slice %0d class %0d", request.describe(), rsp.slice, rsp.cls));
+        if (request.credited)
+          lgn_report::fail($sformatf("%s: credited request was retried", request.describe()));
+        retried++;
+        request.retries++;
+        request.first_beat_cycle = -1;
+        outstanding.delete(rid);
+        if (request.expect_error) begin
+          request.rtype = rsp.rtype;
+          finish(request);
+        end else if (ignore_grants) begin
+          request.rtype = rsp.rtype;
+          request.dropped = 1'b1;
+          request.done = 1'b1;
+          request.done_cycle = cycle;
+        end else begin
+          parked[request.slice()][request.cls()].push_back(request);
+        end
+      end
+      lgn_pkg::RSP_DATA: begin
+        int unsigned beat = request.first_beat() + request.beats_received;
+        if (request.is_write() || request.expect_error || beat > request.last_beat()) begin
+          lgn_report::fail($sformatf("%s: unexpected DATA beat", request.describe()));
+          outstanding.delete(rid);
+          return;
+        end
+        for (int index = 0; index < 32; index++)
+        request.rdata[beat*32+index] = rsp.data[index*8+:8];
+        request.rpoison[beat] = rsp.poison;
+        request.beats_received++;
+        data_beats++;
+        if (rsp.last != (beat == request.last_beat()))
+          lgn_report::fail($sformatf(
+                           "%s: last flag %0b on beat %0d", request.describe(), rsp.last, beat));
+        response_open = !rsp.last;
+        response_rid  = rid;
+        if (rsp.last) begin
+          request.rtype = lgn_pkg::RSP_DATA;
+          finish(request);
+        end
+      end
+      default: begin
+        check_single(request, rsp);
+        if (request.beats_received != 0)
+          lgn_report::fail($sformatf("%s: %s after DATA beats", request.describe(), rsp.rtype.name()
+                           ));
+        if (rsp.rtype == lgn_pkg::RSP_ERROR) errors++;
+        request.rtype = rsp.rtype;
+        finish(request);
+      end
+    endcase
+  endfunction
+
+  function void check_single(lgn_tb_request request, lgn_pkg::lgn_rsp_t rsp);
+    if (!rsp.last)
+      lgn_report::fail($sformatf("%s: %s without last", request.describe(), rsp.rtype.name()));
+    response_open = 0;
+  endfunction
+
+  function void finish(lgn_tb_request request);
+    outstanding.delete(request.rid);
+    request.done_cycle = cycle;
+    request.done = 1'b1;
+    if (request.rtype != lgn_pkg::RSP_RETRY) accepted++;
+    completed++;
+    model.complete(request);
+  endfunction
+endclass

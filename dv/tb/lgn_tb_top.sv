@@ -1,0 +1,150 @@
+module lgn_tb_top;
+  import lgn_pkg::*;
+  import lgn_tb_pkg::*;
+  import lgn_tests_pkg::*;
+
+  parameter int unsigned SETS = 512;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // INTERFACES
+  lgn_clock_if clock_if (.clk_i(clk));
+  lgn_port_if port_if[NUM_PORTS] (.clk_i(clk));
+  lgn_axi_if axi_if[NUM_SLICES] (.clk_i(clk));
+  lgn_apb_if apb_if (.clk_i(clk));
+
+  virtual lgn_port_if port_vif[NUM_PORTS];
+  virtual lgn_axi_if axi_vif[NUM_SLICES];
+
+  // DESIGN PORTS
+  logic [NUM_PORTS-1:0] port_llc_req_valid;
+  logic [NUM_PORTS-1:0] llc_port_req_ready;
+  lgn_req_t [NUM_PORTS-1:0] port_llc_req;
+  logic [NUM_PORTS-1:0] llc_port_rsp_valid;
+  logic [NUM_PORTS-1:0] port_llc_rsp_ready;
+  lgn_rsp_t [NUM_PORTS-1:0] llc_port_rsp;
+  logic [NUM_PORTS-1:0][GRANT_W-1:0] llc_port_grant;
+
+  logic [NUM_SLICES-1:0] llc_mem_ar_valid;
+  logic [NUM_SLICES-1:0] mem_llc_ar_ready;
+  lgn_axi_ax_t [NUM_SLICES-1:0] llc_mem_ar;
+  logic [NUM_SLICES-1:0] llc_mem_aw_valid;
+  logic [NUM_SLICES-1:0] mem_llc_aw_ready;
+  lgn_axi_ax_t [NUM_SLICES-1:0] llc_mem_aw;
+  logic [NUM_SLICES-1:0] llc_mem_w_valid;
+  logic [NUM_SLICES-1:0] mem_llc_w_ready;
+  lgn_axi_w_t [NUM_SLICES-1:0] llc_mem_w;
+  logic [NUM_SLICES-1:0] mem_llc_r_valid;
+  logic [NUM_SLICES-1:0] llc_mem_r_ready;
+  lgn_axi_r_t [NUM_SLICES-1:0] mem_llc_r;
+  logic [NUM_SLICES-1:0] mem_llc_b_valid;
+  logic [NUM_SLICES-1:0] llc_mem_b_ready;
+  lgn_axi_b_t [NUM_SLICES-1:0] mem_llc_b;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign port_llc_req_valid[p] = port_if[p].req_valid;
+    assign port_llc_req[p] = port_if[p].req;
+    assign port_if[p].req_ready = llc_port_req_ready[p];
+    assign port_if[p].rsp_valid = llc_port_rsp_valid[p];
+    assign port_if[p].rsp = llc_port_rsp[p];
+    assign port_llc_rsp_ready[p] = port_if[p].rsp_ready;
+    assign port_if[p].grant = llc_port_grant[p];
+    initial port_vif[p] = port_if[p];
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    assign axi_if[s].ar_valid = llc_mem_ar_valid[s];
+    assign axi_if[s].ar = llc_mem_ar[s];
+    assign mem_llc_ar_ready[s] = axi_if[s].ar_ready;
+    assign axi_if[s].aw_valid = llc_mem_aw_valid[s];
+    assign axi_if[s].aw = llc_mem_aw[s];
+    assign mem_llc_aw_ready[s] = axi_if[s].aw_ready;
+    assign axi_if[s].w_valid = llc_mem_w_valid[s];
+    assign axi_if[s].w = llc_mem_w[s];
+    assign mem_llc_w_ready[s] = axi_if[s].w_ready;
+    assign mem_llc_r_valid[s] = axi_if[s].r_valid;
+    assign mem_llc_r[s] = axi_if[s].r;
+    assign axi_if[s].r_ready = llc_mem_r_ready[s];
+    assign mem_llc_b_valid[s] = axi_if[s].b_valid;
+    assign mem_llc_b[s] = axi_if[s].b;
+    assign axi_if[s].b_ready = llc_mem_b_ready[s];
+    initial axi_vif[s] = axi_if[s];
+  end
+
+  // DESIGN
+  lgn_llc #(
+      .SETS(SETS)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (clock_if.rst_n),
+      .port_llc_req_valid_i(port_llc_req_valid),
+      .llc_port_req_ready_o(llc_port_req_ready),
+      .port_llc_req_i      (port_llc_req),
+      .llc_port_rsp_valid_o(llc_port_rsp_valid),
+      .port_llc_rsp_ready_i(port_llc_rsp_ready),
+      .llc_port_rsp_o      (llc_port_rsp),
+      .llc_port_grant_o    (llc_port_grant),
+      .llc_mem_ar_valid_o  (llc_mem_ar_valid),
+      .mem_llc_ar_ready_i  (mem_llc_ar_ready),
+      .llc_mem_ar_o        (llc_mem_ar),
+      .llc_mem_aw_valid_o  (llc_mem_aw_valid),
+      .mem_llc_aw_ready_i  (mem_llc_aw_ready),
+      .llc_mem_aw_o        (llc_mem_aw),
+      .llc_mem_w_valid_o   (llc_mem_w_valid),
+      .mem_llc_w_ready_i   (mem_llc_w_ready),
+      .llc_mem_w_o         (llc_mem_w),
+      .mem_llc_r_valid_i   (mem_llc_r_valid),
+      .llc_mem_r_ready_o   (llc_mem_r_ready),
+      .mem_llc_r_i         (mem_llc_r),
+      .mem_llc_b_valid_i   (mem_llc_b_valid),
+      .llc_mem_b_ready_o   (llc_mem_b_ready),
+      .mem_llc_b_i         (mem_llc_b),
+      .apb_llc_psel_i      (apb_if.psel),
+      .apb_llc_penable_i   (apb_if.penable),
+      .apb_llc_pwrite_i    (apb_if.pwrite),
+      .apb_llc_paddr_i     (apb_if.paddr),
+      .apb_llc_pwdata_i    (apb_if.pwdata),
+      .apb_llc_pstrb_i     (apb_if.pstrb),
+      .apb_llc_pprot_i     (apb_if.pprot),
+      .llc_apb_pready_o    (apb_if.pready),
+      .llc_apb_prdata_o    (apb_if.prdata),
+      .llc_apb_pslverr_o   (apb_if.pslverr),
+      .llc_irq_error_o     (apb_if.irq_error),
+      .llc_irq_maint_o     (apb_if.irq_maint)
+  );
+
+  // TEST
+  initial begin
+    string test_name;
+    int unsigned seed;
+    longint unsigned limit;
+    lgn_env env;
+    lgn_test test;
+
+    clock_if.rst_n = 1'b0;
+    seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
+    void'($value$plusargs("SEED=%d", seed));
+    lgn_random::seed(seed);
+    #1;
+    env = new(SETS, seed, clock_if, port_vif, axi_vif, apb_if);
+    if ($value$plusargs("CYCLE_LIMIT=%d", limit)) env.cycle_limit = limit;
+    if ($test$plusargs("VERBOSE")) lgn_report::verbosity = 1;
+    test = lgn_select_test(test_name);
+    if (test == null) begin
+      $display("TEST FAILED: unknown test '%s'", test_name);
+      $finish;
+    end
+    test.env = env;
+    $display("INFO: test %s seed %0d sets %0d", test_name, seed, SETS);
+    fork
+      env.run_clock();
+    join_none
+    test.run();
+    env.finish();
+    if (lgn_report::failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %s", lgn_report::first_reason);
+    $finish;
+  end
+endmodule

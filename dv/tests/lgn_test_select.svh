@@ -1,0 +1,56 @@
+function automatic lgn_test lgn_select_test(string name);
+  lgn_test_smoke smoke;
+  lgn_test_random random;
+  lgn_test_exact exact;
+  lgn_test_protocol protocol;
+  lgn_test_hazard hazard;
+  lgn_test_ecc ecc;
+  lgn_test_config config_test;
+  lgn_test_credit credit;
+  lgn_test test = null;
+  case (name)
+    "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
+        "smoke_partial_write", "smoke_two_beat_read": begin
+      smoke = new(name, name.substr(6, name.len() - 1));
+      test  = smoke;
+    end
+    "rand_mix", "rand_backpressure", "rand_dirty_evict", "rand_flush", "rand_hot_lines",
+        "rand_poison", "rand_malformed", "rand_axi_reorder", "rand_axi_interleave",
+        "rand_axi_in_order", "rand_axi_errors", "rand_axi_stray", "rand_reset", "rand_long": begin
+      random = new(name, name.substr(5, name.len() - 1));
+      test   = random;
+    end
+    "exact_access", "exact_miss", "exact_masks", "exact_quota", "exact_pause": begin
+      exact = new(name, name.substr(6, name.len() - 1));
+      test  = exact;
+    end
+    "retry_credit", "retry_one_set", "faulty_port", "malformed", "reset_first_cycle",
+        "apb_registers": begin
+      protocol = new(name, name);
+      test = protocol;
+    end
+    "writeback_hit", "chains", "chains_evict", "same_cycle_miss", "hot_line", "one_way_wait",
+        "flush_under_misses", "invalidate_under_misses", "maint_scopes": begin
+      hazard = new(name, name);
+      test   = hazard;
+    end
+    "ecc_single_bit_race", "ecc_double_bit_partial_write", "ecc_poison_flip",
+        "ecc_tag_double_busy", "ecc_tag_double_occupancy": begin
+      ecc  = new(name, name.substr(4, name.len() - 1));
+      test = ecc;
+    end
+    "waymask_dirty", "quota_occupancy", "stash_enable": begin
+      config_test = new(name, name);
+      test = config_test;
+    end
+    "credit_other_class", "credit_grant_timeout", "credit_grant_before_retry": begin
+      credit = new(name, name.substr(7, name.len() - 1));
+      test   = credit;
+    end
+    default: test = null;
+  endcase
+`ifdef LGN_PERF_TESTS
+  if (test == null) test = lgn_select_perf_test(name);
+`endif
+  return test;
+endfunction

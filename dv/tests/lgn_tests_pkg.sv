@@ -1,0 +1,17 @@
+package lgn_tests_pkg;
+  import lgn_pkg::*;
+  import lgn_tb_pkg::*;
+
+  `include "lgn_test_smoke.svh"
+  `include "lgn_test_random.svh"
+  `include "lgn_test_exact.svh"
+  `include "lgn_test_protocol.svh"
+  `include "lgn_test_hazard.svh"
+  `include "lgn_test_ecc.svh"
+  `include "lgn_test_config.svh"
+  `include "lgn_test_credit.svh"
+`ifdef LGN_PERF_TESTS
+  `include "perf/lgn_perf_select.svh"
+`endif
+  `include "lgn_test_select.svh"
+endpackage

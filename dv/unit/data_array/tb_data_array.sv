@@ -1,0 +1,699 @@
+// Testbench of the data array against a beat-level model of the array contents.
+module tb_data_array;
+  import lgn_pkg::*;
+
+  localparam int unsigned SETS = 16;
+  localparam int unsigned SET_BITS = $clog2(SETS);
+  localparam int unsigned USED_SETS = 4;
+  localparam int unsigned USED_WAYS = 4;
+  localparam int unsigned TP_DELAY = 4;  // T0 to T4
+  localparam int unsigned SEED = 7;
+
+  logic clk_i = 1'b0;
+  logic rst_ni;
+
+  always #5 clk_i = !clk_i;
+
+  // DUT PORTS
+  logic                           tp_da_req_valid_i;
+  lgn_da_req_t                    tp_da_req_i;
+  logic                           da_tp_full_o;
+  logic                           trk_da_req_valid_i;
+  logic                           da_trk_req_ready_o;
+  lgn_da_req_t                    trk_da_req_i;
+  logic                           mt_da_req_valid_i;
+  logic                           da_mt_req_ready_o;
+  lgn_da_req_t                    mt_da_req_i;
+  logic                           da_mt_done_valid_o;
+  logic                           da_lbuf_rd_valid_o;
+  logic                           lbuf_da_rd_ready_i;
+  lgn_lbuf_rd_t                   da_lbuf_rd_o;
+  logic                           lbuf_da_rd_valid_i;
+  lgn_lbuf_beat_t                 lbuf_da_rd_i;
+  logic                           da_lbuf_vic_valid_o;
+  lgn_vic_beat_t                  da_lbuf_vic_o;
+  logic                           da_rsp_valid_o;
+  lgn_slice_rsp_t                 da_rsp_o;
+  logic           [NUM_BANKS-1:0] da_trk_done_valid_o;
+  lgn_da_done_t   [NUM_BANKS-1:0] da_trk_done_o;
+  lgn_err_evt_t                   da_err_o;
+
+  lgn_data_array #(
+      .SETS    (SETS),
+      .SLICE_ID(0)
+  ) u_dut (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .tp_da_req_valid_i  (tp_da_req_valid_i),
+      .tp_da_req_i        (tp_da_req_i),
+      .da_tp_full_o       (da_tp_full_o),
+      .trk_da_req_valid_i (trk_da_req_valid_i),
+      .da_trk_req_ready_o (da_trk_req_ready_o),
+      .trk_da_req_i       (trk_da_req_i),
+      .mt_da_req_valid_i  (mt_da_req_valid_i),
+      .da_mt_req_ready_o  (da_mt_req_ready_o),
+      .mt_da_req_i        (mt_da_req_i),
+      .da_mt_done_valid_o (da_mt_done_valid_o),
+      .da_lbuf_rd_valid_o (da_lbuf_rd_valid_o),
+      .lbuf_da_rd_ready_i (lbuf_da_rd_ready_i),
+      .da_lbuf_rd_o       (da_lbuf_rd_o),
+      .lbuf_da_rd_valid_i (lbuf_da_rd_valid_i),
+      .lbuf_da_rd_i       (lbuf_da_rd_i),
+      .da_lbuf_vic_valid_o(da_lbuf_vic_valid_o),
+      .da_lbuf_vic_o      (da_lbuf_vic_o),
+      .da_rsp_valid_o     (da_rsp_valid_o),
+      .da_rsp_o           (da_rsp_o),
+      .da_trk_done_valid_o(da_trk_done_valid_o),
+      .da_trk_done_o      (da_trk_done_o),
+      .da_err_o           (da_err_o)
+  );
+
+  // MODEL STATE
+  typedef logic [WORDS_PER_BEAT-1:0][WORD_W-1:0] beat_data_t;
+
+  typedef struct {
+    beat_data_t data;
+    logic [WORDS_PER_BEAT-1:0] poisoned;
+    int unsigned flips[WORDS_PER_BEAT];  // injected and not yet seen by a read
+  } entry_t;
+
+  typedef struct {
+    logic [PORT_W-1:0] port;
+    logic [RID_W-1:0] rid;
+    beat_data_t data;
+    logic [WORDS_PER_BEAT-1:0] poisoned;
+    logic last;
+  } rsp_exp_t;
+
+  typedef struct {
+    lgn_da_op_e  op;
+    int unsigned beats_left;
+  } trk_use_t;
+
+  entry_t array_model[SETS][NUM_WAYS][NUM_BEATS];
+  logic known[SETS][NUM_WAYS];
+
+  // Request lines in the line buffer model
+  beat_data_t line_data[NUM_TRK][NUM_BEATS];
+  logic [STRB_W-1:0] line_strb[NUM_TRK][NUM_BEATS];
+  logic line_poison[NUM_TRK][NUM_BEATS];
+
+  trk_use_t trk_use[NUM_TRK];
+  logic trk_busy[NUM_TRK];
+  rsp_exp_t rsp_exp[$];
+  beat_data_t vic_exp_data[NUM_TRK][NUM_BEATS];
+  logic [WORDS_PER_BEAT-1:0] vic_exp_poisoned[NUM_TRK][NUM_BEATS];
+  logic vic_exp_valid[NUM_TRK][NUM_BEATS];
+  int unsigned err_exp[logic [ERR_INFO_W+4:0]];  // keyed by {code, info}
+  int unsigned scrub_pending;
+
+  // TAG PIPELINE DELAY LINE
+  lgn_da_req_t tp_pipe[TP_DELAY];
+  logic tp_pipe_valid[TP_DELAY];
+
+  // LINE BUFFER RETURN QUEUE
+  typedef struct {
+    longint unsigned   due;
+    logic [TRK_W-1:0]  trk;
+    logic [BEAT_W-1:0] beat;
+  } lbuf_ret_t;
+  lbuf_ret_t lbuf_ret[$];
+
+  // STATISTICS
+  longint unsigned cycle;
+  int unsigned errors;
+  int unsigned rsp_beats;
+  int unsigned vic_beats;
+  int unsigned done_events;
+  int unsigned err_events;
+  int unsigned ops_tp;
+  int unsigned ops_trk;
+  int unsigned ops_mt;
+
+  // KNOBS
+  int unsigned tp_rate;  // percent of cycles with a T0 issue
+  int unsigned trk_rate;
+  int unsigned mt_rate;
+  int unsigned lbuf_ready_rate;
+  logic tp_hits_only;
+  logic tp_pair_mode;  // two-beat hits every other cycle, victims between
+  logic tp_enable;
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors <= 20) $display("FAIL @%0d: %s", cycle, msg);
+  endfunction
+
+  function automatic int unsigned rand_below(input int unsigned limit);
+    return $urandom % limit;
+  endfunction
+
+  function automatic beat_data_t rand_beat();
+    beat_data_t value;
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      value[word] = {$urandom, $urandom};
+    end
+    return value;
+  endfunction
+
+  function automatic int free_trk();
+    int start;
+    start = int'(rand_below(NUM_TRK));
+    for (int i = 0; i < int'(NUM_TRK); i++) begin
+      int trk;
+      trk = (start + i) % int'(NUM_TRK);
+      if (!trk_busy[trk]) return trk;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [NUM_BEATS-1:0] rand_beats();
+    int unsigned pick;
+    pick = rand_below(3);
+    if (pick == 0) return 2'b01;
+    if (pick == 1) return 2'b10;
+    return 2'b11;
+  endfunction
+
+  function automatic int unsigned popcount2(input logic [NUM_BEATS-1:0] beats);
+    return int'(beats[0]) + int'(beats[1]);
+  endfunction
+
+  function automatic void expect_err(input lgn_err_code_e code, input int unsigned set,
+                                     input int unsigned way);
+    logic [ERR_INFO_W+4:0] key;
+    key = {code, ERR_INFO_W'({SET_BITS'(set), WAY_W'(way)})};
+    if (err_exp.exists(key)) err_exp[key]++;
+    else err_exp[key] = 1;
+  endfunction
+
+  // A read of one beat as the array performs it: pending flips are found, logged once,
+  // corrected, and an uncorrectable word turns poisoned.
+  function automatic void read_beat(input int unsigned set, input int unsigned way,
+                                    input int unsigned beat);
+    logic any_ce;
+    logic any_ue;
+    any_ce = 1'b0;
+    any_ue = 1'b0;
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      int unsigned flips;
+      flips = array_model[set][way][beat].flips[word];
+      if (flips == 1 && !array_model[set][way][beat].poisoned[word]) any_ce = 1'b1;
+      if (flips >= 2 || (flips == 1 && array_model[set][way][beat].poisoned[word])) begin
+        any_ue = 1'b1;
+        array_model[set][way][beat].poisoned[word] = 1'b1;
+      end
+      array_model[set][way][beat].flips[word] = 0;
+    end
+    if (any_ue) expect_err(ERR_DATA_UE, set, way);
+    else if (any_ce) expect_err(ERR_DATA_CE, set, way);
+  endfunction
+
+  function automatic void fill_beat(input int unsigned set, input int unsigned way,
+                                    input int unsigned beat, input int unsigned trk);
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      array_model[set][way][beat].flips[word] = 0;
+      array_model[set][way][beat].poisoned[word] = line_poison[trk][beat];
+    end
+    array_model[set][way][beat].data = line_data[trk][beat];
+  endfunction
+
+  function automatic void merge_beat(input int unsigned set, input int unsigned way,
+                                     input int unsigned beat, input int unsigned trk);
+    read_beat(set, way, beat);
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      logic [7:0] strobes;
+      strobes = line_strb[trk][beat][word*8+:8];
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
+        if (strobes[byte_index]) begin
+          array_model[set][way][beat].data[word][byte_index*8+:8] =
+              line_data[trk][beat][word][byte_index*8+:8];
+        end
+      end
+      array_model[set][way][beat].poisoned[word] =
+          (array_model[set][way][beat].poisoned[word] && !(&strobes)) ||
+          (line_poison[trk][beat] && |strobes);
+    end
+  endfunction
+
+  function automatic void prepare_line(input int unsigned trk, input logic full);
+    for (int beat = 0; beat < NUM_BEATS; beat++) begin
+      line_data[trk][beat]   = rand_beat();
+      line_strb[trk][beat]   = full ? '1 : {$urandom};
+      line_poison[trk][beat] = rand_below(100) < 3;
+    end
+  endfunction
+
+  // Apply one accepted op to the model in arrival order
+  function automatic void apply_op(input lgn_da_req_t req);
+    int unsigned set;
+    int unsigned way;
+    set = int'(req.line[SET_BITS-1:0]);
+    way = int'(req.way);
+    // Scrubs carry no tracker, so they leave the tracker bookkeeping alone
+    if (req.op == DA_RD_SCRUB) begin
+      scrub_pending += popcount2(req.beats);
+    end else begin
+      trk_busy[req.trk] = 1'b1;
+      trk_use[req.trk].op = req.op;
+      trk_use[req.trk].beats_left = popcount2(req.beats);
+    end
+    for (int beat = 0; beat < NUM_BEATS; beat++) begin
+      if (!req.beats[beat]) continue;
+      unique case (req.op)
+        DA_RD_HIT: begin
+          rsp_exp_t exp;
+          read_beat(set, way, beat);
+          exp.port = req.port;
+          exp.rid = req.rid;
+          exp.data = array_model[set][way][beat].data;
+          exp.poisoned = array_model[set][way][beat].poisoned;
+          exp.last = beat == 1 || !req.beats[1];
+          rsp_exp.push_back(exp);
+        end
+        DA_RD_VICTIM: begin
+          read_beat(set, way, beat);
+          vic_exp_data[req.trk][beat] = array_model[set][way][beat].data;
+          vic_exp_poisoned[req.trk][beat] = array_model[set][way][beat].poisoned;
+          vic_exp_valid[req.trk][beat] = 1'b1;
+        end
+        DA_RD_SCRUB: read_beat(set, way, beat);
+        DA_WR_HIT: merge_beat(set, way, beat, req.trk);
+        DA_WR_FILL: fill_beat(set, way, beat, req.trk);
+        default: fail("bad op in model");
+      endcase
+    end
+  endfunction
+
+  function automatic lgn_da_req_t make_req(input lgn_da_op_e op, input int trk);
+    lgn_da_req_t req;
+    req = '0;
+    req.op = op;
+    req.line = LINE_ADDR_W'(rand_below(USED_SETS));
+    req.way = WAY_W'(rand_below(USED_WAYS));
+    req.trk = TRK_W'(trk);
+    req.port = PORT_W'(rand_below(NUM_PORTS));
+    req.rid = RID_W'($urandom);
+    unique case (op)
+      DA_RD_VICTIM, DA_WR_FILL: req.beats = 2'b11;
+      DA_RD_SCRUB: req.beats = rand_below(2) == 0 ? 2'b01 : 2'b10;
+      default: req.beats = rand_beats();
+    endcase
+    return req;
+  endfunction
+
+  // OUTPUT CHECKS
+  function automatic void check_outputs();
+    if (da_rsp_valid_o) begin
+      rsp_beats++;
+      if (rsp_exp.size() == 0) begin
+        fail("unexpected read hit beat");
+      end else begin
+        rsp_exp_t exp;
+        exp = rsp_exp.pop_front();
+        if (da_rsp_o.port != exp.port || da_rsp_o.rsp.rid != exp.rid ||
+            da_rsp_o.rsp.last != exp.last || da_rsp_o.rsp.rtype != RSP_DATA ||
+            da_rsp_o.rsp.poison != |exp.poisoned) begin
+          fail($sformatf(
+               "hit beat header port %0d/%0d rid %0h/%0h last %0b/%0b poison %0b/%0b",
+               da_rsp_o.port,
+               exp.port,
+               da_rsp_o.rsp.rid,
+               exp.rid,
+               da_rsp_o.rsp.last,
+               exp.last,
+               da_rsp_o.rsp.poison,
+               |exp.poisoned
+               ));
+        end
+        for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+          if (!exp.poisoned[word] && da_rsp_o.rsp.data[word*WORD_W+:WORD_W] != exp.data[word]) begin
+            fail($sformatf(
+                 "hit beat word %0d data %h expected %h",
+                 word,
+                 da_rsp_o.rsp.data[word*WORD_W+:WORD_W],
+                 exp.data[word]
+                 ));
+          end
+        end
+      end
+    end
+
+    if (da_lbuf_vic_valid_o) begin
+      int unsigned trk;
+      int unsigned beat;
+      trk  = da_lbuf_vic_o.trk;
+      beat = da_lbuf_vic_o.beat;
+      vic_beats++;
+      if (!vic_exp_valid[trk][beat]) begin
+        fail($sformatf("unexpected victim beat trk %0d beat %0d", trk, beat));
+      end else begin
+        vic_exp_valid[trk][beat] = 1'b0;
+        if (da_lbuf_vic_o.poison != |vic_exp_poisoned[trk][beat]) fail("victim poison");
+        for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+          if (!vic_exp_poisoned[trk][beat][word] &&
+              da_lbuf_vic_o.data[word*WORD_W+:WORD_W] != vic_exp_data[trk][beat][word]) begin
+            fail($sformatf("victim trk %0d beat %0d word %0d data", trk, beat, word));
+          end
+        end
+      end
+    end
+
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (da_trk_done_valid_o[bank]) begin
+        int unsigned trk;
+        trk = da_trk_done_o[bank].trk;
+        done_events++;
+        if (!trk_busy[trk] || trk_use[trk].op != da_trk_done_o[bank].op ||
+            int'(da_trk_done_o[bank].beat) != bank / 2) begin
+          fail($sformatf(
+               "unexpected done bank %0d trk %0d op %0d", bank, trk, da_trk_done_o[bank].op));
+        end else begin
+          trk_use[trk].beats_left--;
+          if (trk_use[trk].beats_left == 0) trk_busy[trk] = 1'b0;
+        end
+      end
+    end
+
+    if (da_mt_done_valid_o) begin
+      if (scrub_pending == 0) fail("unexpected scrub done");
+      else scrub_pending--;
+    end
+
+    if (da_err_o.valid) begin
+      logic [ERR_INFO_W+4:0] key;
+      key = {da_err_o.code, da_err_o.info};
+      err_events++;
+      if (!err_exp.exists(key) || err_exp[key] == 0) begin
+        fail($sformatf("unexpected error code %0d info %0h", da_err_o.code, da_err_o.info));
+      end else begin
+        err_exp[key]--;
+        if (err_exp[key] == 0) err_exp.delete(key);
+      end
+    end
+  endfunction
+
+  // DRIVERS
+  lgn_da_req_t trk_req_q;
+  logic trk_req_valid_q;
+  lgn_da_req_t mt_req_q;
+  logic mt_req_valid_q;
+  logic tp_pair_phase;
+
+  task automatic step();
+    lgn_da_req_t tp_new;
+    logic tp_new_valid;
+
+    @(negedge clk_i);
+    cycle++;
+
+    // Tag pipeline: the op chosen at T0 reaches the array at T4
+    tp_da_req_valid_i = tp_pipe_valid[TP_DELAY-1];
+    tp_da_req_i = tp_pipe[TP_DELAY-1];
+    for (int stage = TP_DELAY - 1; stage > 0; stage--) begin
+      tp_pipe[stage] = tp_pipe[stage-1];
+      tp_pipe_valid[stage] = tp_pipe_valid[stage-1];
+    end
+    tp_new_valid = 1'b0;
+    tp_new = '0;
+    tp_pair_phase = !tp_pair_phase;
+    if (tp_enable && !da_tp_full_o && rand_below(100) < tp_rate) begin
+      int trk;
+      lgn_da_op_e op;
+      trk = free_trk();
+      if (tp_pair_mode) op = tp_pair_phase ? DA_RD_HIT : DA_RD_VICTIM;
+      else if (tp_hits_only) op = DA_RD_HIT;
+      else begin
+        int unsigned pick;
+        pick = rand_below(4);
+        if (pick < 2) op = DA_RD_HIT;
+        else if (pick == 2) op = DA_RD_VICTIM;
+        else op = DA_WR_HIT;
+      end
+      if (trk >= 0) begin
+        tp_new = make_req(op, trk);
+        if (tp_pair_mode && op == DA_RD_HIT) tp_new.beats = 2'b11;
+        if (op == DA_WR_HIT) prepare_line(trk, 1'b0);
+        tp_new_valid = 1'b1;
+        trk_busy[trk] = 1'b1;  // reserved from T0
+        trk_use[trk].op = op;
+        trk_use[trk].beats_left = 99;
+      end
+    end
+    tp_pipe[0] = tp_new;
+    tp_pipe_valid[0] = tp_new_valid;
+
+    // Trackers: fills hold until accepted
+    if (!trk_req_valid_q && rand_below(100) < trk_rate) begin
+      int trk;
+      trk = free_trk();
+      if (trk >= 0) begin
+        trk_req_q = make_req(DA_WR_FILL, trk);
+        prepare_line(trk, 1'b1);
+        trk_busy[trk] = 1'b1;
+        trk_use[trk].op = DA_WR_FILL;
+        trk_use[trk].beats_left = 99;
+        trk_req_valid_q = 1'b1;
+      end
+    end
+    trk_da_req_valid_i = trk_req_valid_q;
+    trk_da_req_i = trk_req_q;
+
+    // Maintenance: scrubs hold until accepted
+    // One scrub at a time, as the maintenance engine sends them
+    if (!mt_req_valid_q && scrub_pending == 0 && rand_below(100) < mt_rate) begin
+      mt_req_q = make_req(DA_RD_SCRUB, 0);
+      mt_req_valid_q = 1'b1;
+    end
+    mt_da_req_valid_i = mt_req_valid_q;
+    mt_da_req_i = mt_req_q;
+
+    // Line buffer: in-order returns after a random delay
+    lbuf_da_rd_ready_i = rand_below(100) < lbuf_ready_rate;
+    lbuf_da_rd_valid_i = 1'b0;
+    lbuf_da_rd_i = '0;
+    if (lbuf_ret.size() > 0 && lbuf_ret[0].due <= cycle) begin
+      lbuf_ret_t ret;
+      ret = lbuf_ret.pop_front();
+      lbuf_da_rd_valid_i = 1'b1;
+      lbuf_da_rd_i.data = line_data[ret.trk][ret.beat];
+      lbuf_da_rd_i.strb = line_strb[ret.trk][ret.beat];
+      lbuf_da_rd_i.poison = line_poison[ret.trk][ret.beat];
+    end
+
+    #1;
+
+    // Handshakes of the coming edge, in arrival order: tag pipeline first
+    if (tp_da_req_valid_i) begin
+      apply_op(tp_da_req_i);
+      ops_tp++;
+    end
+    if (trk_da_req_valid_i && da_trk_req_ready_o) begin
+      apply_op(trk_da_req_i);
+      trk_req_valid_q = 1'b0;
+      ops_trk++;
+    end
+    if (mt_da_req_valid_i && da_mt_req_ready_o) begin
+      apply_op(mt_da_req_i);
+      mt_req_valid_q = 1'b0;
+      ops_mt++;
+    end
+    if (da_lbuf_rd_valid_o && lbuf_da_rd_ready_i) begin
+      lbuf_ret_t ret;
+      longint unsigned due;
+      due = cycle + 1 + rand_below(4);
+      if (lbuf_ret.size() > 0 && lbuf_ret[$].due > due) due = lbuf_ret[$].due;
+      ret.due  = due;
+      ret.trk  = da_lbuf_rd_o.trk;
+      ret.beat = da_lbuf_rd_o.beat;
+      if (da_lbuf_rd_o.src != LB_REQ) fail("write data fetched from a victim line");
+      lbuf_ret.push_back(ret);
+    end
+    check_outputs();
+  endtask
+
+  task automatic drain(input int unsigned limit);
+    int unsigned waited;
+    tp_enable = 1'b0;
+    trk_rate = 0;
+    mt_rate = 0;
+    waited = 0;
+    while (waited < limit) begin
+      logic idle;
+      step();
+      waited++;
+      idle = !trk_req_valid_q && !mt_req_valid_q && rsp_exp.size() == 0 &&
+          scrub_pending == 0 && lbuf_ret.size() == 0;
+      for (int stage = 0; stage < int'(TP_DELAY); stage++) idle &= !tp_pipe_valid[stage];
+      for (int trk = 0; trk < int'(NUM_TRK); trk++) idle &= !trk_busy[trk];
+      if (idle) begin
+        repeat (8) step();
+        return;
+      end
+    end
+    fail("array did not drain");
+  endtask
+
+  // Flip stored bits through the RAM models while the array is idle
+  function automatic void inject(input int unsigned set, input int unsigned way,
+                                 input int unsigned beat, input int unsigned word,
+                                 input int unsigned count);
+    int unsigned bank;
+    int unsigned row;
+    int unsigned first;
+    bank  = beat * 2 + set % 2;
+    row   = (set / 2) * NUM_WAYS + way;
+    first = rand_below(DATA_CODE_W);
+    for (int unsigned i = 0; i < count; i++) begin
+      lgn_fault_pkg::flip(lgn_fault_pkg::ram_id(0, lgn_fault_pkg::RAM_DATA, bank), row,
+                          word * DATA_CODE_W + (first + i * 5) % DATA_CODE_W);
+    end
+    array_model[set][way][beat].flips[word] += count;
+  endfunction
+
+  initial begin
+    int unsigned start_beats;
+    int unsigned start_cycle;
+    void'($urandom(SEED));
+    errors = 0;
+    cycle = 0;
+    rsp_beats = 0;
+    tp_da_req_valid_i = 1'b0;
+    tp_da_req_i = '0;
+    trk_da_req_valid_i = 1'b0;
+    trk_da_req_i = '0;
+    mt_da_req_valid_i = 1'b0;
+    mt_da_req_i = '0;
+    lbuf_da_rd_ready_i = 1'b0;
+    lbuf_da_rd_valid_i = 1'b0;
+    lbuf_da_rd_i = '0;
+    trk_req_valid_q = 1'b0;
+    mt_req_valid_q = 1'b0;
+    tp_pair_phase = 1'b0;
+    tp_pair_mode = 1'b0;
+    tp_hits_only = 1'b0;
+    tp_enable = 1'b0;
+    scrub_pending = 0;
+    for (int stage = 0; stage < int'(TP_DELAY); stage++) tp_pipe_valid[stage] = 1'b0;
+    for (int trk = 0; trk < int'(NUM_TRK); trk++) begin
+      trk_busy[trk] = 1'b0;
+      for (int beat = 0; beat < NUM_BEATS; beat++) vic_exp_valid[trk][beat] = 1'b0;
+    end
+    lbuf_ready_rate = 100;
+
+    rst_ni = 1'b0;
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    // Fill every line in use so that reads have known contents
+    for (int set = 0; set < int'(USED_SETS); set++) begin
+      for (int way = 0; way < int'(USED_WAYS); way++) begin
+        int trk;
+        trk = free_trk();
+        trk_req_q = '0;
+        trk_req_q.op = DA_WR_FILL;
+        trk_req_q.line = LINE_ADDR_W'(set);
+        trk_req_q.way = WAY_W'(way);
+        trk_req_q.beats = 2'b11;
+        trk_req_q.trk = TRK_W'(trk);
+        prepare_line(trk, 1'b1);
+        line_poison[trk][0] = 1'b0;
+        line_poison[trk][1] = 1'b0;
+        trk_busy[trk] = 1'b1;
+        trk_use[trk].op = DA_WR_FILL;
+        trk_use[trk].beats_left = 99;
+        trk_req_valid_q = 1'b1;
+        while (trk_req_valid_q) step();
+      end
+    end
+    drain(200);
+
+    // Unloaded hit latency, T4 to the first beat
+    begin
+      lgn_da_req_t req;
+      int unsigned latency;
+      req = make_req(DA_RD_HIT, 1);
+      req.beats = 2'b11;
+      tp_pipe[TP_DELAY-1] = req;
+      tp_pipe_valid[TP_DELAY-1] = 1'b1;
+      trk_busy[1] = 1'b1;
+      latency = 0;
+      step();
+      while (!da_rsp_valid_o && latency < 20) begin
+        step();
+        latency++;
+      end
+      $display("hit latency: %0d cycles from T4 to the first beat", latency);
+      if (latency != 3) fail($sformatf("hit latency %0d, budget 3", latency));
+      drain(100);
+    end
+
+    // Random traffic from every source
+    tp_enable = 1'b1;
+    tp_rate = 60;
+    trk_rate = 30;
+    mt_rate = 5;
+    lbuf_ready_rate = 70;
+    repeat (20000) step();
+    drain(2000);
+    $display("random: %0d tp, %0d fill, %0d scrub ops; %0d hit beats, %0d victim beats", ops_tp,
+             ops_trk, ops_mt, rsp_beats, vic_beats);
+
+    // Single and double flips, then traffic that reads, merges and overwrites them
+    for (int round = 0; round < 40; round++) begin
+      for (int i = 0; i < 3; i++) begin
+        int unsigned set;
+        int unsigned way;
+        int unsigned beat;
+        int unsigned word;
+        set  = rand_below(USED_SETS);
+        way  = rand_below(USED_WAYS);
+        beat = rand_below(NUM_BEATS);
+        word = rand_below(WORDS_PER_BEAT);
+        if (array_model[set][way][beat].flips[word] == 0) begin
+          if (array_model[set][way][beat].poisoned[word]) inject(set, way, beat, word, 1);
+          else inject(set, way, beat, word, 1 + rand_below(2));
+        end
+      end
+      step();
+      tp_enable = 1'b1;
+      tp_rate   = 60;
+      trk_rate  = 20;
+      mt_rate   = 10;
+      repeat (300) step();
+      drain(2000);
+    end
+    $display("errors logged: %0d", err_events);
+
+    // Hit bandwidth with victim reads and fills running
+    tp_enable = 1'b1;
+    tp_pair_mode = 1'b1;
+    tp_rate = 100;
+    trk_rate = 30;
+    mt_rate = 0;
+    lbuf_ready_rate = 100;
+    repeat (200) step();
+    start_beats = rsp_beats;
+    start_cycle = int'(cycle);
+    repeat (4000) step();
+    $display("hit bandwidth: %0d beats in %0d cycles with victims and fills",
+             rsp_beats - start_beats, int'(cycle) - start_cycle);
+    if ((rsp_beats - start_beats) * 100 < 95 * (int'(cycle) - start_cycle)) begin
+      fail("hit bandwidth below 0.95 beats per cycle");
+    end
+    tp_pair_mode = 1'b0;
+    drain(2000);
+
+    if (err_exp.size() != 0) fail($sformatf("%0d expected error events missing", err_exp.size()));
+    for (int trk = 0; trk < int'(NUM_TRK); trk++) begin
+      for (int beat = 0; beat < NUM_BEATS; beat++) begin
+        if (vic_exp_valid[trk][beat]) fail($sformatf("victim trk %0d beat %0d missing", trk, beat));
+      end
+    end
+
+    if (errors == 0) $display("PASS tb_data_array");
+    else $display("FAIL tb_data_array: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

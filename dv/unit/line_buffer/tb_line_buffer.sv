@@ -1,0 +1,595 @@
+// Testbench of the line buffer against a per-tracker model of the request and victim lines.
+module tb_line_buffer;
+  import lgn_pkg::*;
+
+  localparam int unsigned USED_TRK = 16;
+  localparam int unsigned SEED = 3;
+
+  typedef enum int {
+    P_FREE,
+    P_INGRESS,
+    P_FILL,
+    P_READY,
+    P_VIC,
+    P_VREADY
+  } phase_e;
+
+  typedef logic [WORDS_PER_BEAT-1:0][WORD_W-1:0] beat_data_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni;
+
+  always #5 clk_i = !clk_i;
+
+  // DUT PORTS
+  logic                          ing_lbuf_alloc_valid_i;
+  logic              [TRK_W-1:0] ing_lbuf_alloc_trk_i;
+  logic                          ing_lbuf_wr_valid_i;
+  lgn_lbuf_wr_t                  ing_lbuf_wr_i;
+  logic                          axi_lbuf_fill_valid_i;
+  logic                          lbuf_axi_fill_ready_o;
+  lgn_fill_beat_t                axi_lbuf_fill_i;
+  logic                          lbuf_trk_fill_done_valid_o;
+  lgn_mem_done_t                 lbuf_trk_fill_done_o;
+  logic                          da_lbuf_vic_valid_i;
+  lgn_vic_beat_t                 da_lbuf_vic_i;
+  logic                          lbuf_trk_vic_done_valid_o;
+  logic              [TRK_W-1:0] lbuf_trk_vic_done_trk_o;
+  logic                          da_lbuf_rd_valid_i;
+  logic                          lbuf_da_rd_ready_o;
+  lgn_lbuf_rd_t                  da_lbuf_rd_i;
+  logic                          lbuf_da_rd_valid_o;
+  lgn_lbuf_beat_t                lbuf_da_rd_o;
+  logic                          axi_lbuf_rd_valid_i;
+  logic                          lbuf_axi_rd_ready_o;
+  lgn_lbuf_rd_t                  axi_lbuf_rd_i;
+  logic                          lbuf_axi_rd_valid_o;
+  logic                          axi_lbuf_rd_ready_i;
+  lgn_lbuf_beat_t                lbuf_axi_rd_o;
+  logic                          trk_lbuf_rsp_valid_i;
+  logic                          lbuf_trk_rsp_ready_o;
+  lgn_lbuf_rsp_req_t             trk_lbuf_rsp_i;
+  logic                          lbuf_rsp_valid_o;
+  logic                          rsp_lbuf_ready_i;
+  lgn_slice_rsp_t                lbuf_rsp_o;
+  logic                          lbuf_trk_rsp_done_valid_o;
+  logic              [TRK_W-1:0] lbuf_trk_rsp_done_trk_o;
+  lgn_err_evt_t                  lbuf_err_o;
+
+  lgn_line_buffer #(
+      .SLICE_ID(0)
+  ) u_dut (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .ing_lbuf_alloc_valid_i    (ing_lbuf_alloc_valid_i),
+      .ing_lbuf_alloc_trk_i      (ing_lbuf_alloc_trk_i),
+      .ing_lbuf_wr_valid_i       (ing_lbuf_wr_valid_i),
+      .ing_lbuf_wr_i             (ing_lbuf_wr_i),
+      .axi_lbuf_fill_valid_i     (axi_lbuf_fill_valid_i),
+      .lbuf_axi_fill_ready_o     (lbuf_axi_fill_ready_o),
+      .axi_lbuf_fill_i           (axi_lbuf_fill_i),
+      .lbuf_trk_fill_done_valid_o(lbuf_trk_fill_done_valid_o),
+      .lbuf_trk_fill_done_o      (lbuf_trk_fill_done_o),
+      .da_lbuf_vic_valid_i       (da_lbuf_vic_valid_i),
+      .da_lbuf_vic_i             (da_lbuf_vic_i),
+      .lbuf_trk_vic_done_valid_o (lbuf_trk_vic_done_valid_o),
+      .lbuf_trk_vic_done_trk_o   (lbuf_trk_vic_done_trk_o),
+      .da_lbuf_rd_valid_i        (da_lbuf_rd_valid_i),
+      .lbuf_da_rd_ready_o        (lbuf_da_rd_ready_o),
+      .da_lbuf_rd_i              (da_lbuf_rd_i),
+      .lbuf_da_rd_valid_o        (lbuf_da_rd_valid_o),
+      .lbuf_da_rd_o              (lbuf_da_rd_o),
+      .axi_lbuf_rd_valid_i       (axi_lbuf_rd_valid_i),
+      .lbuf_axi_rd_ready_o       (lbuf_axi_rd_ready_o),
+      .axi_lbuf_rd_i             (axi_lbuf_rd_i),
+      .lbuf_axi_rd_valid_o       (lbuf_axi_rd_valid_o),
+      .axi_lbuf_rd_ready_i       (axi_lbuf_rd_ready_i),
+      .lbuf_axi_rd_o             (lbuf_axi_rd_o),
+      .trk_lbuf_rsp_valid_i      (trk_lbuf_rsp_valid_i),
+      .lbuf_trk_rsp_ready_o      (lbuf_trk_rsp_ready_o),
+      .trk_lbuf_rsp_i            (trk_lbuf_rsp_i),
+      .lbuf_rsp_valid_o          (lbuf_rsp_valid_o),
+      .rsp_lbuf_ready_i          (rsp_lbuf_ready_i),
+      .lbuf_rsp_o                (lbuf_rsp_o),
+      .lbuf_trk_rsp_done_valid_o (lbuf_trk_rsp_done_valid_o),
+      .lbuf_trk_rsp_done_trk_o   (lbuf_trk_rsp_done_trk_o),
+      .lbuf_err_o                (lbuf_err_o)
+  );
+
+  // MODEL
+  phase_e                   phase      [USED_TRK];
+  int unsigned              outstanding[USED_TRK];
+  int unsigned              reads_done [USED_TRK];
+  beat_data_t               ing_data   [USED_TRK] [NUM_BEATS];
+  logic        [STRB_W-1:0] ing_strb   [USED_TRK] [NUM_BEATS];
+  logic                     ing_poison [USED_TRK] [NUM_BEATS];
+  logic                     ing_flag   [USED_TRK] [NUM_BEATS];
+  beat_data_t               fill_data  [USED_TRK] [NUM_BEATS];
+  logic                     fill_poison[USED_TRK] [NUM_BEATS];
+  logic                     fill_err   [USED_TRK] [NUM_BEATS];
+  beat_data_t               vic_data   [USED_TRK] [NUM_BEATS];
+  logic                     vic_poison [USED_TRK] [NUM_BEATS];
+  logic                     vic_sent   [USED_TRK] [NUM_BEATS];
+  logic                     flipped    [USED_TRK];
+
+  typedef struct {
+    int unsigned  trk;
+    lgn_lb_kind_e src;
+    int unsigned  beat;
+  } read_t;
+
+  typedef struct {
+    int unsigned owner;
+    int unsigned holder;
+    lgn_lb_kind_e src;
+    int unsigned beat;
+    logic last;
+    logic [PORT_W-1:0] port;
+    logic [RID_W-1:0] rid;
+  } rsp_beat_t;
+
+  // Ingress jobs: alloc, then the written beats
+  typedef struct {
+    int unsigned trk;
+    logic alloc;
+    logic write;
+    int unsigned beat;
+  } ing_job_t;
+
+  ing_job_t ing_jobs[$];
+  lgn_fill_beat_t fill_queue[$];
+  read_t da_exp[$];
+  read_t axi_exp[$];
+  rsp_beat_t rsp_exp[$];
+  read_t da_req_q;
+  logic da_req_valid_q;
+  read_t axi_req_q;
+  logic axi_req_valid_q;
+  lgn_lbuf_rsp_req_t rsp_req_q;
+  logic rsp_req_valid_q;
+  logic fill_valid_q;
+  lgn_fill_beat_t fill_q;
+
+  longint unsigned cycle;
+  int unsigned errors;
+  int unsigned beats_checked;
+  int unsigned fills_done;
+  int unsigned vics_done;
+  int unsigned rsps_done;
+  int unsigned ce_events;
+  int unsigned ue_events;
+  logic allow_flips;
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors <= 20) $display("FAIL @%0d: %s", cycle, msg);
+  endfunction
+
+  function automatic int unsigned rand_below(input int unsigned limit);
+    return $urandom % limit;
+  endfunction
+
+  function automatic beat_data_t rand_beat();
+    beat_data_t value;
+    for (int word = 0; word < WORDS_PER_BEAT; word++) value[word] = {$urandom, $urandom};
+    return value;
+  endfunction
+
+  // Expected contents of one beat
+  function automatic lgn_lbuf_beat_t expected(input int unsigned trk, input lgn_lb_kind_e src,
+                                              input int unsigned beat);
+    lgn_lbuf_beat_t value;
+    value = '0;
+    if (src == LB_VIC) begin
+      value.data   = vic_data[trk][beat];
+      value.strb   = '1;
+      value.poison = vic_poison[trk][beat];
+      return value;
+    end
+    value.strb = ing_flag[trk][beat] ? ing_strb[trk][beat] : '0;
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      logic [7:0] strobes;
+      strobes = value.strb[word*8+:8];
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
+        value.data[word*WORD_W+byte_index*8+:8] = strobes[byte_index] ?
+            ing_data[trk][beat][word][byte_index*8+:8] :
+            fill_data[trk][beat][word][byte_index*8+:8];
+      end
+      if ((|strobes && ing_poison[trk][beat]) ||
+          (!(&strobes) && (fill_poison[trk][beat] || fill_err[trk][beat]))) begin
+        value.poison = 1'b1;
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic void check_beat(input string port, input lgn_lbuf_beat_t got,
+                                     input int unsigned trk, input lgn_lb_kind_e src,
+                                     input int unsigned beat);
+    lgn_lbuf_beat_t exp;
+    exp = expected(trk, src, beat);
+    beats_checked++;
+    if (got.data != exp.data || got.strb != exp.strb || got.poison != exp.poison) begin
+      fail($sformatf(
+           "%s trk %0d src %0d beat %0d: poison %0b/%0b strb %h/%h data %s",
+           port,
+           trk,
+           src,
+           beat,
+           got.poison,
+           exp.poison,
+           got.strb,
+           exp.strb,
+           got.data == exp.data ? "ok" : "differs"
+           ));
+    end
+    outstanding[trk]--;
+    reads_done[trk]++;
+  endfunction
+
+  function automatic int pick_trk(input phase_e want);
+    int start;
+    start = int'(rand_below(USED_TRK));
+    for (int i = 0; i < int'(USED_TRK); i++) begin
+      int trk;
+      trk = (start + i) % int'(USED_TRK);
+      if (phase[trk] == want) return trk;
+    end
+    return -1;
+  endfunction
+
+  function automatic int pick_readable(output lgn_lb_kind_e src);
+    int start;
+    start = int'(rand_below(USED_TRK));
+    for (int i = 0; i < int'(USED_TRK); i++) begin
+      int trk;
+      trk = (start + i) % int'(USED_TRK);
+      if (phase[trk] == P_READY || phase[trk] == P_VIC) begin
+        src = LB_REQ;
+        return trk;
+      end
+      if (phase[trk] == P_VREADY) begin
+        src = (rand_below(2) == 0) ? LB_REQ : LB_VIC;
+        return trk;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic step();
+    @(negedge clk_i);
+    cycle++;
+
+    // INGRESS
+    ing_lbuf_alloc_valid_i = 1'b0;
+    ing_lbuf_alloc_trk_i = '0;
+    ing_lbuf_wr_valid_i = 1'b0;
+    ing_lbuf_wr_i = '0;
+    if (ing_jobs.size() == 0 && rand_below(100) < 30) begin
+      int trk;
+      trk = pick_trk(P_FREE);
+      if (trk >= 0) begin
+        ing_job_t job;
+        logic together;
+        phase[trk] = P_INGRESS;
+        together   = rand_below(4) == 0;
+        for (int beat = 0; beat < NUM_BEATS; beat++) begin
+          ing_flag[trk][beat] = rand_below(3) != 0;
+          ing_data[trk][beat] = rand_beat();
+          ing_strb[trk][beat] = (rand_below(4) == 0) ? '1 : {$urandom};
+          ing_poison[trk][beat] = rand_below(20) == 0;
+          fill_data[trk][beat] = rand_beat();
+          fill_poison[trk][beat] = rand_below(20) == 0;
+          fill_err[trk][beat] = rand_below(30) == 0;
+          vic_data[trk][beat] = rand_beat();
+          vic_poison[trk][beat] = rand_below(20) == 0;
+          vic_sent[trk][beat] = 1'b0;
+        end
+        reads_done[trk] = 0;
+        flipped[trk] = 1'b0;
+        job.trk = trk;
+        job.alloc = 1'b1;
+        job.write = together && ing_flag[trk][0];
+        job.beat = 0;
+        ing_jobs.push_back(job);
+        for (int beat = 0; beat < NUM_BEATS; beat++) begin
+          if (ing_flag[trk][beat] && !(beat == 0 && job.write)) begin
+            job.alloc = 1'b0;
+            job.write = 1'b1;
+            job.beat  = beat;
+            ing_jobs.push_back(job);
+          end
+        end
+      end
+    end
+    if (ing_jobs.size() > 0) begin
+      ing_job_t job;
+      job = ing_jobs.pop_front();
+      ing_lbuf_alloc_valid_i = job.alloc;
+      ing_lbuf_alloc_trk_i = TRK_W'(job.trk);
+      if (job.write) begin
+        ing_lbuf_wr_valid_i = 1'b1;
+        ing_lbuf_wr_i.trk = TRK_W'(job.trk);
+        ing_lbuf_wr_i.beat = BEAT_W'(job.beat);
+        ing_lbuf_wr_i.data = ing_data[job.trk][job.beat];
+        ing_lbuf_wr_i.strb = ing_strb[job.trk][job.beat];
+        ing_lbuf_wr_i.poison = ing_poison[job.trk][job.beat];
+      end
+      // The last ingress cycle of a tracker hands it to the fill
+      if (ing_jobs.size() == 0 || ing_jobs[0].trk != job.trk) begin
+        for (int beat = 0; beat < NUM_BEATS; beat++) begin
+          lgn_fill_beat_t fill;
+          fill.trk = TRK_W'(job.trk);
+          fill.beat = BEAT_W'(beat);
+          fill.data = fill_data[job.trk][beat];
+          fill.poison = fill_poison[job.trk][beat];
+          fill.err = fill_err[job.trk][beat];
+          fill_queue.push_back(fill);
+        end
+        phase[job.trk] = P_FILL;
+      end
+    end
+
+    // MEMORY FILL
+    if (!fill_valid_q && fill_queue.size() > 0 && rand_below(100) < 70) begin
+      fill_q = fill_queue.pop_front();
+      fill_valid_q = 1'b1;
+    end
+    axi_lbuf_fill_valid_i = fill_valid_q;
+    axi_lbuf_fill_i = fill_q;
+
+    // VICTIM CAPTURE
+    da_lbuf_vic_valid_i = 1'b0;
+    da_lbuf_vic_i = '0;
+    if (rand_below(100) < 30) begin
+      int trk;
+      trk = pick_trk(P_READY);
+      if (trk >= 0 && reads_done[trk] >= 2) begin
+        phase[trk] = P_VIC;
+      end
+      trk = pick_trk(P_VIC);
+      if (trk >= 0) begin
+        int unsigned beat;
+        beat = vic_sent[trk][0] ? 1 : (vic_sent[trk][1] ? 0 : rand_below(2));
+        if (!vic_sent[trk][beat]) begin
+          vic_sent[trk][beat] = 1'b1;
+          da_lbuf_vic_valid_i = 1'b1;
+          da_lbuf_vic_i.trk = TRK_W'(trk);
+          da_lbuf_vic_i.beat = BEAT_W'(beat);
+          da_lbuf_vic_i.data = vic_data[trk][beat];
+          da_lbuf_vic_i.poison = vic_poison[trk][beat];
+        end
+      end
+    end
+
+    // READ PORTS
+    if (!da_req_valid_q && rand_below(100) < 40) begin
+      int trk;
+      lgn_lb_kind_e src;
+      trk = pick_readable(src);
+      if (trk >= 0) begin
+        da_req_q.trk   = trk;
+        da_req_q.src   = src;
+        da_req_q.beat  = rand_below(2);
+        da_req_valid_q = 1'b1;
+        outstanding[trk]++;
+      end
+    end
+    da_lbuf_rd_valid_i = da_req_valid_q;
+    da_lbuf_rd_i.src   = da_req_q.src;
+    da_lbuf_rd_i.trk   = TRK_W'(da_req_q.trk);
+    da_lbuf_rd_i.beat  = BEAT_W'(da_req_q.beat);
+
+    if (!axi_req_valid_q && rand_below(100) < 40) begin
+      int trk;
+      lgn_lb_kind_e src;
+      trk = pick_readable(src);
+      if (trk >= 0) begin
+        axi_req_q.trk   = trk;
+        axi_req_q.src   = src;
+        axi_req_q.beat  = rand_below(2);
+        axi_req_valid_q = 1'b1;
+        outstanding[trk]++;
+      end
+    end
+    axi_lbuf_rd_valid_i = axi_req_valid_q;
+    axi_lbuf_rd_i.src   = axi_req_q.src;
+    axi_lbuf_rd_i.trk   = TRK_W'(axi_req_q.trk);
+    axi_lbuf_rd_i.beat  = BEAT_W'(axi_req_q.beat);
+    axi_lbuf_rd_ready_i = rand_below(100) < 60;
+
+    if (!rsp_req_valid_q && rand_below(100) < 30) begin
+      int trk;
+      lgn_lb_kind_e src;
+      trk = pick_readable(src);
+      if (trk >= 0) begin
+        int unsigned pick;
+        rsp_req_q = '0;
+        rsp_req_q.src = src;
+        rsp_req_q.holder = TRK_W'(trk);
+        rsp_req_q.trk = TRK_W'(rand_below(NUM_TRK));
+        pick = rand_below(3);
+        rsp_req_q.beats = pick == 0 ? 2'b01 : (pick == 1 ? 2'b10 : 2'b11);
+        rsp_req_q.port = PORT_W'($urandom);
+        rsp_req_q.rid = RID_W'($urandom);
+        rsp_req_valid_q = 1'b1;
+        outstanding[trk] += int'(rsp_req_q.beats[0]) + int'(rsp_req_q.beats[1]);
+      end
+    end
+    trk_lbuf_rsp_valid_i = rsp_req_valid_q;
+    trk_lbuf_rsp_i = rsp_req_q;
+    rsp_lbuf_ready_i = rand_below(100) < 60;
+
+    // Trackers leave once their reads are back
+    for (int trk = 0; trk < int'(USED_TRK); trk++) begin
+      if (phase[trk] == P_VREADY && outstanding[trk] == 0 && reads_done[trk] > 6 && rand_below(
+              10
+          ) == 0) begin
+        phase[trk] = P_FREE;
+      end
+    end
+
+    #1;
+
+    // HANDSHAKES AND RETURNS OF THE COMING EDGE
+    if (axi_lbuf_fill_valid_i && lbuf_axi_fill_ready_o) fill_valid_q = 1'b0;
+    if (da_lbuf_rd_valid_i && lbuf_da_rd_ready_o) begin
+      da_exp.push_back(da_req_q);
+      da_req_valid_q = 1'b0;
+    end
+    if (axi_lbuf_rd_valid_i && lbuf_axi_rd_ready_o) begin
+      axi_exp.push_back(axi_req_q);
+      axi_req_valid_q = 1'b0;
+    end
+    if (trk_lbuf_rsp_valid_i && lbuf_trk_rsp_ready_o) begin
+      for (int beat = 0; beat < NUM_BEATS; beat++) begin
+        if (rsp_req_q.beats[beat]) begin
+          rsp_beat_t exp;
+          exp.owner = rsp_req_q.trk;
+          exp.holder = rsp_req_q.holder;
+          exp.src = rsp_req_q.src;
+          exp.beat = beat;
+          exp.last = beat == 1 || !rsp_req_q.beats[1];
+          exp.port = rsp_req_q.port;
+          exp.rid = rsp_req_q.rid;
+          rsp_exp.push_back(exp);
+        end
+      end
+      rsp_req_valid_q = 1'b0;
+    end
+
+    if (lbuf_da_rd_valid_o) begin
+      if (da_exp.size() == 0) fail("unexpected data array return");
+      else begin
+        read_t exp;
+        exp = da_exp.pop_front();
+        check_beat("da", lbuf_da_rd_o, exp.trk, exp.src, exp.beat);
+      end
+    end
+    if (lbuf_axi_rd_valid_o && axi_lbuf_rd_ready_i) begin
+      if (axi_exp.size() == 0) fail("unexpected memory write return");
+      else begin
+        read_t exp;
+        exp = axi_exp.pop_front();
+        check_beat("axi", lbuf_axi_rd_o, exp.trk, exp.src, exp.beat);
+      end
+    end
+    if (lbuf_rsp_valid_o && rsp_lbuf_ready_i) begin
+      if (rsp_exp.size() == 0) fail("unexpected response beat");
+      else begin
+        rsp_beat_t exp;
+        lgn_lbuf_beat_t got;
+        exp = rsp_exp.pop_front();
+        got.data = lbuf_rsp_o.rsp.data;
+        got.strb = expected(exp.holder, exp.src, exp.beat).strb;
+        got.poison = lbuf_rsp_o.rsp.poison;
+        check_beat("rsp", got, exp.holder, exp.src, exp.beat);
+        if (lbuf_rsp_o.port != exp.port || lbuf_rsp_o.rsp.rid != exp.rid ||
+            lbuf_rsp_o.rsp.last != exp.last || lbuf_rsp_o.rsp.rtype != RSP_DATA) begin
+          fail("response header");
+        end
+        if (lbuf_trk_rsp_done_valid_o != exp.last ||
+            (exp.last && lbuf_trk_rsp_done_trk_o != TRK_W'(exp.owner))) begin
+          fail("response done");
+        end
+        if (exp.last) rsps_done++;
+      end
+    end else if (lbuf_trk_rsp_done_valid_o) begin
+      fail("response done without a last beat");
+    end
+
+    if (lbuf_trk_fill_done_valid_o) begin
+      int unsigned trk;
+      trk = lbuf_trk_fill_done_o.trk;
+      fills_done++;
+      if (trk >= USED_TRK || phase[trk] != P_FILL) fail($sformatf("fill done trk %0d", trk));
+      else begin
+        if (lbuf_trk_fill_done_o.err != (fill_err[trk][0] || fill_err[trk][1])) fail("fill err");
+        phase[trk] = P_READY;
+      end
+    end
+    if (lbuf_trk_vic_done_valid_o) begin
+      int unsigned trk;
+      trk = lbuf_trk_vic_done_trk_o;
+      vics_done++;
+      if (trk >= USED_TRK || phase[trk] != P_VIC || !vic_sent[trk][0] || !vic_sent[trk][1]) begin
+        fail($sformatf("victim done trk %0d", trk));
+      end else begin
+        phase[trk] = P_VREADY;
+      end
+    end
+    if (lbuf_err_o.valid) begin
+      if (lbuf_err_o.code == ERR_LBUF_CE) ce_events++;
+      else if (lbuf_err_o.code == ERR_LBUF_UE) ue_events++;
+      else fail("error code");
+      if (!allow_flips) fail("error event without an injected flip");
+    end
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    cycle = 0;
+    errors = 0;
+    beats_checked = 0;
+    allow_flips = 1'b0;
+    fill_valid_q = 1'b0;
+    da_req_valid_q = 1'b0;
+    axi_req_valid_q = 1'b0;
+    rsp_req_valid_q = 1'b0;
+    for (int trk = 0; trk < int'(USED_TRK); trk++) begin
+      phase[trk] = P_FREE;
+      outstanding[trk] = 0;
+      flipped[trk] = 1'b0;
+    end
+    ing_lbuf_alloc_valid_i = 1'b0;
+    ing_lbuf_wr_valid_i = 1'b0;
+    axi_lbuf_fill_valid_i = 1'b0;
+    da_lbuf_vic_valid_i = 1'b0;
+    da_lbuf_rd_valid_i = 1'b0;
+    axi_lbuf_rd_valid_i = 1'b0;
+    trk_lbuf_rsp_valid_i = 1'b0;
+    rsp_lbuf_ready_i = 1'b0;
+    axi_lbuf_rd_ready_i = 1'b0;
+    ing_lbuf_alloc_trk_i = '0;
+    ing_lbuf_wr_i = '0;
+    axi_lbuf_fill_i = '0;
+    da_lbuf_vic_i = '0;
+    da_lbuf_rd_i = '0;
+    axi_lbuf_rd_i = '0;
+    trk_lbuf_rsp_i = '0;
+    rst_ni = 1'b0;
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    repeat (30000) step();
+    $display("traffic: %0d beats checked, %0d fills, %0d victims, %0d responses", beats_checked,
+             fills_done, vics_done, rsps_done);
+    if (fills_done < 100 || vics_done < 100 || rsps_done < 100) fail("too little traffic");
+
+    // Single flips in captured victim lines are corrected on every read and logged
+    allow_flips = 1'b1;
+    for (int round = 0; round < 50; round++) begin
+      int trk;
+      trk = pick_trk(P_VREADY);
+      // A poisoned beat turns uncorrectable with one flip, so only clean beats are hit
+      if (trk >= 0 && !flipped[trk]) begin
+        int unsigned beat;
+        beat = rand_below(2);
+        if (!vic_poison[trk][beat]) begin
+          flipped[trk] = 1'b1;
+          lgn_fault_pkg::flip(lgn_fault_pkg::ram_id(0, lgn_fault_pkg::RAM_LBUF, 2 + beat), trk,
+                              rand_below(BEAT_CODE_W + STRB_CODE_W));
+        end
+      end
+      repeat (50) step();
+    end
+    $display("flips: %0d correctable and %0d uncorrectable events", ce_events, ue_events);
+    if (ce_events == 0) fail("no correctable event after single flips");
+    if (ue_events != 0) fail("uncorrectable event after single flips");
+
+    if (errors == 0) $display("PASS tb_line_buffer");
+    else $display("FAIL tb_line_buffer: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

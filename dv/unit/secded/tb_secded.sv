@@ -1,0 +1,54 @@
+// Testbench of the SECDED encoder and decoder at every size in use.
+module tb_secded;
+  localparam int unsigned NUM_SIZES = 4;
+
+  logic        [NUM_SIZES-1:0] done;
+  int unsigned                 errors[NUM_SIZES];
+
+  secded_case #(
+      .DATA_W (64),
+      .CHECK_W(8),
+      .SEED   (11)
+  ) u_data (
+      .done_o  (done[0]),
+      .errors_o(errors[0])
+  );
+
+  secded_case #(
+      .DATA_W (41),
+      .CHECK_W(7),
+      .SEED   (12)
+  ) u_tag_large (
+      .done_o  (done[1]),
+      .errors_o(errors[1])
+  );
+
+  secded_case #(
+      .DATA_W (43),
+      .CHECK_W(7),
+      .SEED   (13)
+  ) u_tag_small (
+      .done_o  (done[2]),
+      .errors_o(errors[2])
+  );
+
+  secded_case #(
+      .DATA_W (32),
+      .CHECK_W(7),
+      .SEED   (14)
+  ) u_strobe (
+      .done_o  (done[3]),
+      .errors_o(errors[3])
+  );
+
+  initial begin
+    int unsigned total;
+    wait (done == '1);
+    total = 0;
+    foreach (errors[i]) total += errors[i];
+    if (total == 0) $display("PASS tb_secded");
+    else $display("FAIL tb_secded: %0d errors", total);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,143 @@
+// Assertions on the AXI4 master channels and its per-ID bookkeeping.
+// verilator lint_off UNUSEDSIGNAL
+// A checker takes whole channel structures and reads only some of their fields.
+module lgn_axi_master_chk
+  import lgn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // PORTS
+    input logic           axi_mem_ar_valid_o,
+    input logic           mem_axi_ar_ready_i,
+    input lgn_axi_ax_t    axi_mem_ar_o,
+    input logic           axi_mem_aw_valid_o,
+    input logic           mem_axi_aw_ready_i,
+    input lgn_axi_ax_t    axi_mem_aw_o,
+    input logic           axi_mem_w_valid_o,
+    input logic           mem_axi_w_ready_i,
+    input lgn_axi_w_t     axi_mem_w_o,
+    input logic           axi_lbuf_rd_valid_o,
+    input logic           lbuf_axi_rd_ready_i,
+    input lgn_lbuf_rd_t   axi_lbuf_rd_o,
+    input logic           axi_lbuf_fill_valid_o,
+    input logic           lbuf_axi_fill_ready_i,
+    input lgn_fill_beat_t axi_lbuf_fill_o,
+    input logic           trk_axi_wr_valid_i,
+    input logic           axi_trk_wr_ready_o,
+    input lgn_mem_wr_t    trk_axi_wr_i,
+
+    // INTERNAL STATE
+    input logic [(1 << AXI_ID_W)-1:0] rd_live_q,
+    input logic [(1 << AXI_ID_W)-1:0] wr_live_q,
+    input logic                       lbuf_data_fire,
+    input logic                       desc_valid
+);
+
+  logic [AXI_ID_W:0] rd_live_count;
+
+  always_comb begin
+    rd_live_count = '0;
+    for (int id = 0; id < (1 << AXI_ID_W); id++) begin
+      if (rd_live_q[id]) begin
+        rd_live_count = rd_live_count + 1'b1;
+      end
+    end
+  end
+
+  // AXI4 CHANNELS
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (axi_mem_ar_valid_o && !mem_axi_ar_ready_i) |=>
+      (axi_mem_ar_valid_o && $stable(
+      axi_mem_ar_o
+  )));
+
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (axi_mem_aw_valid_o && !mem_axi_aw_ready_i) |=>
+      (axi_mem_aw_valid_o && $stable(
+      axi_mem_aw_o
+  )));
+
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (axi_mem_w_valid_o && !mem_axi_w_ready_i) |=>
+      (axi_mem_w_valid_o && $stable(
+      axi_mem_w_o
+  )));
+
+  a_ar_line_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_mem_ar_valid_o |-> ((axi_mem_ar_o.len == AXI_LEN_LINE) &&
+                              (axi_mem_ar_o.size == AXI_SIZE_BEAT) &&
+                              (axi_mem_ar_o.burst == AXI_BURST_INCR) &&
+                              (axi_mem_ar_o.addr[OFFSET_W-1:0] == '0)));
+
+  a_aw_line_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_mem_aw_valid_o |-> ((axi_mem_aw_o.len == AXI_LEN_LINE) &&
+                              (axi_mem_aw_o.size == AXI_SIZE_BEAT) &&
+                              (axi_mem_aw_o.burst == AXI_BURST_INCR) &&
+                              (axi_mem_aw_o.addr[OFFSET_W-1:0] == '0)));
+
+  // ID BOOKKEEPING
+  a_read_id_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (axi_mem_ar_valid_o && mem_axi_ar_ready_i) |-> !rd_live_q[axi_mem_ar_o.id]);
+
+  a_write_id_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (trk_axi_wr_valid_i && axi_trk_wr_ready_o) |-> !wr_live_q[trk_axi_wr_i.trk]);
+
+  a_read_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_live_count <= (AXI_ID_W + 1)'(MAX_MEM_READS));
+
+  // LINE BUFFER
+  a_lbuf_beat_has_descriptor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lbuf_data_fire |-> desc_valid);
+
+  a_lbuf_rd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (axi_lbuf_rd_valid_o && !lbuf_axi_rd_ready_i) |=>
+      (axi_lbuf_rd_valid_o && $stable(
+      axi_lbuf_rd_o
+  )));
+
+  a_fill_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (axi_lbuf_fill_valid_o && !lbuf_axi_fill_ready_i) |=>
+      (axi_lbuf_fill_valid_o && $stable(
+      axi_lbuf_fill_o
+  )));
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind lgn_axi_master lgn_axi_master_chk u_lgn_axi_master_chk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .axi_mem_ar_valid_o   (axi_mem_ar_valid_o),
+    .mem_axi_ar_ready_i   (mem_axi_ar_ready_i),
+    .axi_mem_ar_o         (axi_mem_ar_o),
+    .axi_mem_aw_valid_o   (axi_mem_aw_valid_o),
+    .mem_axi_aw_ready_i   (mem_axi_aw_ready_i),
+    .axi_mem_aw_o         (axi_mem_aw_o),
+    .axi_mem_w_valid_o    (axi_mem_w_valid_o),
+    .mem_axi_w_ready_i    (mem_axi_w_ready_i),
+    .axi_mem_w_o          (axi_mem_w_o),
+    .axi_lbuf_rd_valid_o  (axi_lbuf_rd_valid_o),
+    .lbuf_axi_rd_ready_i  (lbuf_axi_rd_ready_i),
+    .axi_lbuf_rd_o        (axi_lbuf_rd_o),
+    .axi_lbuf_fill_valid_o(axi_lbuf_fill_valid_o),
+    .lbuf_axi_fill_ready_i(lbuf_axi_fill_ready_i),
+    .axi_lbuf_fill_o      (axi_lbuf_fill_o),
+    .trk_axi_wr_valid_i   (trk_axi_wr_valid_i),
+    .axi_trk_wr_ready_o   (axi_trk_wr_ready_o),
+    .trk_axi_wr_i         (trk_axi_wr_i),
+    .rd_live_q            (rd_live_q),
+    .wr_live_q            (wr_live_q),
+    .lbuf_data_fire       (lbuf_data_fire),
+    .desc_valid           (desc_valid)
+);

@@ -1,0 +1,113 @@
+// Assertions of the data array.
+module lgn_data_array_chk
+  import lgn_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           tp_da_req_valid_i,
+    input lgn_da_req_t                    tp_da_req_i,
+    input logic                           trk_da_req_valid_i,
+    input logic                           da_trk_req_ready_o,
+    input lgn_da_req_t                    trk_da_req_i,
+    input logic                           mt_da_req_valid_i,
+    input logic                           da_mt_req_ready_o,
+    input lgn_da_req_t                    mt_da_req_i,
+    input logic                           da_lbuf_rd_valid_o,
+    input logic                           lbuf_da_rd_ready_i,
+    input lgn_lbuf_rd_t                   da_lbuf_rd_o,
+    input logic                           lbuf_da_rd_valid_i,
+    input logic                           da_rsp_valid_o,
+    input lgn_slice_rsp_t                 da_rsp_o,
+    input logic           [NUM_BANKS-1:0] bank_scrub_done,
+    input logic                           order_ready,
+    input logic                           order_push,
+    input logic                           fetch_ready,
+    input logic                           fetch_push,
+    input logic                           pending_ready,
+    input logic                           pending_valid
+);
+  // REQUEST SHAPE
+  a_tp_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_da_req_valid_i |-> tp_da_req_i.op inside {DA_RD_HIT, DA_RD_VICTIM, DA_WR_HIT}
+      && tp_da_req_i.beats != '0);
+
+  a_trk_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_da_req_valid_i |-> trk_da_req_i.op == DA_WR_FILL && trk_da_req_i.beats != '0);
+
+  a_mt_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mt_da_req_valid_i |-> mt_da_req_i.op == DA_RD_SCRUB && mt_da_req_i.beats != '0);
+
+  a_one_secondary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(da_trk_req_ready_o && da_mt_req_ready_o));
+
+  // LINE BUFFER READS
+  a_lbuf_rd_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      da_lbuf_rd_valid_o && !lbuf_da_rd_ready_i
+      |=> da_lbuf_rd_valid_o && $stable(
+      da_lbuf_rd_o
+  ));
+
+  a_lbuf_return_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lbuf_da_rd_valid_i |-> pending_valid);
+
+  // INTERNAL QUEUES
+  a_order_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_push |-> order_ready);
+
+  a_fetch_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_push |-> fetch_ready);
+
+  a_pending_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      da_lbuf_rd_valid_o && lbuf_da_rd_ready_i |-> pending_ready);
+
+  // RESPONSE BEATS BACK TO BACK
+  a_rsp_contiguous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      da_rsp_valid_o && !da_rsp_o.rsp.last
+      |=> da_rsp_valid_o && da_rsp_o.port == $past(
+      da_rsp_o.port
+  ) && da_rsp_o.rsp.rid == $past(
+      da_rsp_o.rsp.rid
+  ));
+
+  a_rsp_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      da_rsp_valid_o |-> da_rsp_o.rsp.rtype == RSP_DATA);
+
+  // Maintenance sees one scrub completion per cycle
+  a_scrub_done_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_scrub_done));
+
+endmodule
+
+bind lgn_data_array lgn_data_array_chk u_lgn_data_array_chk (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .tp_da_req_valid_i (tp_da_req_valid_i),
+    .tp_da_req_i       (tp_da_req_i),
+    .trk_da_req_valid_i(trk_da_req_valid_i),
+    .da_trk_req_ready_o(da_trk_req_ready_o),
+    .trk_da_req_i      (trk_da_req_i),
+    .mt_da_req_valid_i (mt_da_req_valid_i),
+    .da_mt_req_ready_o (da_mt_req_ready_o),
+    .mt_da_req_i       (mt_da_req_i),
+    .da_lbuf_rd_valid_o(da_lbuf_rd_valid_o),
+    .lbuf_da_rd_ready_i(lbuf_da_rd_ready_i),
+    .da_lbuf_rd_o      (da_lbuf_rd_o),
+    .lbuf_da_rd_valid_i(lbuf_da_rd_valid_i),
+    .da_rsp_valid_o    (da_rsp_valid_o),
+    .da_rsp_o          (da_rsp_o),
+    .bank_scrub_done   (bank_scrub_done),
+    .order_ready       (order_ready),
+    .order_push        (tp_da_req_valid_i && tp_da_req_i.op == DA_RD_HIT),
+    .fetch_ready       (fetch_ready),
+    .fetch_push        (tp_write || (sec_accept && sec_write)),
+    .pending_ready     (pending_ready),
+    .pending_valid     (pending_valid)
+);

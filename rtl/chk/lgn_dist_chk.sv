@@ -1,0 +1,165 @@
+// Assertions on the distributor handshakes, request framing and response return.
+// verilator lint_off UNUSEDSIGNAL
+// A checker takes whole channel structures and reads only some of their fields.
+module lgn_dist_chk
+  import lgn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // PORTS
+    input logic     [NUM_PORTS-1:0]              port_dist_req_valid_i,
+    input logic     [NUM_PORTS-1:0]              dist_port_req_ready_o,
+    input lgn_req_t [NUM_PORTS-1:0]              port_dist_req_i,
+    input logic     [NUM_PORTS-1:0]              dist_port_rsp_valid_o,
+    input logic     [NUM_PORTS-1:0]              port_dist_rsp_ready_i,
+    input lgn_rsp_t [NUM_PORTS-1:0]              dist_port_rsp_o,
+    input logic     [NUM_PORTS-1:0][GRANT_W-1:0] dist_port_grant_o,
+
+    // SLICES
+    input logic           [NUM_SLICES-1:0]                                 dist_slice_req_valid_o,
+    input logic           [NUM_SLICES-1:0]                                 slice_dist_req_ready_i,
+    input lgn_slice_req_t [NUM_SLICES-1:0]                                 dist_slice_req_o,
+    input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rsp_valid_i,
+    input lgn_rsp_t       [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rsp_i,
+    input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  dist_slice_rsp_pop_o,
+    input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_i,
+    input logic           [NUM_SLICES-1:0]                                 slice_dist_sweep_done_i
+);
+
+  logic [NUM_SLICES-1:0] slice_fire;
+  logic [NUM_PORTS-1:0] port_rsp_fire;
+
+  // Model state of the checker
+  logic [NUM_SLICES-1:0] slice_open_q;
+  logic [NUM_SLICES-1:0][PORT_W-1:0] slice_open_port_q;
+  logic [NUM_PORTS-1:0] port_open_q;
+  logic [NUM_PORTS-1:0][RID_W-1:0] port_open_rid_q;
+
+  assign slice_fire = dist_slice_req_valid_o & slice_dist_req_ready_i;
+  assign port_rsp_fire = dist_port_rsp_valid_o & port_dist_rsp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice_open_q <= '0;
+      slice_open_port_q <= '0;
+      port_open_q <= '0;
+      port_open_rid_q <= '0;
+    end else begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        if (slice_fire[slice]) begin
+          slice_open_q[slice] <= !dist_slice_req_o[slice].req.last;
+          slice_open_port_q[slice] <= dist_slice_req_o[slice].port;
+        end
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_rsp_fire[port]) begin
+          port_open_q[port] <= !dist_port_rsp_o[port].last;
+          port_open_rid_q[port] <= dist_port_rsp_o[port].rid;
+        end
+      end
+    end
+  end
+
+  // RESET AND SWEEP
+  a_ready_after_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(&$past(
+      slice_dist_sweep_done_i
+  )) |-> dist_port_req_ready_o == '0);
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+    // SLICE REQUEST CHANNEL
+    a_slice_req_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dist_slice_req_valid_o[slice] && !slice_dist_req_ready_i[slice] |=>
+        dist_slice_req_valid_o[slice] && $stable(
+        dist_slice_req_o[slice]
+    ));
+
+    // The beats of one request reach the slice together, from one port.
+    a_slice_no_interleave :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slice_open_q[slice] && dist_slice_req_valid_o[slice] |->
+        dist_slice_req_o[slice].port == slice_open_port_q[slice]);
+
+    a_slice_hash :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dist_slice_req_valid_o[slice] && !slice_open_q[slice] |->
+        slice_of_addr(
+        dist_slice_req_o[slice].req.addr
+    ) == SLICE_W'(slice));
+
+    // RESPONSE POPS
+    a_pop_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (dist_slice_rsp_pop_o[slice] & ~slice_dist_rsp_valid_i[slice]) == '0);
+
+    a_pop_one_per_slice :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(dist_slice_rsp_pop_o[slice]));
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    logic [NUM_SLICES-1:0] port_pops;
+    always_comb begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        port_pops[slice] = dist_slice_rsp_pop_o[slice][port];
+      end
+    end
+
+    a_pop_one_per_port :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(port_pops));
+
+    // PORT RESPONSE CHANNEL
+    a_rsp_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dist_port_rsp_valid_o[port] && !port_dist_rsp_ready_i[port] |=>
+        dist_port_rsp_valid_o[port] && $stable(
+        dist_port_rsp_o[port]
+    ));
+
+    // The beats of one response stay contiguous at the port.
+    a_rsp_contiguous :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        port_open_q[port] && dist_port_rsp_valid_o[port] |->
+        dist_port_rsp_o[port].rtype == RSP_DATA && dist_port_rsp_o[port].rid == port_open_rid_q[port]);
+
+    a_rsp_single :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dist_port_rsp_valid_o[port] && dist_port_rsp_o[port].rtype != RSP_DATA |->
+        dist_port_rsp_o[port].last);
+
+    // GRANTS
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_grant
+      for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_cls
+        a_grant_delay :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            dist_port_grant_o[port][slice*NUM_CLASSES+cls] ==
+            $past(
+            slice_dist_grant_i[slice][port][cls]
+        ));
+      end
+    end
+  end
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind lgn_dist lgn_dist_chk u_lgn_dist_chk (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .port_dist_req_valid_i  (port_dist_req_valid_i),
+    .dist_port_req_ready_o  (dist_port_req_ready_o),
+    .port_dist_req_i        (port_dist_req_i),
+    .dist_port_rsp_valid_o  (dist_port_rsp_valid_o),
+    .port_dist_rsp_ready_i  (port_dist_rsp_ready_i),
+    .dist_port_rsp_o        (dist_port_rsp_o),
+    .dist_port_grant_o      (dist_port_grant_o),
+    .dist_slice_req_valid_o (dist_slice_req_valid_o),
+    .slice_dist_req_ready_i (slice_dist_req_ready_i),
+    .dist_slice_req_o       (dist_slice_req_o),
+    .slice_dist_rsp_valid_i (slice_dist_rsp_valid_i),
+    .slice_dist_rsp_i       (slice_dist_rsp_i),
+    .dist_slice_rsp_pop_o   (dist_slice_rsp_pop_o),
+    .slice_dist_grant_i     (slice_dist_grant_i),
+    .slice_dist_sweep_done_i(slice_dist_sweep_done_i)
+);

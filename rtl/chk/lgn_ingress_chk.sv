@@ -1,0 +1,186 @@
+// Assertions on ingress handshakes, tracker allocation and the retry and credit state.
+// verilator lint_off UNUSEDSIGNAL
+// A checker takes whole channel structures and reads only some of their fields.
+module lgn_ingress_chk
+  import lgn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // PORTS
+    input logic                                              dist_ing_req_valid_i,
+    input logic                                              ing_dist_req_ready_o,
+    input lgn_slice_req_t                                    dist_ing_req_i,
+    input logic           [  NUM_PORTS-1:0][NUM_CLASSES-1:0] ing_dist_grant_o,
+    input logic                                              mt_ing_sweep_done_i,
+    input logic           [    NUM_TRK-1:0]                  trk_ing_free_i,
+    input logic           [        TRK_W:0]                  trk_ing_busy_read_i,
+    input logic           [        TRK_W:0]                  trk_ing_busy_write_i,
+    input logic           [        TRK_W:0]                  trk_ing_busy_maint_i,
+    input logic                                              ing_trk_alloc_valid_o,
+    input logic           [      TRK_W-1:0]                  ing_trk_alloc_trk_o,
+    input lgn_trk_attr_t                                     ing_trk_alloc_attr_o,
+    input logic                                              mt_ing_alloc_req_i,
+    input logic                                              ing_mt_alloc_gnt_o,
+    input logic                                              ing_rsp_valid_o,
+    input logic                                              rsp_ing_ready_i,
+    input lgn_slice_rsp_t                                    ing_rsp_o,
+    input logic           [NUM_CLASSES-1:0]                  ing_tp_head_valid_o,
+    input logic           [NUM_CLASSES-1:0]                  tp_ing_head_pop_i,
+
+    // INTERNAL STATE
+    input logic                                                   complete,
+    input logic                                                   alloc_req,
+    input logic                                                   rsp_push,
+    input logic                                                   rsp_fifo_ready,
+    input logic           [          NUM_CLASSES-1:0]             queue_push,
+    input logic           [          NUM_CLASSES-1:0]             queue_ready,
+    input logic                                                   is_write,
+    input logic                                                   slot1_valid_q,
+    input logic                                                   hdr_valid_q,
+    input lgn_slice_req_t                                         hdr_q,
+    input logic           [NUM_PORTS*NUM_CLASSES-1:0][OWED_W-1:0] owed_q,
+    input logic           [NUM_PORTS*NUM_CLASSES-1:0][   TRK_W:0] rsv_q,
+    input logic           [          NUM_CLASSES-1:0][   TRK_W:0] rsv_total_q,
+    input logic           [NUM_PORTS*NUM_CLASSES-1:0]             fire_gnt,
+    input logic           [NUM_PORTS*NUM_CLASSES-1:0]             consume
+);
+
+  localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
+  localparam int unsigned SUM_W = TRK_W + 4;
+
+  // REQUEST CHANNEL
+  a_ready_after_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      mt_ing_sweep_done_i
+  ) |-> !ing_dist_req_ready_o);
+
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dist_ing_req_valid_i && !ing_dist_req_ready_o |=>
+      dist_ing_req_valid_i && $stable(
+      dist_ing_req_i
+  ));
+
+  // The second beat of a request comes from the port of its header.
+  a_beats_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hdr_valid_q && dist_ing_req_valid_i |-> dist_ing_req_i.port == hdr_q.port);
+
+  // One outcome for every request: a tracker or exactly one response.
+  a_one_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) complete |-> alloc_req != rsp_push);
+
+  // QUEUES NEVER REFUSE
+  a_rsp_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_push |-> rsp_fifo_ready);
+
+  a_class_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (queue_push & ~queue_ready) == '0);
+
+  a_pop_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (tp_ing_head_pop_i & ~ing_tp_head_valid_o) == '0);
+
+  a_rsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ing_rsp_valid_o && !rsp_ing_ready_i |=> ing_rsp_valid_o && $stable(
+      ing_rsp_o
+  ));
+
+  // TRACKER ALLOCATION
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ing_trk_alloc_valid_o |-> trk_ing_free_i[ing_trk_alloc_trk_o]);
+
+  a_alloc_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ing_trk_alloc_valid_o && $past(
+      ing_trk_alloc_valid_o
+  ) |-> ing_trk_alloc_trk_o != $past(
+      ing_trk_alloc_trk_o
+  ));
+
+  a_maint_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ing_mt_alloc_gnt_o |-> ing_trk_alloc_valid_o && mt_ing_alloc_req_i && !alloc_req);
+
+  a_write_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_req && is_write |-> !slot1_valid_q);
+
+  // Reserved trackers are never more than the trackers that are not busy.
+  a_reservations_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      SUM_W'(rsv_total_q[0]) + SUM_W'(rsv_total_q[1]) + SUM_W'(trk_ing_busy_read_i) +
+      SUM_W'(trk_ing_busy_write_i) + SUM_W'(trk_ing_busy_maint_i) <= SUM_W'(NUM_TRK));
+
+  // CREDITS
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
+    a_owed_max :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q[pair] <= OWED_W'(OWED_MAX));
+
+    a_fire_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fire_gnt[pair] |-> owed_q[pair] != '0);
+
+    a_consume_rsv :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) consume[pair] |-> rsv_q[pair] != '0);
+
+    // No grant without a reservation behind it.
+    a_grant_rsv :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ing_dist_grant_o[pair/NUM_CLASSES][pair%NUM_CLASSES] |-> rsv_q[pair] != '0);
+  end
+
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_cls
+    logic [SUM_W-1:0] sum;
+    always_comb begin
+      sum = '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        sum = sum + SUM_W'(rsv_q[port*NUM_CLASSES+cls]);
+      end
+    end
+
+    a_rsv_total :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sum == SUM_W'(rsv_total_q[cls]));
+  end
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind lgn_ingress lgn_ingress_chk u_lgn_ingress_chk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .dist_ing_req_valid_i (dist_ing_req_valid_i),
+    .ing_dist_req_ready_o (ing_dist_req_ready_o),
+    .dist_ing_req_i       (dist_ing_req_i),
+    .ing_dist_grant_o     (ing_dist_grant_o),
+    .mt_ing_sweep_done_i  (mt_ing_sweep_done_i),
+    .trk_ing_free_i       (trk_ing_free_i),
+    .trk_ing_busy_read_i  (trk_ing_busy_read_i),
+    .trk_ing_busy_write_i (trk_ing_busy_write_i),
+    .trk_ing_busy_maint_i (trk_ing_busy_maint_i),
+    .ing_trk_alloc_valid_o(ing_trk_alloc_valid_o),
+    .ing_trk_alloc_trk_o  (ing_trk_alloc_trk_o),
+    .ing_trk_alloc_attr_o (ing_trk_alloc_attr_o),
+    .mt_ing_alloc_req_i   (mt_ing_alloc_req_i),
+    .ing_mt_alloc_gnt_o   (ing_mt_alloc_gnt_o),
+    .ing_rsp_valid_o      (ing_rsp_valid_o),
+    .rsp_ing_ready_i      (rsp_ing_ready_i),
+    .ing_rsp_o            (ing_rsp_o),
+    .ing_tp_head_valid_o  (ing_tp_head_valid_o),
+    .tp_ing_head_pop_i    (tp_ing_head_pop_i),
+    .complete             (complete),
+    .alloc_req            (alloc_req),
+    .rsp_push             (rsp_push),
+    .rsp_fifo_ready       (rsp_fifo_ready),
+    .queue_push           (queue_push),
+    .queue_ready          (queue_ready),
+    .is_write             (is_write),
+    .slot1_valid_q        (slot1_valid_q),
+    .hdr_valid_q          (hdr_valid_q),
+    .hdr_q                (hdr_q),
+    .owed_q               (u_credit.owed_q),
+    .rsv_q                (u_credit.rsv_q),
+    .rsv_total_q          (u_credit.rsv_total_q),
+    .fire_gnt             (u_credit.fire_gnt),
+    .consume              (u_credit.consume)
+);

@@ -1,0 +1,182 @@
+// Assertions on tag pipeline issue, outcomes, busy ways and data array requests.
+// The reset only disables the assertions here, so its synchronous use is intended.
+// verilator lint_off SYNCASYNCNET
+// verilator lint_off UNUSEDSIGNAL
+// A checker takes whole channel structures and reads only some of their fields.
+module lgn_tag_pipe_chk
+  import lgn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic         [NUM_CLASSES-1:0] ing_tp_head_valid_i,
+    input logic         [NUM_CLASSES-1:0] tp_ing_head_pop_o,
+    input logic                           trk_tp_wake_valid_i,
+    input logic                           tp_trk_wake_pop_o,
+    input logic                           mt_tp_req_valid_i,
+    input logic                           tp_mt_req_ready_o,
+    input lgn_mt_req_t                    mt_tp_req_i,
+    input logic                           tp_out_valid_o,
+    input lgn_tp_out_t                    tp_out_o,
+    input logic                           tp_da_req_valid_o,
+    input lgn_da_req_t                    tp_da_req_o,
+    input logic                           da_tp_full_i,
+    input logic         [  NUM_PORTS-1:0] rsp_tp_can_rsv_i,
+    input logic                           tp_rsp_rsv_valid_o,
+    input logic         [     PORT_W-1:0] tp_rsp_rsv_port_o,
+    input logic                           tp_rsp_rel_valid_o,
+    input logic         [            1:0] tp_rsp_rel_count_o,
+    input lgn_err_evt_t                   tp_err_o,
+
+    // INTERNAL STATE
+    input logic                issue_valid,
+    input logic                write_pending,
+    input logic [NUM_WAYS-1:0] busy,
+    input logic                s4_rsv
+);
+
+  localparam int unsigned WAIT_W = 8;
+
+  logic [WAIT_W-1:0] maint_wait_q;
+  logic [       2:0] settled_q;  // cycles out of reset, up to the pipeline depth
+  logic [       2:0] outstanding_rsv;
+
+  // Cycles that the maintenance engine waited with a free slot available
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_wait_q <= '0;
+    end else if (!mt_tp_req_valid_i || tp_mt_req_ready_o) begin
+      maint_wait_q <= '0;
+    end else if (!write_pending && !da_tp_full_i && maint_wait_q != '1) begin
+      maint_wait_q <= maint_wait_q + 1'b1;
+    end
+  end
+
+  // The pipeline registers are cleared by reset, so the first four cycles after it have no
+  // issue four cycles back to compare with.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= '0;
+    end else if (settled_q != 3'd4) begin
+      settled_q <= settled_q + 3'd1;
+    end
+  end
+
+  // ISSUE
+  a_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {tp_ing_head_pop_o, tp_trk_wake_pop_o, tp_mt_req_ready_o}
+  ));
+
+  a_pop_needs_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ({tp_ing_head_pop_o, tp_trk_wake_pop_o, tp_mt_req_ready_o} != '0) == issue_valid);
+
+  a_head_pop_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (tp_ing_head_pop_o & ~ing_tp_head_valid_i) == '0);
+
+  a_wake_pop_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_trk_wake_pop_o |-> trk_tp_wake_valid_i);
+
+  a_no_issue_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) da_tp_full_i |-> !issue_valid);
+
+  a_row_write_takes_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_pending |-> !issue_valid);
+
+  a_maint_share :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) maint_wait_q <= WAIT_W'(16));
+
+  a_maint_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mt_tp_req_valid_i && !tp_mt_req_ready_o |=> mt_tp_req_valid_i && $stable(
+      mt_tp_req_i
+  ));
+
+  a_reserve_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_rsp_rsv_valid_o |-> rsp_tp_can_rsv_i[tp_rsp_rsv_port_o]);
+
+  // OUTCOMES
+  a_one_outcome_per_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      settled_q == 3'd4 |-> tp_out_valid_o == $past(issue_valid, 4));
+
+  a_no_hit_on_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o && tp_out_o.kind inside {TP_OUT_READ_HIT, TP_OUT_WRITE_HIT} |->
+      !busy[tp_out_o.way]);
+
+  a_victim_not_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o && tp_out_o.kind == TP_OUT_MISS |-> !busy[tp_out_o.way]);
+
+  a_fill_only_on_miss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o && tp_out_o.need_fill |-> tp_out_o.kind == TP_OUT_MISS);
+
+  a_write_back_kinds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o && tp_out_o.victim_wb |-> tp_out_o.kind inside {TP_OUT_MISS, TP_OUT_MT_WB});
+
+  a_link_other :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o && tp_out_o.kind inside {TP_OUT_PARKED, TP_OUT_VIC_HIT, TP_OUT_VIC_WAIT} |->
+      tp_out_o.link != tp_out_o.trk);
+
+  // DATA ARRAY AND RESPONSE SPACE
+  a_da_with_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_da_req_valid_o |-> tp_out_valid_o && (
+      (tp_out_o.kind == TP_OUT_READ_HIT && tp_da_req_o.op == DA_RD_HIT) ||
+      (tp_out_o.kind == TP_OUT_WRITE_HIT && tp_da_req_o.op == DA_WR_HIT) ||
+      (tp_out_o.victim_wb && tp_da_req_o.op == DA_RD_VICTIM)));
+
+  a_hit_has_da :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o && tp_out_o.kind inside {TP_OUT_READ_HIT, TP_OUT_WRITE_HIT} |->
+      tp_da_req_valid_o && tp_da_req_o.beats != '0);
+
+  a_release_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_rsp_rel_valid_o |-> s4_rsv && tp_rsp_rel_count_o != 2'd0 && tp_rsp_rel_count_o <= 2'd2);
+
+  a_read_hit_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o && tp_out_o.kind == TP_OUT_READ_HIT |-> s4_rsv);
+
+  // ERRORS
+  a_error_codes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_err_o.valid |-> tp_err_o.code inside {ERR_TAG_CE, ERR_TAG_UE, ERR_REPL_PARITY});
+
+endmodule
+
+bind lgn_tag_pipe lgn_tag_pipe_chk u_lgn_tag_pipe_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .ing_tp_head_valid_i(ing_tp_head_valid_i),
+    .tp_ing_head_pop_o  (tp_ing_head_pop_o),
+    .trk_tp_wake_valid_i(trk_tp_wake_valid_i),
+    .tp_trk_wake_pop_o  (tp_trk_wake_pop_o),
+    .mt_tp_req_valid_i  (mt_tp_req_valid_i),
+    .tp_mt_req_ready_o  (tp_mt_req_ready_o),
+    .mt_tp_req_i        (mt_tp_req_i),
+    .tp_out_valid_o     (tp_out_valid_o),
+    .tp_out_o           (tp_out_o),
+    .tp_da_req_valid_o  (tp_da_req_valid_o),
+    .tp_da_req_o        (tp_da_req_o),
+    .da_tp_full_i       (da_tp_full_i),
+    .rsp_tp_can_rsv_i   (rsp_tp_can_rsv_i),
+    .tp_rsp_rsv_valid_o (tp_rsp_rsv_valid_o),
+    .tp_rsp_rsv_port_o  (tp_rsp_rsv_port_o),
+    .tp_rsp_rel_valid_o (tp_rsp_rel_valid_o),
+    .tp_rsp_rel_count_o (tp_rsp_rel_count_o),
+    .tp_err_o           (tp_err_o),
+    .issue_valid        (issue_valid),
+    .write_pending      (result_q.tag_write),
+    .busy               (busy),
+    .s4_rsv             (s4_q.rsv)
+);

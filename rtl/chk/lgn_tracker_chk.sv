@@ -1,0 +1,250 @@
+// Assertions on the tracker handshakes, address entries and memory order.
+// verilator lint_off UNUSEDSIGNAL
+// A checker takes whole channel structures and reads only some of their fields.
+module lgn_tracker_chk
+  import lgn_pkg::*;
+#(
+    parameter int unsigned SETS = DEFAULT_SETS,
+    localparam int unsigned SET_BITS = $clog2(SETS)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // PORTS
+    input logic              [  TRK_W:0] trk_ing_busy_read_o,
+    input logic              [  TRK_W:0] trk_ing_busy_write_o,
+    input logic              [  TRK_W:0] trk_ing_busy_maint_o,
+    input logic                          ing_trk_alloc_valid_i,
+    input logic              [TRK_W-1:0] ing_trk_alloc_trk_i,
+    input logic                          trk_tp_wake_valid_o,
+    input logic              [TRK_W-1:0] trk_tp_wake_trk_o,
+    input lgn_tp_op_e                    trk_tp_wake_op_o,
+    input logic                          tp_trk_wake_pop_i,
+    input logic                          tp_out_valid_i,
+    input lgn_tp_out_t                   tp_out_i,
+    input logic                          trk_axi_rd_valid_o,
+    input logic                          axi_trk_rd_ready_i,
+    input lgn_mem_rd_t                   trk_axi_rd_o,
+    input logic                          trk_axi_wr_valid_o,
+    input logic                          axi_trk_wr_ready_i,
+    input lgn_mem_wr_t                   trk_axi_wr_o,
+    input logic                          axi_trk_bdone_valid_i,
+    input lgn_mem_done_t                 axi_trk_bdone_i,
+    input logic                          lbuf_trk_fill_done_valid_i,
+    input lgn_mem_done_t                 lbuf_trk_fill_done_i,
+    input logic                          lbuf_trk_vic_done_valid_i,
+    input logic              [TRK_W-1:0] lbuf_trk_vic_done_trk_i,
+    input logic                          trk_lbuf_rsp_valid_o,
+    input logic                          lbuf_trk_rsp_ready_i,
+    input lgn_lbuf_rsp_req_t             trk_lbuf_rsp_o,
+    input logic                          trk_da_req_valid_o,
+    input logic                          da_trk_req_ready_i,
+    input lgn_da_req_t                   trk_da_req_o,
+    input logic                          trk_rsp_valid_o,
+    input logic                          rsp_trk_ready_i,
+    input lgn_slice_rsp_t                trk_rsp_o,
+
+    // INTERNAL STATE
+    input logic [NUM_TRK-1:0]                  free,
+    input logic [NUM_TRK-1:0]                  lentry,
+    input logic [NUM_TRK-1:0]                  tail,
+    input logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] line,
+    input logic [NUM_TRK-1:0]                  vic_valid,
+    input logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] vic_line,
+    input logic [NUM_TRK-1:0]                  vic_wait,
+    input logic [NUM_TRK-1:0]                  alloc_busy,
+    input logic [NUM_TRK-1:0][      WAY_W-1:0] way,
+    input logic [NUM_TRK-1:0]                  rd_out,
+    input logic [NUM_TRK-1:0]                  aw_out,
+    input logic [    TRK_W:0]                  rd_count_q
+);
+
+  logic           tail_conflict;
+  logic           way_conflict;
+  logic           rd_order_conflict;
+  logic           wr_order_conflict;
+  logic [TRK_W:0] busy_total;
+
+  // SCANS
+  always_comb begin
+    tail_conflict = 1'b0;
+    way_conflict = 1'b0;
+    busy_total = '0;
+    for (int a = 0; a < NUM_TRK; a++) begin
+      if (!free[a]) begin
+        busy_total = busy_total + 1'b1;
+      end
+      for (int b = a + 1; b < NUM_TRK; b++) begin
+        if (lentry[a] && tail[a] && lentry[b] && tail[b] && (line[a] == line[b])) begin
+          tail_conflict = 1'b1;
+        end
+        if (alloc_busy[a] && alloc_busy[b] && (way[a] == way[b]) &&
+            (line[a][SET_BITS-1:0] == line[b][SET_BITS-1:0])) begin
+          way_conflict = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rd_order_conflict = 1'b0;
+    wr_order_conflict = 1'b0;
+    for (int trk = 0; trk < NUM_TRK; trk++) begin
+      if (vic_valid[trk] && (vic_line[trk] == trk_axi_rd_o.line)) begin
+        rd_order_conflict = 1'b1;
+      end
+      // A write-back only waits for older write-backs of its line, and those do not wait.
+      if (vic_valid[trk] && (vic_line[trk] == trk_axi_wr_o.line) &&
+          (TRK_W'(trk) != trk_axi_wr_o.trk) &&
+          ((trk_axi_wr_o.src == LB_REQ) || !vic_wait[trk])) begin
+        wr_order_conflict = 1'b1;
+      end
+    end
+  end
+
+  // ALLOCATION
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ing_trk_alloc_valid_i |-> free[ing_trk_alloc_trk_i]);
+
+  a_free_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (free & (lentry | vic_valid | alloc_busy | rd_out | aw_out)) == '0);
+
+  a_busy_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (trk_ing_busy_read_o + trk_ing_busy_write_o + trk_ing_busy_maint_o) == busy_total);
+
+  a_request_outcome_allocated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (tp_out_valid_i && (tp_out_i.kind <= TP_OUT_FILL_FAIL)) |-> !free[tp_out_i.trk]);
+
+  // ADDRESS ENTRIES AND BUSY WAYS
+  a_one_tail_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tail_conflict);
+
+  a_one_allocation_per_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !way_conflict);
+
+  // MEMORY ORDER AND READ LIMIT
+  a_read_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_count_q <= (TRK_W + 1)'(MAX_MEM_READS));
+
+  a_no_read_behind_write_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (trk_axi_rd_valid_o && axi_trk_rd_ready_i) |-> !rd_order_conflict);
+
+  a_no_write_behind_write_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (trk_axi_wr_valid_o && axi_trk_wr_ready_i) |-> !wr_order_conflict);
+
+  a_fill_done_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lbuf_trk_fill_done_valid_i |-> rd_out[lbuf_trk_fill_done_i.trk]);
+
+  a_bdone_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_trk_bdone_valid_i |-> aw_out[axi_trk_bdone_i.trk]);
+
+  a_vic_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lbuf_trk_vic_done_valid_i |-> vic_valid[lbuf_trk_vic_done_trk_i]);
+
+  // HANDSHAKES
+  a_wake_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (trk_tp_wake_valid_o && !tp_trk_wake_pop_i) |=>
+      (trk_tp_wake_valid_o && $stable(
+      trk_tp_wake_trk_o
+  ) && $stable(
+      trk_tp_wake_op_o
+  )));
+
+  a_rd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (trk_axi_rd_valid_o && !axi_trk_rd_ready_i) |=>
+      (trk_axi_rd_valid_o && $stable(
+      trk_axi_rd_o
+  )));
+
+  a_wr_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (trk_axi_wr_valid_o && !axi_trk_wr_ready_i) |=>
+      (trk_axi_wr_valid_o && $stable(
+      trk_axi_wr_o
+  )));
+
+  a_da_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (trk_da_req_valid_o && !da_trk_req_ready_i) |=>
+      (trk_da_req_valid_o && $stable(
+      trk_da_req_o
+  )));
+
+  a_lbuf_rsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (trk_lbuf_rsp_valid_o && !lbuf_trk_rsp_ready_i) |=>
+      (trk_lbuf_rsp_valid_o && $stable(
+      trk_lbuf_rsp_o
+  )));
+
+  a_rsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (trk_rsp_valid_o && !rsp_trk_ready_i) |=>
+      (trk_rsp_valid_o && $stable(
+      trk_rsp_o
+  )));
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind lgn_tracker lgn_tracker_chk #(
+    .SETS(SETS)
+) u_lgn_tracker_chk (
+    .clk_i                     (clk_i),
+    .rst_ni                    (rst_ni),
+    .trk_ing_busy_read_o       (trk_ing_busy_read_o),
+    .trk_ing_busy_write_o      (trk_ing_busy_write_o),
+    .trk_ing_busy_maint_o      (trk_ing_busy_maint_o),
+    .ing_trk_alloc_valid_i     (ing_trk_alloc_valid_i),
+    .ing_trk_alloc_trk_i       (ing_trk_alloc_trk_i),
+    .trk_tp_wake_valid_o       (trk_tp_wake_valid_o),
+    .trk_tp_wake_trk_o         (trk_tp_wake_trk_o),
+    .trk_tp_wake_op_o          (trk_tp_wake_op_o),
+    .tp_trk_wake_pop_i         (tp_trk_wake_pop_i),
+    .tp_out_valid_i            (tp_out_valid_i),
+    .tp_out_i                  (tp_out_i),
+    .trk_axi_rd_valid_o        (trk_axi_rd_valid_o),
+    .axi_trk_rd_ready_i        (axi_trk_rd_ready_i),
+    .trk_axi_rd_o              (trk_axi_rd_o),
+    .trk_axi_wr_valid_o        (trk_axi_wr_valid_o),
+    .axi_trk_wr_ready_i        (axi_trk_wr_ready_i),
+    .trk_axi_wr_o              (trk_axi_wr_o),
+    .axi_trk_bdone_valid_i     (axi_trk_bdone_valid_i),
+    .axi_trk_bdone_i           (axi_trk_bdone_i),
+    .lbuf_trk_fill_done_valid_i(lbuf_trk_fill_done_valid_i),
+    .lbuf_trk_fill_done_i      (lbuf_trk_fill_done_i),
+    .lbuf_trk_vic_done_valid_i (lbuf_trk_vic_done_valid_i),
+    .lbuf_trk_vic_done_trk_i   (lbuf_trk_vic_done_trk_i),
+    .trk_lbuf_rsp_valid_o      (trk_lbuf_rsp_valid_o),
+    .lbuf_trk_rsp_ready_i      (lbuf_trk_rsp_ready_i),
+    .trk_lbuf_rsp_o            (trk_lbuf_rsp_o),
+    .trk_da_req_valid_o        (trk_da_req_valid_o),
+    .da_trk_req_ready_i        (da_trk_req_ready_i),
+    .trk_da_req_o              (trk_da_req_o),
+    .trk_rsp_valid_o           (trk_rsp_valid_o),
+    .rsp_trk_ready_i           (rsp_trk_ready_i),
+    .trk_rsp_o                 (trk_rsp_o),
+    .free                      (free),
+    .lentry                    (lentry),
+    .tail                      (tail),
+    .line                      (line),
+    .vic_valid                 (vic_valid),
+    .vic_line                  (vic_line),
+    .vic_wait                  (vic_wait),
+    .alloc_busy                (alloc_busy),
+    .way                       (way),
+    .rd_out                    (rd_out),
+    .aw_out                    (aw_out),
+    .rd_count_q                (rd_count_q)
+);

@@ -1,0 +1,475 @@
+// Slice ingress: legality checks, tracker admission, retry and credit, class queues.
+module lgn_ingress
+  import lgn_pkg::*;
+#(
+    parameter int unsigned SLICE_ID = 0
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni, // the bound checker also samples it in disable iff
+    // verilator lint_on SYNCASYNCNET
+
+    // DISTRIBUTOR
+    input  logic                                            dist_ing_req_valid_i,
+    output logic                                            ing_dist_req_ready_o,
+    input  lgn_slice_req_t                                  dist_ing_req_i,
+    output logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] ing_dist_grant_o,
+    input  logic                                            mt_ing_sweep_done_i,
+
+    // TRACKERS
+    input  logic          [NUM_TRK-1:0] trk_ing_free_i,
+    input  logic          [    TRK_W:0] trk_ing_busy_read_i,
+    input  logic          [    TRK_W:0] trk_ing_busy_write_i,
+    input  logic          [    TRK_W:0] trk_ing_busy_maint_i,
+    output logic                        ing_trk_alloc_valid_o,
+    output logic          [  TRK_W-1:0] ing_trk_alloc_trk_o,
+    output lgn_trk_attr_t               ing_trk_alloc_attr_o,
+
+    // MAINTENANCE
+    input  logic                      mt_ing_alloc_req_i,
+    input  lgn_trk_attr_t             mt_ing_alloc_attr_i,
+    output logic                      ing_mt_alloc_gnt_o,
+    output logic          [TRK_W-1:0] ing_mt_alloc_trk_o,
+
+    // LINE BUFFER
+    output logic                     ing_lbuf_alloc_valid_o,
+    output logic         [TRK_W-1:0] ing_lbuf_alloc_trk_o,
+    output logic                     ing_lbuf_wr_valid_o,
+    output lgn_lbuf_wr_t             ing_lbuf_wr_o,
+
+    // CLASS QUEUES
+    output logic [NUM_CLASSES-1:0]            ing_tp_head_valid_o,
+    output logic [NUM_CLASSES-1:0][TRK_W-1:0] ing_tp_head_trk_o,
+    input  logic [NUM_CLASSES-1:0]            tp_ing_head_pop_i,
+
+    // RESPONSES AND ERRORS
+    output logic           ing_rsp_valid_o,
+    input  logic           rsp_ing_ready_i,
+    output lgn_slice_rsp_t ing_rsp_o,
+    output lgn_err_evt_t   ing_err_o
+);
+
+  localparam int unsigned RSP_DEPTH = 4;
+  localparam int unsigned RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned LINE_BYTES = 1 << OFFSET_W;
+  localparam int unsigned BEAT_BYTES = STRB_W;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(NUM_TRK + 1);
+
+  typedef enum logic [1:0] {
+    OUT_ADMIT = 2'd0,
+    OUT_RETRY = 2'd1,
+    OUT_ERROR = 2'd2
+  } outcome_e;
+
+  // FRAMING
+  logic ready_q;
+  logic beat_fire;
+  logic complete;
+  logic capture;
+  logic hdr_valid_q;
+  lgn_slice_req_t hdr_q;
+  lgn_slice_req_t header;
+  logic [DATA_W-1:0] second_data;
+  logic [STRB_W-1:0] second_strb;
+  logic second_poison;
+  logic second_present;
+
+  // HEADER CHECK
+  logic [PORT_W-1:0] port;
+  logic cls;
+  lgn_kind_e kind;
+  logic opcode_ok;
+  logic [OFFSET_W-1:0] first_byte;
+  logic [OFFSET_W:0] end_byte;
+  logic crosses;
+  logic part_ok;
+  logic credited;
+  logic rsv_here;
+  logic sat_here;
+  logic illegal;
+  lgn_err_code_e check_code;
+  outcome_e outcome;
+  logic [LINE_BYTES-1:0] range_mask;
+  logic [NUM_BEATS-1:0] beats;
+  logic [BEAT_W-1:0] first_beat;
+  logic two_writes;
+  logic is_write;
+  logic full_line;
+  lgn_trk_attr_t req_attr;
+
+  // TRACKER CHOICE
+  logic prev_alloc_q;
+  logic [TRK_W-1:0] prev_trk_q;
+  logic [NUM_TRK-1:0] free_mask;
+  logic free_any;
+  logic [TRK_W-1:0] free_idx;
+  logic alloc_req;
+  logic mt_ready;
+  logic mt_gnt;
+  logic mt_blocked;
+  logic alloc_any;
+
+  // CREDIT INTERFACE
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] owed_sat;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] rsv_avail;
+  logic [NUM_CLASSES-1:0] owed_any;
+  logic [NUM_CLASSES-1:0] admit_ok;
+  logic maint_ok;
+  logic timeout_valid;
+  logic [PORT_W-1:0] timeout_port;
+  logic timeout_cls;
+  logic req_err;
+
+  // RESPONSES
+  logic rsp_push;
+  lgn_slice_rsp_t rsp_entry;
+  logic [RSP_COUNT_W-1:0] rsp_count;
+  logic rsp_fifo_ready;
+
+  // LINE BUFFER WRITES
+  logic slot0_valid_q;
+  logic slot0_final_q;
+  lgn_lbuf_wr_t slot0_q;
+  logic slot1_valid_q;
+  lgn_lbuf_wr_t slot1_q;
+  lgn_lbuf_wr_t beat_first;
+  lgn_lbuf_wr_t beat_second;
+
+  // CLASS QUEUES
+  logic [NUM_CLASSES-1:0] queue_push;
+  logic [NUM_CLASSES-1:0][TRK_W-1:0] queue_trk;
+  logic [NUM_CLASSES-1:0] queue_ready;
+  logic [NUM_CLASSES-1:0][QUEUE_COUNT_W-1:0] queue_count;
+
+  // FRAMING
+  // A request is checked in the cycle its final beat arrives. The header of a two-beat
+  // request waits in hdr_q for one cycle.
+  assign ing_dist_req_ready_o = ready_q;
+  assign beat_fire = dist_ing_req_valid_i && ready_q;
+  assign complete = beat_fire && (hdr_valid_q || dist_ing_req_i.req.last);
+  assign capture = beat_fire && !hdr_valid_q && !dist_ing_req_i.req.last;
+  assign header = hdr_valid_q ? hdr_q : dist_ing_req_i;
+  assign second_data = dist_ing_req_i.req.data;
+  assign second_strb = dist_ing_req_i.req.strb;
+  assign second_poison = dist_ing_req_i.req.poison;
+  assign second_present = hdr_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_valid_q <= 1'b0;
+    end else if (beat_fire) begin
+      hdr_valid_q <= capture;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_q <= '0;
+    end else if (capture) begin
+      hdr_q <= dist_ing_req_i;
+    end
+  end
+
+  // HEADER CHECK
+  assign port = header.port;
+  assign cls = class_of_opcode(header.req.opcode);
+  assign opcode_ok = header.req.opcode inside {OPC_READ, OPC_WRITE, OPC_STASH};
+  assign first_byte = header.req.addr[OFFSET_W-1:0];
+  assign end_byte = {1'b0, first_byte} + {1'b0, header.req.len};
+  assign crosses = end_byte[OFFSET_W];
+  assign part_ok = header.req.part < PART_ID_W'(NUM_PARTS);
+  assign credited = header.req.credited;
+  assign rsv_here = rsv_avail[port][cls];
+  assign sat_here = owed_sat[port][cls];
+  assign illegal = !opcode_ok || crosses || !part_ok || (credited && !rsv_here);
+
+  always_comb begin
+    unique case (header.req.opcode)
+      OPC_READ:  kind = KIND_READ;
+      OPC_STASH: kind = KIND_STASH;
+      default:   kind = KIND_WRITE;
+    endcase
+  end
+
+  always_comb begin
+    if (!opcode_ok) begin
+      check_code = ERR_REQ_OPCODE;
+    end else if (crosses) begin
+      check_code = ERR_REQ_CROSS;
+    end else if (!part_ok) begin
+      check_code = ERR_REQ_PART;
+    end else begin
+      check_code = ERR_REQ_CREDIT;
+    end
+  end
+
+  // An uncredited request of a class with credits owed is retried, so that freed trackers
+  // reach the ports that were retried first.
+  always_comb begin
+    if (illegal) begin
+      outcome = OUT_ERROR;
+    end else if (!free_any) begin
+      outcome = OUT_RETRY;
+    end else if (credited) begin
+      outcome = OUT_ADMIT;
+    end else if (!owed_any[cls] && admit_ok[cls]) begin
+      outcome = OUT_ADMIT;
+    end else begin
+      outcome = OUT_RETRY;
+    end
+  end
+
+  // Byte range and beats
+  always_comb begin
+    for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+      range_mask[byte_index] = (OFFSET_W'(byte_index) >= first_byte) &&
+          ((OFFSET_W + 1)'(byte_index) <= end_byte);
+    end
+  end
+
+  assign beats[0] = first_byte < OFFSET_W'(BEAT_BYTES);
+  assign beats[1] = end_byte >= (OFFSET_W + 1)'(BEAT_BYTES);
+  assign first_beat = beats[0] ? 1'b0 : 1'b1;
+  assign is_write = kind != KIND_READ;
+  assign two_writes = is_write && (&beats) && second_present;
+  assign full_line = is_write && (first_byte == '0) && (end_byte == (OFFSET_W + 1)'(LINE_BYTES - 1)) &&
+      (&header.req.strb) && second_present && (&second_strb);
+
+  always_comb begin
+    req_attr = '0;
+    req_attr.port = port;
+    req_attr.rid = header.req.rid;
+    req_attr.kind = kind;
+    req_attr.cls = cls;
+    req_attr.part = header.req.part[PART_W-1:0];
+    req_attr.line = header.req.addr[ADDR_W-1:OFFSET_W];
+    req_attr.offset = first_byte;
+    req_attr.len = header.req.len;
+    req_attr.beats = beats;
+    req_attr.full = full_line;
+  end
+
+  always_comb begin
+    beat_first = '0;
+    beat_first.beat = first_beat;
+    beat_first.data = header.req.data;
+    beat_first.strb = header.req.strb & range_mask[first_beat*BEAT_BYTES+:BEAT_BYTES];
+    beat_first.poison = header.req.poison;
+    beat_first.trk = free_idx;
+    beat_second = '0;
+    beat_second.beat = 1'b1;
+    beat_second.data = second_data;
+    beat_second.strb = second_strb & range_mask[BEAT_BYTES+:BEAT_BYTES];
+    beat_second.poison = second_poison;
+    beat_second.trk = free_idx;
+  end
+
+  // TRACKER CHOICE
+  // The free vector lags the allocation by one cycle, so the tracker taken in the previous
+  // cycle is masked here.
+  always_comb begin
+    free_mask = trk_ing_free_i;
+    if (prev_alloc_q) begin
+      free_mask[prev_trk_q] = 1'b0;
+    end
+    free_any = |free_mask;
+    free_idx = '0;
+    for (int trk = NUM_TRK - 1; trk >= 0; trk--) begin
+      if (free_mask[trk]) free_idx = TRK_W'(trk);
+    end
+  end
+
+  assign alloc_req = complete && (outcome == OUT_ADMIT);
+
+  // Maintenance takes the allocation port only in a cycle without a request. When a
+  // request is in the way, the next cycle is kept free by dropping ready.
+  assign mt_ready = mt_ing_alloc_req_i && maint_ok && free_any;
+  assign mt_gnt = mt_ready && !complete;
+  assign mt_blocked = mt_ready && complete;
+  assign alloc_any = alloc_req || mt_gnt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_alloc_q <= 1'b0;
+    end else begin
+      prev_alloc_q <= alloc_any;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_trk_q <= '0;
+    end else if (alloc_any) begin
+      prev_trk_q <= free_idx;
+    end
+  end
+
+  assign ing_trk_alloc_valid_o = alloc_any;
+  assign ing_trk_alloc_trk_o = free_idx;
+  assign ing_trk_alloc_attr_o = mt_gnt ? mt_ing_alloc_attr_i : req_attr;
+  assign ing_lbuf_alloc_valid_o = alloc_any;
+  assign ing_lbuf_alloc_trk_o = free_idx;
+  assign ing_mt_alloc_gnt_o = mt_gnt;
+  assign ing_mt_alloc_trk_o = free_idx;
+
+  // RETRY AND CREDIT
+  assign req_err = complete && ((outcome == OUT_ERROR) || ((outcome == OUT_RETRY) && sat_here));
+
+  lgn_ingress_credit u_credit (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .trk_ing_busy_read_i (trk_ing_busy_read_i),
+      .trk_ing_busy_write_i(trk_ing_busy_write_i),
+      .trk_ing_busy_maint_i(trk_ing_busy_maint_i),
+      .alloc_valid_i       (alloc_any),
+      .alloc_pool_i        (mt_gnt || !credited),
+      .req_valid_i         (complete),
+      .req_port_i          (port),
+      .req_cls_i           (cls),
+      .req_retry_i         (outcome == OUT_RETRY),
+      .req_consume_i       (credited && rsv_here),
+      .req_cancel_i        (credited && !rsv_here),
+      .req_err_i           (req_err),
+      .owed_sat_o          (owed_sat),
+      .rsv_avail_o         (rsv_avail),
+      .owed_any_o          (owed_any),
+      .admit_ok_o          (admit_ok),
+      .maint_ok_o          (maint_ok),
+      .ing_dist_grant_o    (ing_dist_grant_o),
+      .timeout_valid_o     (timeout_valid),
+      .timeout_port_o      (timeout_port),
+      .timeout_cls_o       (timeout_cls)
+  );
+
+  // ERROR EVENTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ing_err_o <= '0;
+    end else begin
+      ing_err_o <= '0;
+      if (req_err && (outcome == OUT_ERROR)) begin
+        ing_err_o.valid <= 1'b1;
+        ing_err_o.code  <= check_code;
+        ing_err_o.info  <= header.req.addr;
+      end else if (req_err) begin
+        ing_err_o.valid <= 1'b1;
+        ing_err_o.code  <= ERR_REQ_OWED_SAT;
+        ing_err_o.info  <= ERR_INFO_W'({cls, port});
+      end else if (timeout_valid) begin
+        ing_err_o.valid <= 1'b1;
+        ing_err_o.code  <= ERR_REQ_RSV_TIMEOUT;
+        ing_err_o.info  <= ERR_INFO_W'({timeout_cls, timeout_port});
+      end
+    end
+  end
+
+  // RESPONSES
+  assign rsp_push = complete && (outcome != OUT_ADMIT);
+
+  always_comb begin
+    rsp_entry = '0;
+    rsp_entry.port = port;
+    rsp_entry.rsp.rtype = (outcome == OUT_ERROR) ? RSP_ERROR : RSP_RETRY;
+    rsp_entry.rsp.rid = header.req.rid;
+    rsp_entry.rsp.last = 1'b1;
+    rsp_entry.rsp.slice = SLICE_W'(SLICE_ID);
+    rsp_entry.rsp.cls = cls;
+  end
+
+  lgn_fifo #(
+      .WIDTH($bits(lgn_slice_rsp_t)),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rsp_push),
+      .in_ready_o (rsp_fifo_ready),
+      .in_data_i  (rsp_entry),
+      .out_valid_o(ing_rsp_valid_o),
+      .out_ready_i(rsp_ing_ready_i),
+      .out_data_o (ing_rsp_o),
+      .count_o    (rsp_count)
+  );
+
+  // READY
+  // Ready is a flop. It drops while the response queue could not take one more entry, in
+  // the cycle after a two-beat write is admitted (its second line buffer write is pending)
+  // and in the cycle after maintenance was kept from the allocation port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= mt_ing_sweep_done_i &&
+          ((RSP_COUNT_W + 1)'(rsp_count) + (RSP_COUNT_W + 1)'(rsp_push) <
+           (RSP_COUNT_W + 1)'(RSP_DEPTH)) &&
+          !(alloc_req && two_writes) && !mt_blocked;
+    end
+  end
+
+  // LINE BUFFER WRITES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot0_valid_q <= 1'b0;
+      slot0_final_q <= 1'b0;
+      slot1_valid_q <= 1'b0;
+    end else if (alloc_req && is_write) begin
+      slot0_valid_q <= 1'b1;
+      slot0_final_q <= !two_writes;
+      slot1_valid_q <= two_writes;
+    end else begin
+      slot0_valid_q <= slot1_valid_q;
+      slot0_final_q <= slot1_valid_q;
+      slot1_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot0_q <= '0;
+    end else if (alloc_req && is_write) begin
+      slot0_q <= beat_first;
+    end else if (slot1_valid_q) begin
+      slot0_q <= slot1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot1_q <= '0;
+    end else if (alloc_req && two_writes) begin
+      slot1_q <= beat_second;
+    end
+  end
+
+  assign ing_lbuf_wr_valid_o = slot0_valid_q;
+  assign ing_lbuf_wr_o = slot0_q;
+
+  // CLASS QUEUES
+  // A read joins its queue at admission, a write after its last line buffer write.
+  assign queue_push[CLS_READ] = alloc_req && !is_write;
+  assign queue_trk[CLS_READ] = free_idx;
+  assign queue_push[CLS_WRITE] = slot0_valid_q && slot0_final_q;
+  assign queue_trk[CLS_WRITE] = slot0_q.trk;
+
+  for (genvar queue = 0; queue < NUM_CLASSES; queue++) begin : g_queue
+    lgn_fifo #(
+        .WIDTH(TRK_W),
+        .DEPTH(NUM_TRK)
+    ) u_class_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (queue_push[queue]),
+        .in_ready_o (queue_ready[queue]),
+        .in_data_i  (queue_trk[queue]),
+        .out_valid_o(ing_tp_head_valid_o[queue]),
+        .out_ready_i(tp_ing_head_pop_i[queue]),
+        .out_data_o (ing_tp_head_trk_o[queue]),
+        .count_o    (queue_count[queue])
+    );
+  end
+
+  // Checked by the bound checker: the response queue and the class queues never refuse.
+  logic unused_ready;
+  assign unused_ready = rsp_fifo_ready ^ (^queue_ready) ^ (^queue_count);
+
+endmodule

@@ -1,0 +1,321 @@
+// Tracker pool accounting, owed credits, reservations and grants of one slice.
+module lgn_ingress_credit
+  import lgn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // TRACKER USE
+    input logic [TRK_W:0] trk_ing_busy_read_i,
+    input logic [TRK_W:0] trk_ing_busy_write_i,
+    input logic [TRK_W:0] trk_ing_busy_maint_i,
+    input logic           alloc_valid_i,
+    input logic           alloc_pool_i,          // the tracker did not come from a reservation
+
+    // REQUEST OUTCOME
+    input logic              req_valid_i,
+    input logic [PORT_W-1:0] req_port_i,
+    input logic              req_cls_i,
+    input logic              req_retry_i,    // one more credit owed
+    input logic              req_consume_i,  // one reservation used
+    input logic              req_cancel_i,   // one owed credit dropped
+    input logic              req_err_i,      // the request path logs an event this cycle
+
+    // STATE SEEN BY THE REQUEST PATH
+    output logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] owed_sat_o,
+    output logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] rsv_avail_o,
+    output logic [NUM_CLASSES-1:0]                  owed_any_o,
+    output logic [NUM_CLASSES-1:0]                  admit_ok_o,
+    output logic                                    maint_ok_o,
+
+    // GRANTS AND TIMEOUTS
+    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] ing_dist_grant_o,
+    output logic                                  timeout_valid_o,
+    output logic [   PORT_W-1:0]                  timeout_port_o,
+    output logic                                  timeout_cls_o
+);
+
+  localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
+  localparam int unsigned PAIR_W = $clog2(NUM_PAIRS);
+  localparam int unsigned RSV_W = TRK_W + 1;
+  localparam int unsigned TIMER_W = $clog2(RSV_TIMEOUT);
+  localparam int unsigned SPARE_W = TRK_W + 4;  // signed
+  localparam int unsigned MAX_STEP = 4;  // largest threshold the request path asks for
+  localparam logic [TIMER_W-1:0] TIMER_LAST = TIMER_W'(RSV_TIMEOUT - 1);
+  localparam logic [OWED_W-1:0] OWED_LIMIT = OWED_W'(OWED_MAX);
+
+  typedef enum logic [1:0] {
+    POOL_READ  = 2'd0,
+    POOL_WRITE = 2'd1,
+    POOL_MAINT = 2'd2
+  } pool_e;
+
+  localparam int unsigned NUM_POOLS = 3;
+
+  // CREDIT STATE
+  logic [NUM_PAIRS-1:0][OWED_W-1:0] owed_q;
+  logic [NUM_PAIRS-1:0][RSV_W-1:0] rsv_q;
+  logic [NUM_PAIRS-1:0][TIMER_W-1:0] timer_q;
+  logic [NUM_CLASSES-1:0][RSV_W-1:0] rsv_total_q;
+
+  // POOL STATE
+  logic prev_from_pool_q;
+  logic prev_fire_q;
+  logic [NUM_POOLS-1:0][MAX_STEP:1] spare_ge_q;
+
+  // THIS CYCLE
+  logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] port_req;
+  logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] port_gnt;
+  logic [NUM_CLASSES-1:0][PORT_W-1:0] port_gnt_idx;
+  logic [NUM_CLASSES-1:0] class_eligible;
+  logic class_ptr_q;
+  logic fire_cls;
+  logic [NUM_PAIRS-1:0] fire_gnt;
+  logic fire;
+  logic [NUM_PAIRS-1:0] req_hit;
+  logic [NUM_PAIRS-1:0] expiring;
+  logic [NUM_PAIRS-1:0] expire;
+  logic [NUM_PAIRS-1:0] consume;
+  logic [NUM_POOLS-1:0] step_ok;
+  logic [NUM_POOLS-1:0] step_ok_after_fire;
+  logic [2:0] step_base;
+
+  // POOL SPARE
+  // The tracker counts already include the allocations of the previous cycle. The spare
+  // counts are computed from them a cycle ahead, and the allocation and reservation of the
+  // previous cycle are then taken off as one tracker each. That is exact for their own
+  // pool and never optimistic for the others.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_from_pool_q <= 1'b0;
+      prev_fire_q <= 1'b0;
+    end else begin
+      prev_from_pool_q <= alloc_valid_i && alloc_pool_i;
+      prev_fire_q <= fire;
+    end
+  end
+
+  logic signed [SPARE_W-1:0] used_read;
+  logic signed [SPARE_W-1:0] used_write;
+  logic signed [SPARE_W-1:0] used_maint;
+  logic signed [SPARE_W-1:0] need_read;
+  logic signed [SPARE_W-1:0] need_write;
+  logic signed [SPARE_W-1:0] need_maint;
+  logic signed [SPARE_W-1:0] pool_free;
+  logic signed [SPARE_W-1:0] spare[NUM_POOLS];
+
+  always_comb begin
+    used_read = SPARE_W'(trk_ing_busy_read_i);
+    used_write = SPARE_W'(trk_ing_busy_write_i);
+    used_maint = SPARE_W'(trk_ing_busy_maint_i);
+    pool_free = SPARE_W'(NUM_TRK) - used_read - used_write - used_maint -
+        SPARE_W'(rsv_total_q[CLS_READ]) - SPARE_W'(rsv_total_q[CLS_WRITE]);
+    need_read = SPARE_W'(CLASS_RESERVE) - used_read - SPARE_W'(rsv_total_q[CLS_READ]);
+    need_write = SPARE_W'(CLASS_RESERVE) - used_write - SPARE_W'(rsv_total_q[CLS_WRITE]);
+    need_maint = SPARE_W'(MAINT_RESERVE) - used_maint;
+    if (need_read < 0) need_read = '0;
+    if (need_write < 0) need_write = '0;
+    if (need_maint < 0) need_maint = '0;
+    spare[POOL_READ]  = pool_free - need_write - need_maint;
+    spare[POOL_WRITE] = pool_free - need_read - need_maint;
+    spare[POOL_MAINT] = pool_free - need_read - need_write;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spare_ge_q <= '0;
+    end else begin
+      for (int pool = 0; pool < NUM_POOLS; pool++) begin
+        for (int step = 1; step <= MAX_STEP; step++) begin
+          spare_ge_q[pool][step] <= $signed(spare[pool]) >= $signed(SPARE_W'(step));
+        end
+      end
+    end
+  end
+
+  assign step_base = 3'(prev_from_pool_q) + 3'(prev_fire_q) + 3'd1;
+
+  always_comb begin
+    for (int pool = 0; pool < NUM_POOLS; pool++) begin
+      step_ok[pool] = spare_ge_q[pool][step_base];
+    end
+  end
+
+  always_comb begin
+    for (int pool = 0; pool < NUM_POOLS; pool++) begin
+      step_ok_after_fire[pool] = spare_ge_q[pool][step_base+3'(fire)];
+    end
+  end
+
+  assign admit_ok_o[CLS_READ] = step_ok_after_fire[POOL_READ];
+  assign admit_ok_o[CLS_WRITE] = step_ok_after_fire[POOL_WRITE];
+  assign maint_ok_o = step_ok_after_fire[POOL_MAINT];
+
+  // RESERVATION
+  // One owed (port, class) per cycle gets a reservation and its grant. Each class has its
+  // own round-robin over ports, and the class pointer alternates when both classes can be
+  // granted, so that one class never lets a port of the other be overtaken without bound.
+  always_comb begin
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        port_req[cls][port] = (owed_q[port*NUM_CLASSES+cls] != '0) &&
+            step_ok[(cls == int'(CLS_READ)) ? POOL_READ : POOL_WRITE];
+      end
+    end
+  end
+
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_fire
+    lgn_rr_arb #(
+        .NUM(NUM_PORTS)
+    ) u_fire_arb (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_i      (port_req[cls]),
+        .advance_i  (fire && (fire_cls == cls[0])),
+        .gnt_o      (port_gnt[cls]),
+        .gnt_idx_o  (port_gnt_idx[cls]),
+        .gnt_valid_o(class_eligible[cls])
+    );
+  end
+
+  assign fire = |class_eligible;
+  assign fire_cls = (&class_eligible) ? class_ptr_q : class_eligible[CLS_WRITE];
+
+  always_comb begin
+    fire_gnt = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      fire_gnt[port*NUM_CLASSES+int'(fire_cls)] = port_gnt[fire_cls][port];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_ptr_q <= CLS_READ;
+    end else if (fire) begin
+      class_ptr_q <= !fire_cls;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ing_dist_grant_o <= '0;
+    end else begin
+      ing_dist_grant_o <= fire_gnt;
+    end
+  end
+
+  // TIMEOUTS
+  // The timer of a pair restarts at every grant or use, so when it runs out every
+  // reservation of the pair has been unused for RSV_TIMEOUT cycles. It then stays expired
+  // and returns one reservation per cycle, each with its own event. Nothing is returned
+  // in a cycle in which the request path logs, because the slice has one event port.
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      req_hit[pair] = req_valid_i && (PAIR_W'(pair) == {req_port_i, req_cls_i});
+      consume[pair] = req_hit[pair] && req_consume_i;
+      expiring[pair] = (timer_q[pair] == TIMER_LAST) && (rsv_q[pair] != '0) && !consume[pair] &&
+          !fire_gnt[pair];
+    end
+    expire = '0;
+    if (!req_err_i) begin
+      for (int pair = NUM_PAIRS - 1; pair >= 0; pair--) begin
+        if (expiring[pair]) begin
+          expire = '0;
+          expire[pair] = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [PAIR_W-1:0] expire_idx;
+  always_comb begin
+    expire_idx = '0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      if (expire[pair]) expire_idx = PAIR_W'(pair);
+    end
+  end
+
+  assign timeout_valid_o = |expire;
+  assign timeout_port_o  = expire_idx[PAIR_W-1:1];
+  assign timeout_cls_o   = expire_idx[0];
+
+  // COUNTS
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
+    logic owed_inc;
+    logic owed_cancel;
+    logic [OWED_W-1:0] owed_next;
+    logic [RSV_W-1:0] rsv_next;
+
+    assign owed_inc = req_hit[pair] && req_retry_i && (owed_q[pair] != OWED_LIMIT);
+    assign owed_cancel = req_hit[pair] && req_cancel_i && (owed_q[pair] > OWED_W'(fire_gnt[pair]));
+
+    always_comb begin
+      owed_next = owed_q[pair] + OWED_W'(owed_inc) - OWED_W'(fire_gnt[pair]) - OWED_W'(owed_cancel);
+      rsv_next = rsv_q[pair] + RSV_W'(fire_gnt[pair]) - RSV_W'(consume[pair]) -
+          RSV_W'(expire[pair]);
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owed_q[pair] <= '0;
+      end else if (owed_inc || owed_cancel || fire_gnt[pair]) begin
+        owed_q[pair] <= owed_next;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rsv_q[pair] <= '0;
+      end else if (fire_gnt[pair] || consume[pair] || expire[pair]) begin
+        rsv_q[pair] <= rsv_next;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        timer_q[pair] <= '0;
+      end else if (rsv_q[pair] == '0 || fire_gnt[pair] || consume[pair]) begin
+        timer_q[pair] <= '0;
+      end else if (timer_q[pair] != TIMER_LAST) begin
+        timer_q[pair] <= timer_q[pair] + 1'b1;
+      end
+    end
+
+    assign owed_sat_o[pair/NUM_CLASSES][pair%NUM_CLASSES]  = owed_q[pair] == OWED_LIMIT;
+    assign rsv_avail_o[pair/NUM_CLASSES][pair%NUM_CLASSES] = rsv_q[pair] != '0;
+  end
+
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
+    logic [RSV_W-1:0] add;
+    logic [RSV_W-1:0] sub;
+
+    always_comb begin
+      add = '0;
+      sub = '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        add = add + RSV_W'(fire_gnt[port*NUM_CLASSES+cls]);
+        sub = sub + RSV_W'(consume[port*NUM_CLASSES+cls]) + RSV_W'(expire[port*NUM_CLASSES+cls]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rsv_total_q[cls] <= '0;
+      end else if (add != sub) begin
+        rsv_total_q[cls] <= rsv_total_q[cls] + add - sub;
+      end
+    end
+
+    always_comb begin
+      owed_any_o[cls] = 1'b0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        owed_any_o[cls] |= owed_q[port*NUM_CLASSES+cls] != '0;
+      end
+    end
+  end
+
+  // The arbiter index duplicates the grant vector.
+  logic unused_fire_idx;
+  assign unused_fire_idx = ^port_gnt_idx;
+
+endmodule

@@ -1,0 +1,167 @@
+// Issue arbitration of the tag pipeline: row writes, wake-ups, class queues, maintenance.
+module lgn_tag_issue
+  import lgn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // SOURCES
+    input  logic                                     write_pending_i,
+    input  logic        [      TRK_W-1:0]            write_repair_trk_i,
+    input  logic        [NUM_CLASSES-1:0]            ing_tp_head_valid_i,
+    input  logic        [NUM_CLASSES-1:0][TRK_W-1:0] ing_tp_head_trk_i,
+    output logic        [NUM_CLASSES-1:0]            tp_ing_head_pop_o,
+    input  logic                                     trk_tp_wake_valid_i,
+    input  logic        [      TRK_W-1:0]            trk_tp_wake_trk_i,
+    input  lgn_tp_op_e                               trk_tp_wake_op_i,
+    output logic                                     tp_trk_wake_pop_o,
+    input  logic                                     mt_tp_req_valid_i,
+    output logic                                     tp_mt_req_ready_o,
+    input  lgn_mt_req_t                              mt_tp_req_i,
+
+    // ATTRIBUTE LOOKUP
+    output logic          [TRK_W-1:0] tp_trk_attr_trk_o,
+    input  lgn_trk_attr_t             trk_tp_attr_i,
+
+    // BACKPRESSURE AND RESPONSE SPACE
+    input  logic                 da_tp_full_i,
+    input  logic [NUM_PORTS-1:0] rsp_tp_can_rsv_i,
+    output logic                 tp_rsp_rsv_valid_o,
+    output logic [   PORT_W-1:0] tp_rsp_rsv_port_o,
+
+    // ISSUED OPERATION AT T0
+    output logic                      issue_valid_o,
+    output lgn_tp_op_e                issue_op_o,
+    output logic          [TRK_W-1:0] issue_trk_o,
+    output lgn_trk_attr_t             issue_attr_o,
+    output logic          [WAY_W-1:0] issue_mt_way_o,
+    output logic                      issue_mt_by_addr_o,
+    output logic                      issue_rsv_o,         // two response entries reserved
+    output lgn_trk_attr_t             repair_attr_o
+);
+
+  localparam int unsigned STARVE_W = 4;
+
+  typedef enum logic [1:0] {
+    SRC_NONE  = 2'd0,
+    SRC_WAKE  = 2'd1,
+    SRC_HEAD  = 2'd2,
+    SRC_MAINT = 2'd3
+  } source_e;
+
+  // CLASS QUEUE ROUND ROBIN
+  logic [NUM_CLASSES-1:0] head_gnt;
+  logic                   head_idx;
+  logic                   head_gnt_valid;
+  logic                   head_advance;
+
+  lgn_rr_arb #(
+      .NUM(NUM_CLASSES)
+  ) u_head_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (ing_tp_head_valid_i),
+      .advance_i  (head_advance),
+      .gnt_o      (head_gnt),
+      .gnt_idx_o  (head_idx),
+      .gnt_valid_o(head_gnt_valid)
+  );
+
+  // MAINTENANCE SHARE
+  // The maintenance engine wins one slot in 16 while it waits, so sweeps and flushes
+  // progress under full request load.
+  logic [STARVE_W-1:0] starve_q;
+  logic                maint_forced;
+
+  assign maint_forced = mt_tp_req_valid_i && (starve_q == '1);
+
+  // SOURCE SELECTION
+  source_e source;
+  logic    slot_free;
+
+  assign slot_free = !write_pending_i && !da_tp_full_i;
+
+  always_comb begin
+    source = SRC_NONE;
+    if (slot_free) begin
+      if (maint_forced) begin
+        source = SRC_MAINT;
+      end else if (trk_tp_wake_valid_i) begin
+        source = SRC_WAKE;
+      end else if (head_gnt_valid) begin
+        source = SRC_HEAD;
+      end else if (mt_tp_req_valid_i) begin
+        source = SRC_MAINT;
+      end
+    end
+  end
+
+  // ATTRIBUTES
+  always_comb begin
+    unique case (source)
+      SRC_WAKE: tp_trk_attr_trk_o = trk_tp_wake_trk_i;
+      SRC_HEAD: tp_trk_attr_trk_o = ing_tp_head_trk_i[head_idx];
+      default:  tp_trk_attr_trk_o = write_repair_trk_i;
+    endcase
+  end
+
+  assign repair_attr_o = trk_tp_attr_i;
+
+  // A read needs two entries of its port's response queue before it may issue.
+  logic needs_rsv;
+  logic blocked;
+
+  assign needs_rsv = (source == SRC_WAKE || source == SRC_HEAD)
+                   && trk_tp_attr_i.kind == KIND_READ
+                   && (source == SRC_HEAD || trk_tp_wake_op_i == TP_OP_REQ);
+  assign blocked = needs_rsv && !rsp_tp_can_rsv_i[trk_tp_attr_i.port];
+
+  assign issue_valid_o = (source != SRC_NONE) && !blocked;
+  assign issue_rsv_o = needs_rsv && !blocked;
+  assign tp_rsp_rsv_valid_o = issue_rsv_o;
+  assign tp_rsp_rsv_port_o = trk_tp_attr_i.port;
+  assign issue_mt_way_o = mt_tp_req_i.way;
+  assign issue_mt_by_addr_o = mt_tp_req_i.by_addr;
+
+  always_comb begin
+    issue_trk_o  = tp_trk_attr_trk_o;
+    issue_attr_o = trk_tp_attr_i;
+    issue_op_o   = TP_OP_REQ;
+    unique case (source)
+      SRC_WAKE: issue_op_o = trk_tp_wake_op_i;
+      SRC_MAINT: begin
+        issue_op_o        = mt_tp_req_i.op;
+        issue_trk_o       = mt_tp_req_i.trk;
+        issue_attr_o      = '0;
+        issue_attr_o.kind = KIND_MAINT;
+        issue_attr_o.line = mt_tp_req_i.line;
+      end
+      default:  ;
+    endcase
+  end
+
+  // POPS
+  assign tp_trk_wake_pop_o = issue_valid_o && source == SRC_WAKE;
+  assign tp_mt_req_ready_o = issue_valid_o && source == SRC_MAINT;
+
+  always_comb begin
+    tp_ing_head_pop_o = '0;
+    if (issue_valid_o && source == SRC_HEAD) begin
+      tp_ing_head_pop_o = head_gnt;
+    end
+  end
+
+  // A blocked head still moves the pointer so the other class gets the next slot.
+  assign head_advance = source == SRC_HEAD;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starve_q <= '0;
+    end else if (tp_mt_req_ready_o || !mt_tp_req_valid_i) begin
+      starve_q <= '0;
+    end else if (starve_q != '1) begin
+      starve_q <= starve_q + STARVE_W'(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,847 @@
+// Tag pipeline of one slice: lookup, set hazards, outcome and replacement.
+module lgn_tag_pipe
+  import lgn_pkg::*;
+#(
+    parameter int unsigned SETS     = DEFAULT_SETS,
+    parameter int unsigned SLICE_ID = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ISSUE SOURCES
+    input  logic          [NUM_CLASSES-1:0]            ing_tp_head_valid_i,
+    input  logic          [NUM_CLASSES-1:0][TRK_W-1:0] ing_tp_head_trk_i,
+    output logic          [NUM_CLASSES-1:0]            tp_ing_head_pop_o,
+    input  logic                                       trk_tp_wake_valid_i,
+    input  logic          [      TRK_W-1:0]            trk_tp_wake_trk_i,
+    input  lgn_tp_op_e                                 trk_tp_wake_op_i,
+    output logic                                       tp_trk_wake_pop_o,
+    output logic          [      TRK_W-1:0]            tp_trk_attr_trk_o,
+    input  lgn_trk_attr_t                              trk_tp_attr_i,
+    input  logic                                       mt_tp_req_valid_i,
+    output logic                                       tp_mt_req_ready_o,
+    input  lgn_mt_req_t                                mt_tp_req_i,
+
+    // ADDRESS CAM AND BUSY WAYS
+    output logic                                      tp_trk_cam_valid_o,
+    output logic         [LINE_ADDR_W-1:0]            tp_trk_cam_line_o,
+    output logic         [      TRK_W-1:0]            tp_trk_cam_trk_o,
+    // The tracker itself waits for victim capture, so victim_captured is not read here
+    // verilator lint_off UNUSEDSIGNAL
+    input  lgn_cam_rsp_t                              trk_tp_cam_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic         [LINE_ADDR_W-1:0]            tp_trk_busy_line_o,
+    input  logic         [   NUM_WAYS-1:0]            trk_tp_busy_ways_i,
+    input  logic         [   NUM_WAYS-1:0][TRK_W-1:0] trk_tp_busy_trk_i,
+
+    // OUTCOME AND DATA ARRAY
+    output logic                        tp_out_valid_o,
+    output lgn_tp_out_t                 tp_out_o,
+    output logic                        tp_da_req_valid_o,
+    output lgn_da_req_t                 tp_da_req_o,
+    input  logic                        da_tp_full_i,
+    input  logic        [NUM_PORTS-1:0] rsp_tp_can_rsv_i,
+    output logic                        tp_rsp_rsv_valid_o,
+    output logic        [   PORT_W-1:0] tp_rsp_rsv_port_o,
+    output logic                        tp_rsp_rel_valid_o,
+    output logic        [   PORT_W-1:0] tp_rsp_rel_port_o,
+    output logic        [          1:0] tp_rsp_rel_count_o,
+
+    // REGISTERS
+    input  lgn_part_cfg_t             regs_tp_cfg_i,
+    input  logic                      regs_tp_end_interval_i,
+    input  logic                      regs_tp_cnt_valid_i,
+    input  lgn_cnt_req_t              regs_tp_cnt_req_i,
+    output logic                      tp_regs_cnt_valid_o,
+    output logic          [CNT_W-1:0] tp_regs_cnt_value_o,
+    output lgn_err_evt_t              tp_err_o
+);
+
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned TAG_CHECK_W = 7;
+  localparam int unsigned TAG_W = LINE_ADDR_W - SET_W;
+  localparam int unsigned TAG_DATA_W = TAG_W + 2 + PART_W;
+  localparam int unsigned TAG_CODE_W = TAG_DATA_W + TAG_CHECK_W;
+  localparam int unsigned RAM_ID = SLICE_ID * 256;
+
+  typedef struct packed {
+    logic              valid;
+    logic              dirty;
+    logic [PART_W-1:0] owner;
+    logic [TAG_W-1:0]  tag;
+  } entry_t;
+
+  typedef struct packed {
+    entry_t [NUM_WAYS-1:0] entry;
+    logic [NUM_WAYS-1:0]   bad;    // uncorrectable, or kept poisoned for a later repair
+  } row_t;
+
+  typedef struct packed {
+    logic             valid;
+    lgn_tp_op_e       op;
+    logic [TRK_W-1:0] trk;
+    lgn_trk_attr_t    attr;
+    logic [WAY_W-1:0] mt_way;
+    logic             mt_by_addr;
+    logic             rsv;
+  } op_t;
+
+  // Line chains and write-backs made by outcomes that the CAM has not seen yet
+  typedef struct packed {
+    logic             chain;
+    logic [TRK_W-1:0] chain_link;
+    logic             victim;
+    logic [TRK_W-1:0] victim_link;
+  } hazard_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   tag_write;
+    logic [SET_W-1:0]       set;
+    row_t                   row;
+    logic [NUM_WAYS-1:0]    changed;       // ways whose line or valid bit changed
+    logic                   repair;
+    logic [WAY_W-1:0]       repair_way;
+    logic [TRK_W-1:0]       repair_trk;
+    logic                   alloc;
+    logic [WAY_W-1:0]       alloc_way;
+    logic                   chain_enter;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [TRK_W-1:0]       trk;
+    logic                   victim_enter;
+    logic [LINE_ADDR_W-1:0] victim_line;
+  } result_t;
+
+  typedef struct packed {
+    logic ce;
+    logic ue;
+    logic [WAY_W-1:0] ce_way;
+    logic [WAY_W-1:0] ue_way;
+  } tag_err_t;
+
+  // Helpers take whole line addresses and whole stage records
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [SET_W-1:0] set_of(input logic [LINE_ADDR_W-1:0] line);
+    return line[SET_W-1:0];
+  endfunction
+
+  function automatic logic [TAG_W-1:0] tag_of(input logic [LINE_ADDR_W-1:0] line);
+    return line[LINE_ADDR_W-1:SET_W];
+  endfunction
+
+  // A reissued chain member can meet entries queued behind it here. It is answered PARKED,
+  // and the tracker reissues it because it already holds the line entry.
+  function automatic hazard_t check_hazard(input hazard_t hazard, input op_t op,
+                                           input result_t result);
+    hazard_t next;
+    next = hazard;
+    if (result.valid && op.valid && op.op == TP_OP_REQ) begin
+      if (result.chain_enter && result.line == op.attr.line) begin
+        next.chain      = 1'b1;
+        next.chain_link = result.trk;
+      end
+      if (result.victim_enter && result.victim_line == op.attr.line) begin
+        next.victim      = 1'b1;
+        next.victim_link = result.trk;
+      end
+    end
+    return next;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [WAY_W-1:0] lowest(input logic [NUM_WAYS-1:0] ways);
+    logic [WAY_W-1:0] way;
+    way = '0;
+    for (int unsigned index = NUM_WAYS; index > 0; index--) begin
+      if (ways[index-1]) begin
+        way = WAY_W'(index - 1);
+      end
+    end
+    return way;
+  endfunction
+
+  result_t                      result_q;
+  logic          [NUM_WAYS-1:0] result2_alloc_q;  // allocation two outcomes back, by way
+  logic          [   SET_W-1:0] result2_set_q;
+
+  // ISSUE
+  logic                         issue_valid;
+  lgn_tp_op_e                   issue_op;
+  logic          [   TRK_W-1:0] issue_trk;
+  lgn_trk_attr_t                issue_attr;
+  logic          [   WAY_W-1:0] issue_mt_way;
+  logic                         issue_mt_by_addr;
+  logic                         issue_rsv;
+  // Only the line, partition and kind of a repair holder are needed
+  // verilator lint_off UNUSEDSIGNAL
+  lgn_trk_attr_t                repair_attr;
+  // verilator lint_on UNUSEDSIGNAL
+
+  lgn_tag_issue u_issue (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .write_pending_i    (result_q.tag_write),
+      .write_repair_trk_i (result_q.repair_trk),
+      .ing_tp_head_valid_i(ing_tp_head_valid_i),
+      .ing_tp_head_trk_i  (ing_tp_head_trk_i),
+      .tp_ing_head_pop_o  (tp_ing_head_pop_o),
+      .trk_tp_wake_valid_i(trk_tp_wake_valid_i),
+      .trk_tp_wake_trk_i  (trk_tp_wake_trk_i),
+      .trk_tp_wake_op_i   (trk_tp_wake_op_i),
+      .tp_trk_wake_pop_o  (tp_trk_wake_pop_o),
+      .mt_tp_req_valid_i  (mt_tp_req_valid_i),
+      .tp_mt_req_ready_o  (tp_mt_req_ready_o),
+      .mt_tp_req_i        (mt_tp_req_i),
+      .tp_trk_attr_trk_o  (tp_trk_attr_trk_o),
+      .trk_tp_attr_i      (trk_tp_attr_i),
+      .da_tp_full_i       (da_tp_full_i),
+      .rsp_tp_can_rsv_i   (rsp_tp_can_rsv_i),
+      .tp_rsp_rsv_valid_o (tp_rsp_rsv_valid_o),
+      .tp_rsp_rsv_port_o  (tp_rsp_rsv_port_o),
+      .issue_valid_o      (issue_valid),
+      .issue_op_o         (issue_op),
+      .issue_trk_o        (issue_trk),
+      .issue_attr_o       (issue_attr),
+      .issue_mt_way_o     (issue_mt_way),
+      .issue_mt_by_addr_o (issue_mt_by_addr),
+      .issue_rsv_o        (issue_rsv),
+      .repair_attr_o      (repair_attr)
+  );
+
+  assign tp_trk_cam_valid_o = issue_valid && issue_op == TP_OP_REQ;
+  assign tp_trk_cam_line_o  = issue_attr.line;
+  assign tp_trk_cam_trk_o   = issue_trk;
+
+  // TAG RAM
+  // A row write is the T0 slot after the outcome that built it. The one entry to repair
+  // is rebuilt here from its holder's attributes, and other bad entries are written as
+  // poison so that they stay unusable.
+  logic [NUM_WAYS-1:0][TAG_CODE_W-1:0] write_code;
+  logic [NUM_WAYS-1:0][TAG_CODE_W-1:0] read_code;
+
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_encode
+    entry_t entry;
+    logic   repair;
+
+    assign repair = result_q.repair && result_q.repair_way == WAY_W'(way);
+
+    always_comb begin
+      entry = result_q.row.entry[way];
+      if (repair) begin
+        entry.valid = 1'b1;
+        entry.dirty = repair_attr.kind != KIND_READ;
+        entry.owner = repair_attr.part;
+        entry.tag   = tag_of(repair_attr.line);
+      end
+    end
+
+    lgn_secded_enc #(
+        .DATA_W (TAG_DATA_W),
+        .CHECK_W(TAG_CHECK_W)
+    ) u_enc (
+        .data_i  (entry),
+        .poison_i(result_q.row.bad[way] && !repair),
+        .code_o  (write_code[way])
+    );
+  end
+
+  lgn_ram_sp #(
+      .DEPTH     (SETS),
+      .WIDTH     (NUM_WAYS * TAG_CODE_W),
+      .RAM_ID    (RAM_ID),
+      .HOLD_RDATA(1'b0)
+  ) u_tag_ram (
+      .clk_i  (clk_i),
+      .req_i  (result_q.tag_write || issue_valid),
+      .we_i   (result_q.tag_write),
+      .addr_i (result_q.tag_write ? result_q.set : set_of(issue_attr.line)),
+      .wdata_i(write_code),
+      .rdata_o(read_code)
+  );
+
+  // PIPELINE REGISTERS
+  op_t                                     s1_q;
+  op_t                                     s2_q;
+  op_t                                     s3_q;
+  op_t                                     s4_q;
+
+  hazard_t                                 s2_hazard_q;
+  hazard_t                                 s3_hazard_q;
+  hazard_t                                 s4_hazard_q;
+
+  logic     [NUM_WAYS-1:0][TAG_CODE_W-1:0] s2_code_q;
+  logic                                    s2_from_ram_q;
+
+  row_t                                    s3_row_q;
+  logic                                    s3_ce_q;
+  tag_err_t                                s3_err_q;
+  logic                                    s3_hit_q;
+  logic     [NUM_WAYS-1:0]                 s3_match_q;
+
+  row_t                                    s4_row_q;
+  logic                                    s4_ce_q;
+  tag_err_t                                s4_err_q;
+  logic                                    s4_hit_q;
+  logic     [NUM_WAYS-1:0]                 s4_match_q;
+  logic                                    s4_stale_q;
+  logic     [NUM_WAYS-1:0]                 s4_busy_q;
+  logic     [NUM_WAYS-1:0][     TRK_W-1:0] s4_busy_trk_q;
+
+  op_t                                     issue_stage;
+
+  always_comb begin
+    issue_stage            = '0;
+    issue_stage.valid      = issue_valid;
+    issue_stage.op         = issue_op;
+    issue_stage.trk        = issue_trk;
+    issue_stage.attr       = issue_attr;
+    issue_stage.mt_way     = issue_mt_way;
+    issue_stage.mt_by_addr = issue_mt_by_addr;
+    issue_stage.rsv        = issue_rsv;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_q <= '0;
+      s2_q <= '0;
+      s3_q <= '0;
+      s4_q <= '0;
+    end else begin
+      s1_q.valid <= issue_valid;
+      s2_q.valid <= s1_q.valid;
+      s3_q.valid <= s2_q.valid;
+      s4_q.valid <= s3_q.valid;
+      if (issue_valid) begin
+        s1_q <= issue_stage;
+      end
+      if (s1_q.valid) begin
+        s2_q <= s1_q;
+      end
+      if (s2_q.valid) begin
+        s3_q <= s2_q;
+      end
+      if (s3_q.valid) begin
+        s4_q <= s3_q;
+      end
+    end
+  end
+
+  // T1
+  // The write of the previous outcome lands in this cycle, after this op read the row.
+  logic    t1_merge;
+  hazard_t t1_hazard;
+
+  assign t1_merge  = result_q.tag_write && result_q.set == set_of(s1_q.attr.line);
+  assign t1_hazard = check_hazard('0, s1_q, result_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_code_q     <= '0;
+      s2_from_ram_q <= 1'b0;
+      s2_hazard_q   <= '0;
+    end else if (s1_q.valid) begin
+      s2_code_q     <= t1_merge ? write_code : read_code;
+      s2_from_ram_q <= !t1_merge;
+      s2_hazard_q   <= t1_hazard;
+    end
+  end
+
+  // T2 CORRECTION AND COMPARE
+  logic                                    t2_merge;
+  logic     [NUM_WAYS-1:0][TAG_CODE_W-1:0] t2_code;
+  logic     [NUM_WAYS-1:0][TAG_DATA_W-1:0] t2_data;
+  logic     [NUM_WAYS-1:0]                 t2_ce;
+  logic     [NUM_WAYS-1:0]                 t2_ue;
+  logic     [NUM_WAYS-1:0]                 t2_bad;
+  logic     [NUM_WAYS-1:0]                 t2_match;
+  row_t                                    t2_row;
+  logic                                    t2_from_ram;
+  tag_err_t                                t2_err;
+  hazard_t                                 t2_hazard;
+
+  assign t2_merge    = result_q.tag_write && result_q.set == set_of(s2_q.attr.line);
+  assign t2_code     = t2_merge ? write_code : s2_code_q;
+  assign t2_from_ram = s2_from_ram_q && !t2_merge;
+
+  lgn_tag_check #(
+      .SET_W(SET_W)
+  ) u_check (
+      .row_code_i(t2_code),
+      .tag_i     (tag_of(s2_q.attr.line)),
+      .row_data_o(t2_data),
+      .ce_o      (t2_ce),
+      .ue_o      (t2_ue),
+      .bad_o     (t2_bad),
+      .match_o   (t2_match)
+  );
+
+  always_comb begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      t2_row.entry[way] = t2_data[way];
+    end
+    t2_row.bad    = t2_bad;
+
+    t2_err        = '0;
+    t2_err.ce     = t2_from_ram && (t2_ce != '0);
+    t2_err.ue     = t2_from_ram && (t2_ue != '0);
+    t2_err.ce_way = lowest(t2_ce);
+    t2_err.ue_way = lowest(t2_ue);
+
+    // The CAM answers for outcomes before this op's issue, the forwarded ones are newer
+    t2_hazard     = check_hazard(s2_hazard_q, s2_q, result_q);
+    if (!t2_hazard.chain && s2_q.op == TP_OP_REQ && trk_tp_cam_i.line_hit) begin
+      t2_hazard.chain      = 1'b1;
+      t2_hazard.chain_link = trk_tp_cam_i.line_tail;
+    end
+    if (!t2_hazard.victim && s2_q.op == TP_OP_REQ && trk_tp_cam_i.victim_hit) begin
+      t2_hazard.victim      = 1'b1;
+      t2_hazard.victim_link = trk_tp_cam_i.victim_trk;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_row_q    <= '0;
+      s3_ce_q     <= 1'b0;
+      s3_err_q    <= '0;
+      s3_hit_q    <= 1'b0;
+      s3_match_q  <= '0;
+      s3_hazard_q <= '0;
+    end else if (s2_q.valid) begin
+      s3_row_q    <= t2_row;
+      s3_ce_q     <= t2_err.ce;
+      s3_err_q    <= t2_err;
+      s3_hit_q    <= t2_match != '0;
+      s3_match_q  <= t2_match;
+      s3_hazard_q <= t2_hazard;
+    end
+  end
+
+  // T3 TARGET WAY AND BUSY QUERY
+  logic                   t3_merge;
+  row_t                   t3_row;
+  hazard_t                t3_hazard;
+  logic    [NUM_WAYS-1:0] t3_target;
+  logic                   t3_found;
+  logic    [   WAY_W-1:0] t3_way;
+  logic                   t3_stale;
+  logic                   t3_repl_hit;
+
+  assign t3_merge  = result_q.tag_write && result_q.set == set_of(s3_q.attr.line);
+  assign t3_row    = t3_merge ? result_q.row : s3_row_q;
+  assign t3_hazard = check_hazard(s3_hazard_q, s3_q, result_q);
+
+  always_comb begin
+    t3_target = s3_match_q;
+    if (s3_q.op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL, TP_OP_MT_SCRUB} && !s3_q.mt_by_addr) begin
+      t3_target = NUM_WAYS'(1) << s3_q.mt_way;
+    end
+    t3_found = t3_target != '0;
+    t3_way   = lowest(t3_target);
+    t3_stale = t3_merge && ((result_q.changed & t3_target) != '0);
+
+    unique case (s3_q.op)
+      TP_OP_REQ:       t3_repl_hit = s3_hit_q;
+      TP_OP_FILL_FAIL: t3_repl_hit = t3_found;
+      TP_OP_MT_INVAL:  t3_repl_hit = t3_found && t3_row.entry[t3_way].valid && !t3_row.bad[t3_way];
+      default:         t3_repl_hit = 1'b0;
+    endcase
+  end
+
+  assign tp_trk_busy_line_o = s3_q.attr.line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_row_q      <= '0;
+      s4_ce_q       <= 1'b0;
+      s4_err_q      <= '0;
+      s4_hit_q      <= 1'b0;
+      s4_match_q    <= '0;
+      s4_stale_q    <= 1'b0;
+      s4_busy_q     <= '0;
+      s4_busy_trk_q <= '0;
+      s4_hazard_q   <= '0;
+    end else if (s3_q.valid) begin
+      s4_row_q      <= t3_row;
+      s4_ce_q       <= s3_ce_q && !t3_merge;
+      s4_err_q      <= t3_merge ? '0 : s3_err_q;
+      s4_hit_q      <= t3_found;
+      s4_match_q    <= t3_target;
+      s4_stale_q    <= t3_stale;
+      s4_busy_q     <= trk_tp_busy_ways_i;
+      s4_busy_trk_q <= trk_tp_busy_trk_i;
+      s4_hazard_q   <= t3_hazard;
+    end
+  end
+
+  // REPLACEMENT
+  logic                                    t4_merge;
+  row_t                                    base;
+  logic         [NUM_WAYS-1:0]             busy;
+  logic                                    repl_res_valid;
+  lgn_tp_out_e                             repl_res;
+  logic         [   WAY_W-1:0]             repl_way;
+  lgn_err_evt_t                            repl_err;
+  logic                                    repl_cancel;
+  logic         [NUM_WAYS-1:0]             t3_tag_valid;
+  logic         [NUM_WAYS-1:0][PART_W-1:0] t3_tag_owner;
+
+  always_comb begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      t3_tag_valid[way] = t3_row.entry[way].valid && !t3_row.bad[way];
+      t3_tag_owner[way] = t3_row.entry[way].owner;
+    end
+  end
+
+  lgn_repl #(
+      .SETS    (SETS),
+      .SLICE_ID(SLICE_ID)
+  ) u_repl (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .tp_repl_valid_i         (issue_valid),
+      .tp_repl_set_i           (set_of(issue_attr.line)),
+      .tp_repl_op_i            (issue_op),
+      .tp_repl_part_i          (issue_attr.part),
+      .tp_repl_kind_i          (issue_attr.kind),
+      .tp_repl_hit_t3_i        (t3_repl_hit),
+      .tp_repl_way_t3_i        (t3_way),
+      .tp_repl_tag_valid_t3_i  (t3_tag_valid),
+      .tp_repl_tag_owner_t3_i  (t3_tag_owner),
+      .tp_repl_tag_ue_t3_i     (t3_row.bad),
+      .tp_repl_busy_t4_i       (busy),
+      .tp_repl_ue_t4_i         (base.bad),
+      .tp_repl_cancel_t4_i     (repl_cancel),
+      .repl_tp_res_valid_t4_o  (repl_res_valid),
+      .repl_tp_res_t4_o        (repl_res),
+      .repl_tp_way_t4_o        (repl_way),
+      .repl_tp_err_t4_o        (repl_err),
+      .regs_repl_cfg_i         (regs_tp_cfg_i),
+      .regs_repl_end_interval_i(regs_tp_end_interval_i),
+      .regs_repl_cnt_valid_i   (regs_tp_cnt_valid_i),
+      .regs_repl_cnt_req_i     (regs_tp_cnt_req_i),
+      .repl_regs_cnt_valid_o   (tp_regs_cnt_valid_o),
+      .repl_regs_cnt_value_o   (tp_regs_cnt_value_o)
+  );
+
+  // T4 BASE ROW AND BUSY WAYS
+  logic    [SET_W-1:0] s4_set;
+  hazard_t             t4_hazard;
+  logic                t4_stale;
+  logic    [WAY_W-1:0] t4_way;
+
+  assign s4_set    = set_of(s4_q.attr.line);
+  assign t4_merge  = result_q.tag_write && result_q.set == s4_set;
+  assign base      = t4_merge ? result_q.row : s4_row_q;
+  assign t4_hazard = check_hazard(s4_hazard_q, s4_q, result_q);
+  assign t4_way    = lowest(s4_match_q);
+  assign t4_stale  = s4_stale_q || (t4_merge && ((result_q.changed & s4_match_q) != '0));
+
+  // Own allocations of the last two outcomes are not yet in the trackers' answer
+  always_comb begin
+    busy = s4_busy_q;
+    if (result_q.valid && result_q.alloc && result_q.set == s4_set) begin
+      busy[result_q.alloc_way] = 1'b1;
+    end
+    if (result2_set_q == s4_set) begin
+      busy = busy | result2_alloc_q;
+    end
+  end
+
+  // T4 OUTCOME
+  lgn_tp_out_e                outcome;
+  logic        [   WAY_W-1:0] out_way;
+  logic        [   TRK_W-1:0] out_link;
+  logic                       hit_busy;
+  logic                       is_read;
+  logic        [NUM_WAYS-1:0] bad_free;
+  logic        [NUM_WAYS-1:0] bad_busy;
+  logic                       own_fail;
+  logic        [   WAY_W-1:0] own_fail_way;
+  // The owner fields of the target and victim entries are not needed
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t                     target_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                       mt_write_back;
+
+  assign is_read      = s4_q.attr.kind == KIND_READ;
+  assign hit_busy     = busy[t4_way];
+  assign bad_free     = base.bad & ~busy;
+  assign bad_busy     = base.bad & busy;
+  assign target_entry = base.entry[t4_way];
+
+  // A failed fill whose own entry is unreadable is found by its busy holder instead
+  always_comb begin
+    own_fail     = 1'b0;
+    own_fail_way = '0;
+    for (int unsigned way = NUM_WAYS; way > 0; way--) begin
+      if (bad_busy[way-1] && s4_busy_trk_q[way-1] == s4_q.trk) begin
+        own_fail     = 1'b1;
+        own_fail_way = WAY_W'(way - 1);
+      end
+    end
+  end
+
+  assign mt_write_back = s4_q.op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL}
+                       && target_entry.valid && target_entry.dirty && !base.bad[t4_way];
+
+  always_comb begin
+    outcome     = TP_OUT_MT_DONE;
+    out_way     = t4_way;
+    out_link    = '0;
+    repl_cancel = 1'b0;
+    unique case (s4_q.op)
+      TP_OP_REQ: begin
+        repl_cancel = 1'b1;
+        if (s4_hit_q && t4_stale) begin
+          outcome = TP_OUT_REPLAY;
+        end else if (t4_hazard.chain) begin
+          outcome  = TP_OUT_PARKED;
+          out_link = t4_hazard.chain_link;
+        end else if (s4_hit_q && hit_busy) begin
+          outcome = TP_OUT_SET_WAIT;
+        end else if (s4_hit_q) begin
+          outcome     = is_read ? TP_OUT_READ_HIT : TP_OUT_WRITE_HIT;
+          repl_cancel = 1'b0;
+        end else if (t4_hazard.victim) begin
+          outcome  = is_read ? TP_OUT_VIC_HIT : TP_OUT_VIC_WAIT;
+          out_link = t4_hazard.victim_link;
+        end else if (t4_merge) begin
+          // The victim keys were built without the row written one cycle ago
+          outcome = TP_OUT_REPLAY;
+        end else if (repl_res_valid) begin
+          outcome     = repl_res;
+          out_way     = repl_way;
+          repl_cancel = 1'b0;
+        end else begin
+          outcome = TP_OUT_REPLAY;
+        end
+      end
+      TP_OP_FILL_FAIL: begin
+        outcome = TP_OUT_FILL_FAIL;
+        if (!s4_hit_q) begin
+          out_way = own_fail_way;
+        end
+      end
+      TP_OP_SWEEP: outcome = TP_OUT_MT_DONE;
+      default: begin
+        repl_cancel = !s4_hit_q || t4_stale || hit_busy;
+        if (!s4_hit_q) begin
+          outcome = TP_OUT_MT_DONE;
+        end else if (t4_stale || hit_busy) begin
+          outcome = TP_OUT_MT_BUSY;
+        end else if (mt_write_back) begin
+          outcome = TP_OUT_MT_WB;
+        end
+      end
+    endcase
+  end
+
+  // NEW TAG ROW
+  row_t                  next_row;
+  logic   [NUM_WAYS-1:0] changed;
+  logic                  row_change;
+  logic                  repair;
+  logic   [   WAY_W-1:0] repair_way;
+  logic                  need_fill;
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t                victim_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                  victim_wb;
+
+  assign victim_entry = base.entry[repl_way];
+  assign victim_wb    = outcome == TP_OUT_MISS && victim_entry.valid && victim_entry.dirty;
+  assign need_fill    = !(s4_q.attr.full && !is_read);
+
+  always_comb begin
+    next_row   = base;
+    changed    = '0;
+    row_change = 1'b0;
+    repair     = 1'b0;
+    repair_way = '0;
+
+    // Unreadable entries of idle ways become invalid
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      if (bad_free[way]) begin
+        next_row.entry[way] = '0;
+        next_row.bad[way]   = 1'b0;
+        changed[way]        = 1'b1;
+      end
+    end
+
+    if (s4_q.op == TP_OP_FILL_FAIL && (s4_hit_q || own_fail)) begin
+      next_row.entry[out_way] = '0;
+      next_row.bad[out_way]   = 1'b0;
+      changed[out_way]        = 1'b1;
+    end
+
+    // One busy unreadable entry per row write is rebuilt from its holder
+    if (bad_busy != '0 && !(s4_q.op == TP_OP_FILL_FAIL && own_fail)) begin
+      repair     = 1'b1;
+      repair_way = lowest(bad_busy);
+    end
+
+    unique case (outcome)
+      TP_OUT_WRITE_HIT: begin
+        if (!base.entry[t4_way].dirty) begin
+          next_row.entry[t4_way].dirty = 1'b1;
+          row_change                   = 1'b1;
+        end
+      end
+      TP_OUT_MISS: begin
+        next_row.entry[repl_way].valid = 1'b1;
+        next_row.entry[repl_way].dirty = !is_read;
+        next_row.entry[repl_way].owner = s4_q.attr.part;
+        next_row.entry[repl_way].tag   = tag_of(s4_q.attr.line);
+        changed[repl_way]              = 1'b1;
+      end
+      TP_OUT_MT_WB, TP_OUT_MT_DONE: begin
+        if (s4_q.op == TP_OP_MT_INVAL && s4_hit_q && target_entry.valid) begin
+          next_row.entry[t4_way] = '0;
+          changed[t4_way]        = 1'b1;
+        end else if (s4_q.op == TP_OP_MT_CLEAN && outcome == TP_OUT_MT_WB) begin
+          next_row.entry[t4_way].dirty = 1'b0;
+          row_change                   = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+
+    if (s4_q.op == TP_OP_SWEEP) begin
+      next_row = '0;
+      changed  = '1;
+      repair   = 1'b0;
+    end
+  end
+
+  // RESULT REGISTER
+  result_t result;
+
+  always_comb begin
+    result = '0;
+    result.valid = s4_q.valid;
+    result.set = s4_set;
+    result.row = next_row;
+    result.changed = changed;
+    result.repair = repair;
+    result.repair_way = repair_way;
+    result.repair_trk = s4_busy_trk_q[repair_way];
+    result.tag_write = s4_q.valid && (s4_ce_q || row_change || repair || changed != '0);
+    result.alloc = s4_q.valid && outcome == TP_OUT_MISS;
+    result.alloc_way = repl_way;
+    result.line = s4_q.attr.line;
+    result.trk = s4_q.trk;
+    result.chain_enter  = s4_q.valid && s4_q.op == TP_OP_REQ
+                        && (outcome inside {TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC}
+                            || (outcome == TP_OUT_MISS && need_fill));
+    result.victim_enter = s4_q.valid && (victim_wb || outcome == TP_OUT_MT_WB);
+    result.victim_line = {(outcome == TP_OUT_MISS) ? victim_entry.tag : target_entry.tag, s4_set};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_q        <= '0;
+      result2_alloc_q <= '0;
+      result2_set_q   <= '0;
+    end else begin
+      result_q.valid     <= result.valid;
+      result_q.tag_write <= result.tag_write;
+      if (s4_q.valid) begin
+        result_q <= result;
+      end
+      if (result_q.valid || result2_alloc_q != '0) begin
+        result2_alloc_q <= (result_q.valid && result_q.alloc) ?
+            (NUM_WAYS'(1) << result_q.alloc_way) : '0;
+        result2_set_q <= result_q.set;
+      end
+    end
+  end
+
+  // OUTPUTS AT T4
+  always_comb begin
+    tp_out_valid_o       = s4_q.valid;
+    tp_out_o             = '0;
+    tp_out_o.kind        = outcome;
+    tp_out_o.trk         = s4_q.trk;
+    tp_out_o.line        = s4_q.attr.line;
+    tp_out_o.way         = out_way;
+    tp_out_o.link        = out_link;
+    tp_out_o.need_fill   = outcome == TP_OUT_MISS && need_fill;
+    tp_out_o.victim_wb   = victim_wb || outcome == TP_OUT_MT_WB;
+    tp_out_o.victim_line = tp_out_o.victim_wb ? result.victim_line : '0;
+    if (s4_q.op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL, TP_OP_MT_SCRUB} && s4_hit_q) begin
+      tp_out_o.line = {target_entry.tag, s4_set};
+    end
+  end
+
+  always_comb begin
+    tp_da_req_valid_o = 1'b0;
+    tp_da_req_o       = '0;
+    tp_da_req_o.trk   = s4_q.trk;
+    tp_da_req_o.port  = s4_q.attr.port;
+    tp_da_req_o.rid   = s4_q.attr.rid;
+    tp_da_req_o.line  = s4_q.attr.line;
+    tp_da_req_o.way   = out_way;
+    tp_da_req_o.beats = s4_q.attr.beats;
+    unique case (outcome)
+      TP_OUT_READ_HIT: begin
+        tp_da_req_valid_o = s4_q.valid;
+        tp_da_req_o.op    = DA_RD_HIT;
+      end
+      TP_OUT_WRITE_HIT: begin
+        tp_da_req_valid_o = s4_q.valid;
+        tp_da_req_o.op    = DA_WR_HIT;
+      end
+      TP_OUT_MISS, TP_OUT_MT_WB: begin
+        tp_da_req_valid_o = s4_q.valid && tp_out_o.victim_wb;
+        tp_da_req_o.op    = DA_RD_VICTIM;
+        tp_da_req_o.line  = result.victim_line;
+        tp_da_req_o.beats = '1;
+      end
+      default: ;
+    endcase
+  end
+
+  // RESPONSE SPACE RELEASE
+  logic [1:0] keep;
+
+  assign keep = (outcome == TP_OUT_READ_HIT) ?
+      2'(s4_q.attr.beats[0]) + 2'(s4_q.attr.beats[1]) : 2'd0;
+  assign tp_rsp_rel_valid_o = s4_q.valid && s4_q.rsv && keep != 2'd2;
+  assign tp_rsp_rel_port_o = s4_q.attr.port;
+  assign tp_rsp_rel_count_o = 2'd2 - keep;
+
+  // ERROR EVENTS
+  // One event per cycle. An uncorrectable entry outranks a replacement parity error,
+  // which outranks a corrected entry.
+  lgn_err_evt_t err;
+  logic         t4_err_valid;
+
+  assign t4_err_valid = s4_q.valid && !t4_merge && s4_q.op != TP_OP_SWEEP;
+
+  always_comb begin
+    err = '0;
+    if (t4_err_valid && s4_err_q.ue) begin
+      err.valid = 1'b1;
+      err.code = ERR_TAG_UE;
+      err.info[WAY_W-1:0] = s4_err_q.ue_way;
+      err.info[8+:SET_W] = s4_set;
+    end else if (repl_err.valid) begin
+      err = repl_err;
+    end else if (t4_err_valid && s4_err_q.ce) begin
+      err.valid = 1'b1;
+      err.code = ERR_TAG_CE;
+      err.info[WAY_W-1:0] = s4_err_q.ce_way;
+      err.info[8+:SET_W] = s4_set;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tp_err_o <= '0;
+    end else if (err.valid || tp_err_o.valid) begin
+      tp_err_o <= err;
+    end
+  end
+
+endmodule
