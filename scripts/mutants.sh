@@ -19,8 +19,6 @@ OPERATORS=(
   ' != / == '
   ' && / || '
   ' || / && '
-  ' <= / < '
-  ' >= / > '
   ' < / <= '
   ' > / >= '
   " 1'b1/ 1'b0"
@@ -52,12 +50,12 @@ draw() {
   for file in rtl/lgn_*.sv rtl/lib/lgn_*.sv; do
     case "$file" in rtl/lgn_pkg.sv | rtl/lib/lgn_fault_pkg.sv) continue ;; esac
     grep -nE "(assign|<=|=).*(==|!=|&&|\|\||<|>|1'b[01]|\+ 1|- 1| & | \| | \^ |\(!| ~)" "$file" |
-      grep -vE '^\s*[0-9]+:\s*//' |
+      grep -vE '^\s*[0-9]+:\s*(//|for |localparam )' |
       while IFS=: read -r number text; do
         local kind=data
         control_line "$text" && kind=control
         printf '%s\t%s\t%s\n' "$file" "$number" "$kind"
-      done
+      done || true
   done >"$candidates"
 
   local half=$((count / 2))
