@@ -107,10 +107,10 @@ run() {
     NEW_LINE="$indent$new" awk -v target="$number" 'NR == target { print ENVIRON["NEW_LINE"]; next } { print }' \
       "$copy/$file" >"$copy/$file.mutated"
     mv "$copy/$file.mutated" "$copy/$file"
-    if (cd "$copy" && ONLY_TEST="$test" bash dv/run_tests.sh "$copy/build" >"$copy/run.log" 2>&1); then
+    if (cd "$copy" && bash dv/run_tests.sh "$copy/build" "^$test\$" >"$copy/run.log" 2>&1); then
       echo "$id SURVIVED $file:$number ($test)"
       survived=$((survived + 1))
-    elif grep -q 'BUILD FAILED' "$copy/run.log"; then
+    elif grep -q 'build failed' "$copy/run.log"; then
       echo "$id BUILD-ERROR $file:$number (not a kill)"
       survived=$((survived + 1))
     else
