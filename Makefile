@@ -22,9 +22,9 @@ lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $(TOP_F) --top-module lgn_llc -GSETS=2048
 	$(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $(TOP_F) --top-module lgn_slice -GSETS=512
 	$(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $(TOP_F) -f $(SIM_F) --top-module lgn_llc -GSETS=512
-	$(SLANG) -q --unroll-limit=65536 -f $(TOP_F) --top lgn_llc -G SETS=2048
-	$(SLANG) -q --unroll-limit=65536 -f $(TOP_F) --top lgn_slice -G SETS=512
-	$(SLANG) -q --unroll-limit=65536 -f $(TOP_F) -f $(SIM_F) --top lgn_llc -G SETS=512
+	$(SLANG) -q -f $(TOP_F) --top lgn_llc -G SETS=2048
+	$(SLANG) -q -f $(TOP_F) --top lgn_slice -G SETS=512
+	$(SLANG) -q -f $(TOP_F) -f $(SIM_F) --top lgn_llc -G SETS=512
 
 # TESTS
 test:

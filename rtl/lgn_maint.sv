@@ -3,7 +3,6 @@ module lgn_maint
   import lgn_pkg::*;
 #(
     parameter int unsigned SETS = DEFAULT_SETS,
-    parameter int unsigned SLICE_ID = 0,
     localparam int unsigned SET_BITS = $clog2(SETS)
 ) (
     input logic clk_i,

@@ -438,8 +438,7 @@ module lgn_slice
   );
 
   lgn_maint #(
-      .SETS    (SETS),
-      .SLICE_ID(SLICE_ID)
+      .SETS(SETS)
   ) u_maint (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),

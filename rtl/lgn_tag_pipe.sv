@@ -245,6 +245,12 @@ module lgn_tag_pipe
     );
   end
 
+  // A sweep writes its row at issue. An all-zero entry is invalid with good check bits,
+  // so the sweep needs no read and covers one set per cycle.
+  logic issue_sweep;
+
+  assign issue_sweep = issue_valid && issue_op == TP_OP_SWEEP;
+
   lgn_ram_sp #(
       .DEPTH     (SETS),
       .WIDTH     (NUM_WAYS * TAG_CODE_W),
@@ -253,9 +259,9 @@ module lgn_tag_pipe
   ) u_tag_ram (
       .clk_i  (clk_i),
       .req_i  (result_q.tag_write || issue_valid),
-      .we_i   (result_q.tag_write),
+      .we_i   (result_q.tag_write || issue_sweep),
       .addr_i (result_q.tag_write ? result_q.set : set_of(issue_attr.line)),
-      .wdata_i(write_code),
+      .wdata_i(issue_sweep ? '0 : write_code),
       .rdata_o(read_code)
   );
 
@@ -726,7 +732,8 @@ module lgn_tag_pipe
     result.repair = repair;
     result.repair_way = repair_way;
     result.repair_trk = s4_busy_trk_q[repair_way];
-    result.tag_write = s4_q.valid && (s4_ce_q || row_change || repair || changed != '0);
+    result.tag_write = s4_q.valid && s4_q.op != TP_OP_SWEEP &&
+        (s4_ce_q || row_change || repair || changed != '0);
     result.alloc = s4_q.valid && outcome == TP_OUT_MISS;
     result.alloc_way = repl_way;
     result.line = s4_q.attr.line;

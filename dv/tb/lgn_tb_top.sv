@@ -122,12 +122,15 @@ module lgn_tb_top;
     lgn_env env;
     lgn_test test;
 
-    clock_if.rst_n = 1'b0;
+    // Start high and drop at 1 ns so that every asynchronous reset sees an edge before the
+    // first clock, whatever the random initial state.
+    clock_if.rst_n = 1'b1;
     seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
     void'($value$plusargs("SEED=%d", seed));
     lgn_random::seed(seed);
     #1;
+    clock_if.rst_n = 1'b0;
     env = new(SETS, seed, clock_if, port_vif, axi_vif, apb_if);
     if ($value$plusargs("CYCLE_LIMIT=%d", limit)) env.cycle_limit = limit;
     if ($test$plusargs("VERBOSE")) lgn_report::verbosity = 1;
