@@ -28,7 +28,7 @@ lint:
 
 # TESTS
 test:
-	bash dv/run_tests.sh $(BUILD)/test
+	LGN_TEST_TIMEOUT=300 bash dv/run_tests.sh $(BUILD)/test
 
 # ELABORATION CHECK
 elab:

@@ -18,7 +18,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=$(realpath -m "$1")
 pattern=${2:-.}
 jobs=${LGN_JOBS:-$(nproc)}
-test_timeout=${LGN_TEST_TIMEOUT:-1800}
+test_timeout=${LGN_TEST_TIMEOUT:-600}
 mkdir -p "$build/logs"
 cd "$root" || exit 2
 
@@ -84,11 +84,10 @@ for unit_list in dv/unit/*/list.txt; do
 done
 
 declare -A built
-passed=0
-failed=0
-known_failed=0
-blocking=0
+declare -a names benches setses seeds marks keys binaries
 
+# BUILDS
+count=0
 while read -r name bench sets seed mark _; do
   case "$name" in '' | \#*) continue ;; esac
   echo "$name" | grep -Eq -- "$pattern" || continue
@@ -105,17 +104,48 @@ while read -r name bench sets seed mark _; do
     if [ "$bench" = "top" ]; then build_top "$sets"; else build_unit "$unit" "$sets"; fi
     if [ $? -eq 0 ] && [ -x "$binary" ]; then built[$key]=ok; else built[$key]=fail; fi
   fi
+  names[count]=$name
+  seeds[count]=$seed
+  marks[count]=${mark:-}
+  keys[count]=$key
+  binaries[count]=$binary
+  count=$((count + 1))
+done < <(cat $lists)
 
+# RUNS
+# Tests run in parallel, one process each, and are reported in list order.
+run_one() {
+  local index=$1 name=$2 seed=$3 binary=$4
+  local log="$build/logs/$name.log"
+  timeout "$test_timeout" "$binary" +TEST="$name" +SEED="$seed" +test="$name" +seed="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1
+  echo $? >"$build/logs/$name.status"
+}
+export -f run_one
+export build test_timeout
+
+for ((index = 0; index < count; index++)); do
+  rm -f "$build/logs/${names[index]}.status"
+  if [ "${built[${keys[index]}]}" = ok ]; then
+    printf '%s %s %s %s\n' "$index" "${names[index]}" "${seeds[index]}" "${binaries[index]}"
+  fi
+done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+
+passed=0
+failed=0
+known_failed=0
+blocking=0
+
+for ((index = 0; index < count; index++)); do
+  name=${names[index]}
   log="$build/logs/$name.log"
-  if [ "${built[$key]}" != ok ]; then
+  if [ "${built[${keys[index]}]}" != ok ]; then
     result="FAIL"
-    reason="build failed, see $build/logs/build_$key.log"
+    reason="build failed, see $build/logs/build_${keys[index]}.log"
   else
-    timeout "$test_timeout" "$binary" +TEST="$name" +SEED="$seed" +test="$name" +seed="$seed" \
-      +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1
-    status=$?
+    status=$(cat "$build/logs/$name.status" 2>/dev/null || echo missing)
     # Unit benches may print "PASS <name>" in place of "TEST PASSED"
-    if [ $status -eq 0 ] && ! grep -Eq "^(TEST FAILED|FAIL )|%Error|%Fatal" "$log" &&
+    if [ "$status" = 0 ] && ! grep -Eq "^(TEST FAILED|FAIL )|%Error|%Fatal" "$log" &&
       grep -Eq "^(TEST PASSED|PASS $name)\$" "$log"; then
       result="PASS"
       reason=""
@@ -131,7 +161,7 @@ while read -r name bench sets seed mark _; do
     echo "PASS $name"
   else
     failed=$((failed + 1))
-    if [ "$mark" = "known" ]; then
+    if [ "${marks[index]}" = "known" ]; then
       known_failed=$((known_failed + 1))
       echo "KNOWN-FAIL $name: $reason"
     else
@@ -139,7 +169,7 @@ while read -r name bench sets seed mark _; do
       echo "FAIL $name: $reason"
     fi
   fi
-done < <(cat $lists)
+done
 
 echo "$passed passed, $failed failed"
 [ $blocking -eq 0 ]
