@@ -9,12 +9,12 @@ module lgn_slice
     input logic rst_ni,
 
     // DISTRIBUTOR
-    input  logic                                           dist_slice_req_valid_i,
-    output logic                                           slice_dist_req_ready_o,
-    input  lgn_slice_req_t                                 dist_slice_req_i,
-    output logic           [NUM_PORTS-1:0]                 slice_dist_rsp_valid_o,
-    output lgn_rsp_t       [NUM_PORTS-1:0]                 slice_dist_rsp_o,
-    input  logic           [NUM_PORTS-1:0]                 dist_slice_rsp_pop_i,
+    input  logic                                            dist_slice_req_valid_i,
+    output logic                                            slice_dist_req_ready_o,
+    input  lgn_slice_req_t                                  dist_slice_req_i,
+    output logic           [NUM_PORTS-1:0]                  slice_dist_rsp_valid_o,
+    output lgn_rsp_t       [NUM_PORTS-1:0]                  slice_dist_rsp_o,
+    input  logic           [NUM_PORTS-1:0]                  dist_slice_rsp_pop_i,
     output logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_o,
 
     // AXI4 MASTER
@@ -50,121 +50,121 @@ module lgn_slice
 );
 
   // INGRESS
-  logic                                 ing_trk_alloc_valid;
-  logic           [          TRK_W-1:0] ing_trk_alloc_trk;
-  lgn_trk_attr_t                        ing_trk_alloc_attr;
-  logic                                 ing_lbuf_alloc_valid;
-  logic           [          TRK_W-1:0] ing_lbuf_alloc_trk;
-  logic                                 ing_lbuf_wr_valid;
-  lgn_lbuf_wr_t                         ing_lbuf_wr;
-  logic           [    NUM_CLASSES-1:0] ing_tp_head_valid;
-  logic           [    NUM_CLASSES-1:0][TRK_W-1:0] ing_tp_head_trk;
-  logic           [    NUM_CLASSES-1:0] tp_ing_head_pop;
-  logic                                 ing_rsp_valid;
-  logic                                 rsp_ing_ready;
-  lgn_slice_rsp_t                       ing_rsp;
-  logic                                 ing_mt_alloc_gnt;
-  logic           [          TRK_W-1:0] ing_mt_alloc_trk;
+  logic                                           ing_trk_alloc_valid;
+  logic              [      TRK_W-1:0]            ing_trk_alloc_trk;
+  lgn_trk_attr_t                                  ing_trk_alloc_attr;
+  logic                                           ing_lbuf_alloc_valid;
+  logic              [      TRK_W-1:0]            ing_lbuf_alloc_trk;
+  logic                                           ing_lbuf_wr_valid;
+  lgn_lbuf_wr_t                                   ing_lbuf_wr;
+  logic              [NUM_CLASSES-1:0]            ing_tp_head_valid;
+  logic              [NUM_CLASSES-1:0][TRK_W-1:0] ing_tp_head_trk;
+  logic              [NUM_CLASSES-1:0]            tp_ing_head_pop;
+  logic                                           ing_rsp_valid;
+  logic                                           rsp_ing_ready;
+  lgn_slice_rsp_t                                 ing_rsp;
+  logic                                           ing_mt_alloc_gnt;
+  logic              [      TRK_W-1:0]            ing_mt_alloc_trk;
 
   // TRACKERS
-  logic           [        NUM_TRK-1:0] trk_ing_free;
-  logic           [          TRK_W:0]   trk_ing_busy_read;
-  logic           [          TRK_W:0]   trk_ing_busy_write;
-  logic           [          TRK_W:0]   trk_ing_busy_maint;
-  logic                                 trk_tp_wake_valid;
-  logic           [          TRK_W-1:0] trk_tp_wake_trk;
-  lgn_tp_op_e                           trk_tp_wake_op;
-  logic                                 tp_trk_wake_pop;
-  logic           [          TRK_W-1:0] tp_trk_attr_trk;
-  lgn_trk_attr_t                        trk_tp_attr;
-  logic                                 tp_trk_cam_valid;
-  logic           [    LINE_ADDR_W-1:0] tp_trk_cam_line;
-  logic           [          TRK_W-1:0] tp_trk_cam_trk;
-  lgn_cam_rsp_t                         trk_tp_cam;
-  logic           [    LINE_ADDR_W-1:0] tp_trk_busy_line;
-  logic           [       NUM_WAYS-1:0] trk_tp_busy_ways;
-  logic           [       NUM_WAYS-1:0][TRK_W-1:0] trk_tp_busy_trk;
-  logic                                 trk_axi_rd_valid;
-  logic                                 axi_trk_rd_ready;
-  lgn_mem_rd_t                          trk_axi_rd;
-  logic                                 trk_axi_wr_valid;
-  logic                                 axi_trk_wr_ready;
-  lgn_mem_wr_t                          trk_axi_wr;
-  logic                                 trk_da_req_valid;
-  logic                                 da_trk_req_ready;
-  lgn_da_req_t                          trk_da_req;
-  logic                                 trk_lbuf_rsp_valid;
-  logic                                 lbuf_trk_rsp_ready;
-  lgn_lbuf_rsp_req_t                    trk_lbuf_rsp;
-  logic                                 trk_rsp_valid;
-  logic                                 rsp_trk_ready;
-  lgn_slice_rsp_t                       trk_rsp;
-  logic           [        NUM_TRK-1:0] trk_mt_wr_pending;
-  logic           [        NUM_TRK-1:0] trk_mt_alloc_busy;
+  logic              [    NUM_TRK-1:0]            trk_ing_free;
+  logic              [        TRK_W:0]            trk_ing_busy_read;
+  logic              [        TRK_W:0]            trk_ing_busy_write;
+  logic              [        TRK_W:0]            trk_ing_busy_maint;
+  logic                                           trk_tp_wake_valid;
+  logic              [      TRK_W-1:0]            trk_tp_wake_trk;
+  lgn_tp_op_e                                     trk_tp_wake_op;
+  logic                                           tp_trk_wake_pop;
+  logic              [      TRK_W-1:0]            tp_trk_attr_trk;
+  lgn_trk_attr_t                                  trk_tp_attr;
+  logic                                           tp_trk_cam_valid;
+  logic              [LINE_ADDR_W-1:0]            tp_trk_cam_line;
+  logic              [      TRK_W-1:0]            tp_trk_cam_trk;
+  lgn_cam_rsp_t                                   trk_tp_cam;
+  logic              [LINE_ADDR_W-1:0]            tp_trk_busy_line;
+  logic              [   NUM_WAYS-1:0]            trk_tp_busy_ways;
+  logic              [   NUM_WAYS-1:0][TRK_W-1:0] trk_tp_busy_trk;
+  logic                                           trk_axi_rd_valid;
+  logic                                           axi_trk_rd_ready;
+  lgn_mem_rd_t                                    trk_axi_rd;
+  logic                                           trk_axi_wr_valid;
+  logic                                           axi_trk_wr_ready;
+  lgn_mem_wr_t                                    trk_axi_wr;
+  logic                                           trk_da_req_valid;
+  logic                                           da_trk_req_ready;
+  lgn_da_req_t                                    trk_da_req;
+  logic                                           trk_lbuf_rsp_valid;
+  logic                                           lbuf_trk_rsp_ready;
+  lgn_lbuf_rsp_req_t                              trk_lbuf_rsp;
+  logic                                           trk_rsp_valid;
+  logic                                           rsp_trk_ready;
+  lgn_slice_rsp_t                                 trk_rsp;
+  logic              [    NUM_TRK-1:0]            trk_mt_wr_pending;
+  logic              [    NUM_TRK-1:0]            trk_mt_alloc_busy;
 
   // TAG PIPELINE
-  logic                                 tp_out_valid;
-  lgn_tp_out_t                          tp_out;
-  logic                                 tp_da_req_valid;
-  lgn_da_req_t                          tp_da_req;
-  logic                                 tp_rsp_rsv_valid;
-  logic           [         PORT_W-1:0] tp_rsp_rsv_port;
-  logic                                 tp_rsp_rel_valid;
-  logic           [         PORT_W-1:0] tp_rsp_rel_port;
-  logic           [                1:0] tp_rsp_rel_count;
-  logic                                 tp_mt_req_ready;
+  logic                                           tp_out_valid;
+  lgn_tp_out_t                                    tp_out;
+  logic                                           tp_da_req_valid;
+  lgn_da_req_t                                    tp_da_req;
+  logic                                           tp_rsp_rsv_valid;
+  logic              [     PORT_W-1:0]            tp_rsp_rsv_port;
+  logic                                           tp_rsp_rel_valid;
+  logic              [     PORT_W-1:0]            tp_rsp_rel_port;
+  logic              [            1:0]            tp_rsp_rel_count;
+  logic                                           tp_mt_req_ready;
 
   // DATA ARRAY
-  logic                                 da_tp_full;
-  logic                                 da_lbuf_rd_valid;
-  logic                                 lbuf_da_rd_ready;
-  lgn_lbuf_rd_t                         da_lbuf_rd;
-  logic                                 lbuf_da_rd_valid;
-  lgn_lbuf_beat_t                       lbuf_da_rd;
-  logic                                 da_lbuf_vic_valid;
-  lgn_vic_beat_t                        da_lbuf_vic;
-  logic                                 da_rsp_valid;
-  lgn_slice_rsp_t                       da_rsp;
-  logic           [      NUM_BANKS-1:0] da_trk_done_valid;
-  lgn_da_done_t   [      NUM_BANKS-1:0] da_trk_done;
-  logic                                 da_mt_req_ready;
-  logic                                 da_mt_done_valid;
+  logic                                           da_tp_full;
+  logic                                           da_lbuf_rd_valid;
+  logic                                           lbuf_da_rd_ready;
+  lgn_lbuf_rd_t                                   da_lbuf_rd;
+  logic                                           lbuf_da_rd_valid;
+  lgn_lbuf_beat_t                                 lbuf_da_rd;
+  logic                                           da_lbuf_vic_valid;
+  lgn_vic_beat_t                                  da_lbuf_vic;
+  logic                                           da_rsp_valid;
+  lgn_slice_rsp_t                                 da_rsp;
+  logic              [  NUM_BANKS-1:0]            da_trk_done_valid;
+  lgn_da_done_t      [  NUM_BANKS-1:0]            da_trk_done;
+  logic                                           da_mt_req_ready;
+  logic                                           da_mt_done_valid;
 
   // LINE BUFFER
-  logic                                 lbuf_trk_fill_done_valid;
-  lgn_mem_done_t                        lbuf_trk_fill_done;
-  logic                                 lbuf_trk_vic_done_valid;
-  logic           [          TRK_W-1:0] lbuf_trk_vic_done_trk;
-  logic                                 lbuf_axi_fill_ready;
-  logic                                 lbuf_axi_rd_ready;
-  logic                                 lbuf_axi_rd_valid;
-  lgn_lbuf_beat_t                       lbuf_axi_rd;
-  logic                                 lbuf_rsp_valid;
-  logic                                 rsp_lbuf_ready;
-  lgn_slice_rsp_t                       lbuf_rsp;
-  logic                                 lbuf_trk_rsp_done_valid;
-  logic           [          TRK_W-1:0] lbuf_trk_rsp_done_trk;
+  logic                                           lbuf_trk_fill_done_valid;
+  lgn_mem_done_t                                  lbuf_trk_fill_done;
+  logic                                           lbuf_trk_vic_done_valid;
+  logic              [      TRK_W-1:0]            lbuf_trk_vic_done_trk;
+  logic                                           lbuf_axi_fill_ready;
+  logic                                           lbuf_axi_rd_ready;
+  logic                                           lbuf_axi_rd_valid;
+  lgn_lbuf_beat_t                                 lbuf_axi_rd;
+  logic                                           lbuf_rsp_valid;
+  logic                                           rsp_lbuf_ready;
+  lgn_slice_rsp_t                                 lbuf_rsp;
+  logic                                           lbuf_trk_rsp_done_valid;
+  logic              [      TRK_W-1:0]            lbuf_trk_rsp_done_trk;
 
   // AXI MASTER
-  logic                                 axi_lbuf_rd_valid;
-  lgn_lbuf_rd_t                         axi_lbuf_rd;
-  logic                                 axi_lbuf_rd_ready;
-  logic                                 axi_lbuf_fill_valid;
-  lgn_fill_beat_t                       axi_lbuf_fill;
-  logic                                 axi_trk_bdone_valid;
-  lgn_mem_done_t                        axi_trk_bdone;
+  logic                                           axi_lbuf_rd_valid;
+  lgn_lbuf_rd_t                                   axi_lbuf_rd;
+  logic                                           axi_lbuf_rd_ready;
+  logic                                           axi_lbuf_fill_valid;
+  lgn_fill_beat_t                                 axi_lbuf_fill;
+  logic                                           axi_trk_bdone_valid;
+  lgn_mem_done_t                                  axi_trk_bdone;
 
   // SLICE RESPONSE
-  logic           [      NUM_PORTS-1:0] rsp_tp_can_rsv;
+  logic              [  NUM_PORTS-1:0]            rsp_tp_can_rsv;
 
   // MAINTENANCE
-  logic                                 mt_sweep_done;
-  logic                                 mt_tp_req_valid;
-  lgn_mt_req_t                          mt_tp_req;
-  logic                                 mt_ing_alloc_req;
-  lgn_trk_attr_t                        mt_ing_alloc_attr;
-  logic                                 mt_da_req_valid;
-  lgn_da_req_t                          mt_da_req;
+  logic                                           mt_sweep_done;
+  logic                                           mt_tp_req_valid;
+  lgn_mt_req_t                                    mt_tp_req;
+  logic                                           mt_ing_alloc_req;
+  lgn_trk_attr_t                                  mt_ing_alloc_attr;
+  logic                                           mt_da_req_valid;
+  lgn_da_req_t                                    mt_da_req;
 
   assign slice_regs_sweep_done_o = mt_sweep_done;
 
@@ -413,56 +413,56 @@ module lgn_slice
   );
 
   lgn_slice_resp u_slice_resp (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .da_rsp_valid_i        (da_rsp_valid),
-      .da_rsp_i              (da_rsp),
-      .lbuf_rsp_valid_i      (lbuf_rsp_valid),
-      .rsp_lbuf_ready_o      (rsp_lbuf_ready),
-      .lbuf_rsp_i            (lbuf_rsp),
-      .trk_rsp_valid_i       (trk_rsp_valid),
-      .rsp_trk_ready_o       (rsp_trk_ready),
-      .trk_rsp_i             (trk_rsp),
-      .ing_rsp_valid_i       (ing_rsp_valid),
-      .rsp_ing_ready_o       (rsp_ing_ready),
-      .ing_rsp_i             (ing_rsp),
-      .tp_rsp_rsv_valid_i    (tp_rsp_rsv_valid),
-      .tp_rsp_rsv_port_i     (tp_rsp_rsv_port),
-      .tp_rsp_rel_valid_i    (tp_rsp_rel_valid),
-      .tp_rsp_rel_port_i     (tp_rsp_rel_port),
-      .tp_rsp_rel_count_i    (tp_rsp_rel_count),
-      .rsp_tp_can_rsv_o      (rsp_tp_can_rsv),
-      .rsp_dist_valid_o      (slice_dist_rsp_valid_o),
-      .rsp_dist_o            (slice_dist_rsp_o),
-      .dist_rsp_pop_i        (dist_slice_rsp_pop_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .da_rsp_valid_i    (da_rsp_valid),
+      .da_rsp_i          (da_rsp),
+      .lbuf_rsp_valid_i  (lbuf_rsp_valid),
+      .rsp_lbuf_ready_o  (rsp_lbuf_ready),
+      .lbuf_rsp_i        (lbuf_rsp),
+      .trk_rsp_valid_i   (trk_rsp_valid),
+      .rsp_trk_ready_o   (rsp_trk_ready),
+      .trk_rsp_i         (trk_rsp),
+      .ing_rsp_valid_i   (ing_rsp_valid),
+      .rsp_ing_ready_o   (rsp_ing_ready),
+      .ing_rsp_i         (ing_rsp),
+      .tp_rsp_rsv_valid_i(tp_rsp_rsv_valid),
+      .tp_rsp_rsv_port_i (tp_rsp_rsv_port),
+      .tp_rsp_rel_valid_i(tp_rsp_rel_valid),
+      .tp_rsp_rel_port_i (tp_rsp_rel_port),
+      .tp_rsp_rel_count_i(tp_rsp_rel_count),
+      .rsp_tp_can_rsv_o  (rsp_tp_can_rsv),
+      .rsp_dist_valid_o  (slice_dist_rsp_valid_o),
+      .rsp_dist_o        (slice_dist_rsp_o),
+      .dist_rsp_pop_i    (dist_slice_rsp_pop_i)
   );
 
   lgn_maint #(
       .SETS(SETS)
   ) u_maint (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .mt_sweep_done_o        (mt_sweep_done),
-      .mt_tp_req_valid_o      (mt_tp_req_valid),
-      .tp_mt_req_ready_i      (tp_mt_req_ready),
-      .mt_tp_req_o            (mt_tp_req),
-      .tp_out_valid_i         (tp_out_valid),
-      .tp_out_i               (tp_out),
-      .mt_ing_alloc_req_o     (mt_ing_alloc_req),
-      .mt_ing_alloc_attr_o    (mt_ing_alloc_attr),
-      .ing_mt_alloc_gnt_i     (ing_mt_alloc_gnt),
-      .ing_mt_alloc_trk_i     (ing_mt_alloc_trk),
-      .trk_mt_wr_pending_i    (trk_mt_wr_pending),
-      .trk_mt_alloc_busy_i    (trk_mt_alloc_busy),
-      .mt_da_req_valid_o      (mt_da_req_valid),
-      .da_mt_req_ready_i      (da_mt_req_ready),
-      .mt_da_req_o            (mt_da_req),
-      .da_mt_done_valid_i     (da_mt_done_valid),
-      .regs_mt_valid_i        (regs_slice_mt_valid_i),
-      .regs_mt_cmd_i          (regs_slice_mt_cmd_i),
-      .regs_mt_scrub_period_i (regs_slice_scrub_period_i),
-      .mt_regs_done_o         (slice_regs_mt_done_o),
-      .mt_err_o               (slice_regs_err_o[ERR_SRC_MT])
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .mt_sweep_done_o       (mt_sweep_done),
+      .mt_tp_req_valid_o     (mt_tp_req_valid),
+      .tp_mt_req_ready_i     (tp_mt_req_ready),
+      .mt_tp_req_o           (mt_tp_req),
+      .tp_out_valid_i        (tp_out_valid),
+      .tp_out_i              (tp_out),
+      .mt_ing_alloc_req_o    (mt_ing_alloc_req),
+      .mt_ing_alloc_attr_o   (mt_ing_alloc_attr),
+      .ing_mt_alloc_gnt_i    (ing_mt_alloc_gnt),
+      .ing_mt_alloc_trk_i    (ing_mt_alloc_trk),
+      .trk_mt_wr_pending_i   (trk_mt_wr_pending),
+      .trk_mt_alloc_busy_i   (trk_mt_alloc_busy),
+      .mt_da_req_valid_o     (mt_da_req_valid),
+      .da_mt_req_ready_i     (da_mt_req_ready),
+      .mt_da_req_o           (mt_da_req),
+      .da_mt_done_valid_i    (da_mt_done_valid),
+      .regs_mt_valid_i       (regs_slice_mt_valid_i),
+      .regs_mt_cmd_i         (regs_slice_mt_cmd_i),
+      .regs_mt_scrub_period_i(regs_slice_scrub_period_i),
+      .mt_regs_done_o        (slice_regs_mt_done_o),
+      .mt_err_o              (slice_regs_err_o[ERR_SRC_MT])
   );
 
 endmodule

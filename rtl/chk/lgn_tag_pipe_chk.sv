@@ -102,7 +102,9 @@ module lgn_tag_pipe_chk
   // OUTCOMES
   a_one_outcome_per_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      settled_q == 3'd4 |-> tp_out_valid_o == $past(issue_valid, 4));
+      settled_q == 3'd4 |-> tp_out_valid_o == $past(
+      issue_valid, 4
+  ));
 
   a_no_hit_on_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

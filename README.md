@@ -46,9 +46,10 @@ The known-issues list below says exactly what runs and what does not.
 | `make model` | the rumur models (outside CI, installs the Debian package `rumur`) |
 | `make mutants` | runs the rows of `dv/mutants.tsv` that name a test |
 
-The test command is `.ci/run`, which runs `make lint`, `make elab` and `make test`. Tests
-marked `known` in a list are counted as failed in the closing line but do not fail the
-run. They are the known issues below.
+The test command is `.ci/run`, which runs `make lint`, `make elab` and `make test`. The
+benches are built first, then the tests run in parallel with a limit of 300 seconds each.
+Tests marked `known` in a list are counted as failed in the closing line but do not fail
+the run. They are the known issues below.
 
 ## Features
 
@@ -56,8 +57,9 @@ What is built, with what has been run on it:
 
 - Distributor with XOR slice hash, per-slice round-robin, and request, grant and accept
   matching of per-port response queues. Ingress with legality checks, class reserves,
-  retry and credit as settled by the protocol model (grants decided before admission,
-  level-triggered, one round-robin per class).
+  and retry and credit built to the protocol model's rules (grants decided before
+  admission, level-triggered, one round-robin per class). Retry with all trackers busy
+  passes at the top level, and the three tests of the model's cases do not yet.
 - Tag pipeline with SECDED tags, same-set forwarding and replay, CAM lookups, set wait,
   no allocation, parked and write-back-buffer outcomes.
 - Replacement and partitioning: hit-gap counters in both aging modes, per-set partition
@@ -89,6 +91,7 @@ No performance target has been measured yet. The measurement tests exist
 |---|---|---|
 | Lint, three builds | clean with the listed waivers | `make lint` |
 | Elaboration of the full top at 2048 sets | no latch, loop, undriven or multiply driven net | `make elab` |
+| Top-level tests at 512 sets | 25 pass, the rest are known issues | `make test` |
 | Replacement unit bench | 18 of 18 pass | `make test` |
 | Retry and credit model, two trackers | no error, 2,906,124 states | `make model` |
 | Tag pipeline model | no error, 6,312,644 states | `make model` |
