@@ -113,10 +113,11 @@ its reason. Tests named here are marked `known` in their list.
     reset sweep, so a maintenance command never completes;
   - `credit_other_class`, `credit_grant_timeout` and `credit_grant_before_retry` fail their
     checks of the protocol-model cases CR-1, CR-2 and CR-4 (cause not yet found);
-  - `exact_access`, `exact_miss`, `exact_masks`, `exact_quota`, `writeback_hit`, `chains`,
-    `chains_evict`, `same_cycle_miss`, the `ecc_*` tests, `waymask_dirty` and
-    `stash_enable` did not finish within a 240-second run on a loaded machine, so their
-    result is unknown;
+  - `exact_access`, `exact_miss`, `exact_masks` and `exact_quota` did not finish within
+    900 seconds (`exact_pause` finishes in about 75), so a hang is likely;
+  - `writeback_hit`, `chains`, `chains_evict`, `same_cycle_miss`, the `ecc_*` tests,
+    `waymask_dirty` and `stash_enable` did not finish within a 240-second run on a loaded
+    machine, so their result is unknown;
   - `rand_long` and the 2048-set performance tests have not been run to completion.
 - Performance targets are not measured. The tests exist in `dv/tests/perf` and are
   marked `known` until they have run.
