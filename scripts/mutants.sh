@@ -107,16 +107,33 @@ run() {
     NEW_LINE="$indent$new" awk -v target="$number" 'NR == target { print ENVIRON["NEW_LINE"]; next } { print }' \
       "$copy/$file" >"$copy/$file.mutated"
     mv "$copy/$file.mutated" "$copy/$file"
-    if (cd "$copy" && bash dv/run_tests.sh "$copy/build" "^$test\$" >"$copy/run.log" 2>&1); then
-      echo "$id SURVIVED $file:$number ($test)"
-      survived=$((survived + 1))
-    elif grep -q 'build failed' "$copy/run.log"; then
-      echo "$id BUILD-ERROR $file:$number (not a kill)"
-      survived=$((survived + 1))
-    else
-      echo "$id KILLED $file:$number ($test)"
-      killed=$((killed + 1))
-    fi
+    # The copies share one compiler cache, so only the blocks a row changes are compiled
+    (cd "$copy" && CCACHE_DIR="$work/ccache" bash dv/run_tests.sh "$copy/build" "^$test\$" \
+      >"$copy/run.log" 2>&1)
+    local verdict
+    verdict=$(grep -E "^(PASS|FAIL|KNOWN-FAIL) $test(:|\$)" "$copy/run.log" || true)
+    case "$verdict" in
+      "PASS $test")
+        echo "$id SURVIVED $file:$number ($test)"
+        survived=$((survived + 1))
+        ;;
+      *"build failed"*)
+        echo "$id BUILD-ERROR $file:$number (not a kill)"
+        survived=$((survived + 1))
+        ;;
+      *"wall-clock limit"*)
+        echo "$id TIMEOUT $file:$number, the wall-clock limit ended $test (not a kill)"
+        survived=$((survived + 1))
+        ;;
+      "")
+        echo "$id NO-VERDICT $file:$number, see $copy/run.log (not a kill)"
+        survived=$((survived + 1))
+        ;;
+      *)
+        echo "$id KILLED $file:$number ($test)"
+        killed=$((killed + 1))
+        ;;
+    esac
   done <"$TABLE"
   echo "mutants: $killed killed, $survived survived, $gone gone, $skipped without a test"
   [ "$survived" -eq 0 ] && [ "$gone" -eq 0 ]
