@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
-# Builds the benches with Verilator and runs every test in dv/tests/list.txt (and
-# dv/tests/perf/list.txt when present).
+# Builds the benches with Verilator and runs every test in dv/tests/list.txt,
+# dv/tests/perf/list.txt and dv/unit/*/list.txt.
 #
 # usage: dv/run_tests.sh BUILD_DIR [NAME_PATTERN]
 #
-# A list line is "name bench sets seed [known]". bench is "top" for the top-level
-# bench or "unit/<dir>" for a unit bench in dv/unit/<dir> (files.f and a file "top"
-# naming its top module). LGN_DESIGN_F may name another file list for the design.
+# A list line is "name bench sets seed [known] [cycles=N]". bench is "top" for the
+# top-level bench or "unit/<dir>" for a unit bench in dv/unit/<dir> (files.f and a file
+# "top" naming its top module). cycles=N sets the top-level bench's cycle budget in place
+# of its default. Each bench is built once per sets value and shared by every list.
+# LGN_DESIGN_F may name another file list for the design.
 set -u
 
 if [ $# -lt 1 ]; then
@@ -32,49 +34,66 @@ cd "$root" || exit 2
 #     it, and it does not change what the simulation checks.
 waivers="-Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-CASEINCOMPLETE -Wno-CMPCONST -Wno-SYMRSVDWORD"
 
+# Verilator's generated code goes through ccache when it is installed, so that a block
+# whose C++ has not changed is not compiled again.
+if command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+  # Verilator's makefiles use a precompiled header, which ccache accepts only with these
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+
+# Optimization of the simulation model's code
+opt_fast=${LGN_OPT_FAST:--Os}
+
+# Fault-injection store shared by every RAM model
+fault_store=rtl/lib/lgn_sim_dpi.cpp
+
 design_files() {
   if [ -n "${LGN_DESIGN_F:-}" ]; then
     echo "-f $LGN_DESIGN_F"
-  elif [ -f rtl/lgn_llc.f ]; then
-    echo "-f rtl/lgn_llc.f"
-    [ -f rtl/lgn_sim.f ] && echo "-f rtl/lgn_sim.f"
   else
-    echo rtl/lgn_pkg.sv rtl/lib/*.sv rtl/*.sv rtl/chk/*.sv | tr ' ' '\n' | grep -v '^rtl/lgn_pkg.sv$' |
-      sed '1i rtl/lgn_pkg.sv'
+    echo "-f rtl/lgn_llc.f -f rtl/lgn_sim.f"
   fi
 }
 
+# The eight slices share one model: lgn_slice is a hierarchical block (dv/lgn_sim.vlt),
+# verilated and compiled once. dv/verilate_block.sh verilates the block from the design
+# files alone.
 build_top() {
   local sets=$1
+  local top_jobs=$2
   local dir="$build/top_$sets"
   local defines=""
-  local repl_model=""
+  local bench_files=(dv/tb/lgn_clock_if.sv dv/tb/lgn_port_if.sv dv/tb/lgn_axi_if.sv
+    dv/tb/lgn_apb_if.sv)
   if [ -f dv/tb/lgn_repl_model.sv ]; then
     defines="$defines +define+LGN_REPL_MODEL"
-    repl_model=dv/tb/lgn_repl_model.sv
+    bench_files+=(dv/tb/lgn_repl_model.sv)
   fi
+  bench_files+=(dv/tb/lgn_tb_pkg.sv dv/tests/lgn_tests_pkg.sv dv/tb/lgn_tb_top.sv)
   [ -f dv/tests/perf/lgn_perf_select.svh ] && defines="$defines +define+LGN_PERF_TESTS"
   # shellcheck disable=SC2046
-  verilator --binary --timing --assert -j "$jobs" --x-assign unique --x-initial unique \
+  MAKEFLAGS="VM_HIER_VERILATOR=$root/dv/verilate_block.sh OPT_FAST=$opt_fast" \
+    LGN_BENCH_FILES="${bench_files[*]}" \
+    verilator --binary --timing --assert -j "$top_jobs" --x-assign unique --x-initial unique \
+    --hierarchical dv/lgn_sim.vlt \
     $waivers $defines --top-module lgn_tb_top -GSETS="$sets" \
     -Idv/tb -Idv/tests --Mdir "$dir" -o Vlgn_tb_top \
-    $(design_files) \
-    dv/tb/lgn_clock_if.sv dv/tb/lgn_port_if.sv dv/tb/lgn_axi_if.sv dv/tb/lgn_apb_if.sv \
-    $repl_model \
-    dv/tb/lgn_tb_pkg.sv dv/tests/lgn_tests_pkg.sv dv/tb/lgn_tb_top.sv \
-    >"$build/logs/build_top_$sets.log" 2>&1
+    $(design_files) $fault_store "${bench_files[@]}" >"$build/logs/build_top_$sets.log" 2>&1
 }
 
 build_unit() {
   local unit=$1
   local sets=$2
+  local unit_jobs=$3
   local dir="$build/unit_${unit}_$sets"
   local top
   top=$(head -n1 "dv/unit/$unit/top" 2>/dev/null)
   [ -n "$top" ] || return 1
-  verilator --binary --timing --assert -j "$jobs" --x-assign unique --x-initial unique \
+  verilator --binary --timing --assert -j "$unit_jobs" --x-assign unique --x-initial unique \
     --top-module "$top" -GSETS="$sets" -Idv/unit/"$unit" --Mdir "$dir" -o Vtop \
-    -f "dv/unit/$unit/files.f" >"$build/logs/build_unit_${unit}_$sets.log" 2>&1
+    -f "dv/unit/$unit/files.f" $fault_store >"$build/logs/build_unit_${unit}_$sets.log" 2>&1
 }
 
 lists="dv/tests/list.txt"
@@ -84,41 +103,82 @@ for unit_list in dv/unit/*/list.txt; do
 done
 
 declare -A built
-declare -a names benches setses seeds marks keys binaries
+declare -a names setses seeds marks budgets keys binaries build_keys
 
-# BUILDS
+# TEST LIST
 count=0
-while read -r name bench sets seed mark _; do
+while read -r name bench sets seed rest; do
   case "$name" in '' | \#*) continue ;; esac
   echo "$name" | grep -Eq -- "$pattern" || continue
+
+  mark=""
+  budget=""
+  for field in $rest; do
+    case "$field" in
+      known) mark=known ;;
+      cycles=*) budget=${field#cycles=} ;;
+    esac
+  done
 
   if [ "$bench" = "top" ]; then
     key="top_$sets"
     binary="$build/top_$sets/Vlgn_tb_top"
   else
-    unit=${bench#unit/}
-    key="unit_${unit}_$sets"
-    binary="$build/unit_${unit}_$sets/Vtop"
+    key="unit_${bench#unit/}_$sets"
+    binary="$build/$key/Vtop"
   fi
   if [ -z "${built[$key]:-}" ]; then
-    if [ "$bench" = "top" ]; then build_top "$sets"; else build_unit "$unit" "$sets"; fi
-    if [ $? -eq 0 ] && [ -x "$binary" ]; then built[$key]=ok; else built[$key]=fail; fi
+    built[$key]=pending
+    build_keys+=("$key")
   fi
   names[count]=$name
   seeds[count]=$seed
-  marks[count]=${mark:-}
+  marks[count]=$mark
+  budgets[count]=$budget
   keys[count]=$key
   binaries[count]=$binary
   count=$((count + 1))
 done < <(cat $lists)
 
+# BUILDS
+# Every bench builds at once, and the top-level builds share the cores between them.
+top_builds=0
+for key in "${build_keys[@]}"; do
+  case "$key" in top_*) top_builds=$((top_builds + 1)) ;; esac
+done
+top_jobs=$jobs
+[ "$top_builds" -gt 1 ] && top_jobs=$(((jobs + top_builds - 1) / top_builds))
+
+declare -A build_pids
+for key in "${build_keys[@]}"; do
+  case "$key" in
+    top_*) build_top "${key#top_}" "$top_jobs" & ;;
+    unit_*)
+      rest=${key#unit_}
+      build_unit "${rest%_*}" "${rest##*_}" "$top_jobs" &
+      ;;
+  esac
+  build_pids[$key]=$!
+done
+for key in "${build_keys[@]}"; do
+  wait "${build_pids[$key]}"
+  status=$?
+  case "$key" in
+    top_*) binary="$build/$key/Vlgn_tb_top" ;;
+    *) binary="$build/$key/Vtop" ;;
+  esac
+  if [ $status -eq 0 ] && [ -x "$binary" ]; then built[$key]=ok; else built[$key]=fail; fi
+done
+
 # RUNS
 # Tests run in parallel, one process each, and are reported in list order.
 run_one() {
-  local index=$1 name=$2 seed=$3 binary=$4
+  local index=$1 name=$2 seed=$3 binary=$4 budget=$5
   local log="$build/logs/$name.log"
+  local extra=()
+  [ "$budget" != "-" ] && extra+=("+CYCLES=$budget")
   timeout "$test_timeout" "$binary" +TEST="$name" +SEED="$seed" +test="$name" +seed="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1
+    +verilator+seed+"$seed" +verilator+rand+reset+2 "${extra[@]}" >"$log" 2>&1
   echo $? >"$build/logs/$name.status"
 }
 export -f run_one
@@ -127,13 +187,13 @@ export build test_timeout
 for ((index = 0; index < count; index++)); do
   rm -f "$build/logs/${names[index]}.status"
   if [ "${built[${keys[index]}]}" = ok ]; then
-    printf '%s %s %s %s\n' "$index" "${names[index]}" "${seeds[index]}" "${binaries[index]}"
+    printf '%s %s %s %s %s\n' "$index" "${names[index]}" "${seeds[index]}" \
+      "${binaries[index]}" "${budgets[index]:--}"
   fi
 done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
 passed=0
 failed=0
-known_failed=0
 blocking=0
 
 for ((index = 0; index < count; index++)); do
@@ -149,6 +209,10 @@ for ((index = 0; index < count; index++)); do
       grep -Eq "^(TEST PASSED|PASS $name)\$" "$log"; then
       result="PASS"
       reason=""
+    elif [ "$status" = 124 ]; then
+      # The test's own cycle watchdog should have ended it first
+      result="FAIL"
+      reason="wall-clock limit of $test_timeout s"
     else
       result="FAIL"
       reason=$(grep -m1 -E '^(TEST FAILED|FAIL )|%Error|%Fatal' "$log" || true)
@@ -162,7 +226,6 @@ for ((index = 0; index < count; index++)); do
   else
     failed=$((failed + 1))
     if [ "${marks[index]}" = "known" ]; then
-      known_failed=$((known_failed + 1))
       echo "KNOWN-FAIL $name: $reason"
     else
       blocking=$((blocking + 1))

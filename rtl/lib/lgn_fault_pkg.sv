@@ -14,13 +14,18 @@ package lgn_fault_pkg;
   localparam int unsigned SLICE_STRIDE = 256;
   localparam int unsigned KIND_STRIDE = 16;
 
-  typedef struct {
-    int unsigned ram_id;
-    int unsigned row;
-    int unsigned bit_index;
-  } flip_t;
-
-  flip_t pending[$];
+  // The queue is kept in C so that every hierarchical block sees the same one
+  import "DPI-C" function void lgn_fault_push(
+    input int ram_id,
+    input int row,
+    input int bit_index
+  );
+  import "DPI-C" function int lgn_fault_count();
+  import "DPI-C" function int lgn_fault_take(
+    input  int ram_id,
+    output int row,
+    output int bit_index
+  );
 
   function automatic int unsigned ram_id(input int unsigned slice, input ram_kind_e kind,
                                          input int unsigned bank);
@@ -30,15 +35,23 @@ package lgn_fault_pkg;
   // Queue one flip of a stored bit, applied by the model at its next clock edge.
   function automatic void flip(input int unsigned ram_index, input int unsigned row,
                                input int unsigned bit_index);
-    flip_t entry;
-    entry.ram_id = ram_index;
-    entry.row = row;
-    entry.bit_index = bit_index;
-    pending.push_back(entry);
+    lgn_fault_push(int'(ram_index), int'(row), int'(bit_index));
   endfunction
 
   function automatic int unsigned pending_count();
-    return pending.size();
+    return int'(lgn_fault_count());
+  endfunction
+
+  // Remove one flip queued for ram_index, returning 0 when none is left
+  function automatic bit take(input int unsigned ram_index, output int unsigned row,
+                              output int unsigned bit_index);
+    int taken_row;
+    int taken_bit;
+    bit found;
+    found = lgn_fault_take(int'(ram_index), taken_row, taken_bit) != 0;
+    row = int'(taken_row);
+    bit_index = int'(taken_bit);
+    return found;
   endfunction
 
 endpackage

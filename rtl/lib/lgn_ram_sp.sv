@@ -158,13 +158,15 @@ module lgn_ram_sp #(
     end
 
     // Queued flips
-    for (int i = lgn_fault_pkg::pending.size() - 1; i >= 0; i--) begin
-      if (lgn_fault_pkg::pending[i].ram_id == slice_offset + RAM_ID) begin
-        if (lgn_fault_pkg::pending[i].row < DEPTH &&
-            lgn_fault_pkg::pending[i].bit_index < WIDTH) begin
-          mem[lgn_fault_pkg::pending[i].row][lgn_fault_pkg::pending[i].bit_index] ^= 1'b1;
+    if (lgn_fault_pkg::pending_count() != 0) begin
+      int unsigned flip_row;
+      int unsigned flip_bit;
+      while (lgn_fault_pkg::take(
+          slice_offset + RAM_ID, flip_row, flip_bit
+      )) begin
+        if (flip_row < DEPTH && flip_bit < WIDTH) begin
+          mem[flip_row][flip_bit] ^= 1'b1;
         end
-        lgn_fault_pkg::pending.delete(i);
       end
     end
   end

@@ -3,9 +3,6 @@
 lint_off -rule UNUSEDPARAM -file "*/lgn_pkg.sv"
 // slice_of_addr takes a whole byte address and hashes only its line bits.
 lint_off -rule UNUSEDSIGNAL -file "*/lgn_pkg.sv" -match "*'addr'*"
-// The flip queue of the simulation RAM models is shared by every model, each removing its own entries.
-lint_off -rule MULTIDRIVENPROC -file "*/lib/lgn_ram_sp.sv" -match "*'pending'*"
-lint_off -rule MULTIDRIVENPROC -file "*/lib/lgn_ram_1r1w.sv" -match "*'pending'*"
 // The synchronizer flops are set asynchronously and released synchronously, which is their job.
 lint_off -rule SYNCASYNCNET -file "*/lib/lgn_rst_sync.sv"
 // Checkers watch a few fields of the interface structures they are bound to.

@@ -1,0 +1,30 @@
+#!/usr/bin/env bash
+# Verilator for the hierarchical top-level build, named by dv/run_tests.sh as the
+# generated makefile's VM_HIER_VERILATOR.
+#
+# A hierarchical block is verilated from the design files alone. Verilator hands it every
+# file of the top-level command line, and the bench packages hold delays, which a block
+# built as a library cannot have, so the files listed in LGN_BENCH_FILES are taken out of
+# its argument file. The generated makefile also starts the same block twice under -j, so
+# the second call waits for the first and then finds the block already done.
+set -u
+
+if [ "$#" -ne 2 ] || [ "$1" != -f ] || ! grep -q -- "--hierarchical-child" "$2"; then
+  exec verilator "$@"
+fi
+
+args=$2
+exec 9>"$args.lock"
+flock 9
+if [ -f "$args.done" ] && [ "$args.done" -nt "$args" ]; then
+  exit 0
+fi
+
+filtered="$args.design"
+cp "$args" "$filtered"
+for file in ${LGN_BENCH_FILES:-}; do
+  grep -vxF -- "$file" "$filtered" >"$filtered.tmp"
+  mv "$filtered.tmp" "$filtered"
+done
+verilator -f "$filtered" || exit 1
+touch "$args.done"
