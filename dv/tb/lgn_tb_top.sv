@@ -114,11 +114,71 @@ module lgn_tb_top;
       .llc_irq_maint_o     (apb_if.irq_maint)
   );
 
+  // CYCLE WATCHDOG
+  // A fixed budget is given by +CYCLES. Otherwise the budget follows the test's traffic:
+  // it ends twice the specification's response bound after the last accepted response or
+  // completed memory transaction, so a test runs as long as it makes progress and a hang
+  // ends within 2T cycles. RETRY responses are not progress.
+  import "DPI-C" function void lgn_dump_set(input int value);
+
+  function automatic longint unsigned accepted_requests(lgn_env env);
+    longint unsigned total = 0;
+    foreach (env.port[index]) total += env.port[index].accepted;
+    return total;
+  endfunction
+
+  function automatic longint unsigned memory_transactions(lgn_env env);
+    longint unsigned total = 0;
+    foreach (env.mem[slice]) total += env.mem[slice].reads + env.mem[slice].writes;
+    return total;
+  endfunction
+
+  // T = 64 (2L + 128) + S, with L at least the bench memory's nominal 160 cycles
+  function automatic longint unsigned response_bound();
+    longint unsigned latency = (lgn_report::latency_bound > 160) ? lgn_report::latency_bound : 160;
+    return 64 * (2 * latency + 128) + longint'(lgn_report::stall_cycles);
+  endfunction
+
+  task automatic run_watchdog(lgn_env env, longint unsigned fixed_budget);
+    longint unsigned cycles = 0;
+    longint unsigned budget = fixed_budget;
+    longint unsigned progress = 0;
+    longint unsigned seen;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (fixed_budget == 0 && cycles % 64 == 0) begin
+        seen = accepted_requests(env) + memory_transactions(env);
+        if (seen != progress || budget == 0) begin
+          progress = seen;
+          budget   = cycles + 2 * response_bound();
+        end
+      end
+      if (budget != 0 && cycles >= budget) begin
+        $display(
+            "TEST FAILED: cycle budget of %0d cycles used (%0d requests accepted, %0d memory transactions)",
+            budget, accepted_requests(env), memory_transactions(env));
+        foreach (env.port[index]) begin
+          $display("DUMP port %0d: %0d sent, %0d accepted, %0d retried, %0d outstanding", index,
+                   env.port[index].sent, env.port[index].accepted, env.port[index].retried,
+                   env.port[index].outstanding_count());
+        end
+        // The slices' checkers print their trackers and ingress state at the next edge
+        lgn_dump_set(1);
+        @(posedge clk);
+        #1;
+        lgn_dump_set(0);
+        $finish;
+      end
+    end
+  endtask
+
   // TEST
   initial begin
     string test_name;
     int unsigned seed;
     longint unsigned limit;
+    longint unsigned budget;
     lgn_env env;
     lgn_test test;
 
@@ -140,9 +200,12 @@ module lgn_tb_top;
       $finish;
     end
     test.env = env;
+    budget   = 0;
+    void'($value$plusargs("CYCLES=%d", budget));
     $display("INFO: test %s seed %0d sets %0d", test_name, seed, SETS);
     fork
       env.run_clock();
+      run_watchdog(env, budget);
     join_none
     test.run();
     env.finish();

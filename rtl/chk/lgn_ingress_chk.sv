@@ -27,6 +27,7 @@ module lgn_ingress_chk
     input lgn_slice_rsp_t                                    ing_rsp_o,
     input logic           [NUM_CLASSES-1:0]                  ing_tp_head_valid_o,
     input logic           [NUM_CLASSES-1:0]                  tp_ing_head_pop_i,
+    input logic           [NUM_CLASSES-1:0][      TRK_W-1:0] ing_tp_head_trk_o,
 
     // INTERNAL STATE
     input logic                                                   complete,
@@ -143,6 +144,27 @@ module lgn_ingress_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni) sum == SUM_W'(rsv_total_q[cls]));
   end
 
+  // STATE DUMP
+  // The testbench's cycle watchdog asks for it through DPI, because the bench cannot reach
+  // into a slice that is verilated as its own block.
+  import "DPI-C" function int lgn_dump_requested();
+
+  always @(posedge clk_i) begin
+    if (lgn_dump_requested() != 0) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        $display("DUMP %m: class %0d queue head %s, %0d reserved", cls,
+                 ing_tp_head_valid_o[cls] ? $sformatf("tracker %0d", ing_tp_head_trk_o[cls])
+                 : "empty", rsv_total_q[cls]);
+      end
+      for (int index = 0; index < NUM_PORTS * NUM_CLASSES; index++) begin
+        if ((owed_q[index] != '0) || (rsv_q[index] != '0)) begin
+          $display("DUMP %m: port %0d class %0d owed %0d reserved %0d", index / NUM_CLASSES,
+                   index % NUM_CLASSES, owed_q[index], rsv_q[index]);
+        end
+      end
+    end
+  end
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
@@ -168,6 +190,7 @@ bind lgn_ingress lgn_ingress_chk u_lgn_ingress_chk (
     .ing_rsp_o            (ing_rsp_o),
     .ing_tp_head_valid_o  (ing_tp_head_valid_o),
     .tp_ing_head_pop_i    (tp_ing_head_pop_i),
+    .ing_tp_head_trk_o    (ing_tp_head_trk_o),
     .complete             (complete),
     .alloc_req            (alloc_req),
     .rsp_push             (rsp_push),

@@ -54,6 +54,7 @@ module lgn_tracker_chk
     input logic [NUM_TRK-1:0]                  vic_wait,
     input logic [NUM_TRK-1:0]                  alloc_busy,
     input logic [NUM_TRK-1:0][      WAY_W-1:0] way,
+    input logic [NUM_TRK-1:0][      TRK_W-1:0] link,
     input logic [NUM_TRK-1:0]                  rd_out,
     input logic [NUM_TRK-1:0]                  aw_out,
     input logic [    TRK_W:0]                  rd_count_q
@@ -195,6 +196,53 @@ module lgn_tracker_chk
       trk_rsp_o
   )));
 
+  // STATE DUMP
+  // The testbench's cycle watchdog asks for it through DPI, because the bench cannot reach
+  // into a slice that is verilated as its own block.
+  import "DPI-C" function int lgn_dump_requested();
+
+  logic [NUM_TRK-1:0][3:0] entry_state;
+
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_state
+    assign entry_state[trk] = 4'(g_trk[trk].u_entry.state_q);
+  end
+
+  function automatic string state_name(logic [3:0] state);
+    case (state)
+      4'd0: return "FREE";
+      4'd1: return "PIPE";
+      4'd2: return "WAKE";
+      4'd3: return "PARKED";
+      4'd4: return "SET_WAIT";
+      4'd5: return "VIC_RD";
+      4'd6: return "VIC_WAIT";
+      4'd7: return "FILL";
+      4'd8: return "INSTALL";
+      4'd9: return "HIT";
+      4'd10: return "NA_WRITE";
+      4'd11: return "RSP";
+      4'd12: return "LB_RSP";
+      4'd13: return "DONE";
+      default: return $sformatf("%0d", state);
+    endcase
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (lgn_dump_requested() != 0) begin
+      $display("DUMP %m: %0d trackers busy, %0d memory reads out", busy_total, rd_count_q);
+      for (int trk = 0; trk < NUM_TRK; trk++) begin
+        if (!free[trk]) begin
+          $display("DUMP %m: tracker %0d %s line %h way %0d link %0d%s%s%s%s%s", trk, state_name(
+                   entry_state[trk]), line[trk], way[trk], link[trk],
+                   lentry[trk] ? (tail[trk] ? " tail" : " entry") : "", vic_valid[trk] ? $sformatf
+                   (" victim %h%s", vic_line[trk], vic_wait[trk] ? " waits" : "") : "",
+                   alloc_busy[trk] ? " allocating" : "", rd_out[trk] ? " read-out" : "",
+                   aw_out[trk] ? " write-out" : "");
+        end
+      end
+    end
+  end
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
@@ -244,6 +292,7 @@ bind lgn_tracker lgn_tracker_chk #(
     .vic_wait                  (vic_wait),
     .alloc_busy                (alloc_busy),
     .way                       (way),
+    .link                      (link),
     .rd_out                    (rd_out),
     .aw_out                    (aw_out),
     .rd_count_q                (rd_count_q)
