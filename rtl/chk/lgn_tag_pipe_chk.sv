@@ -154,6 +154,26 @@ module lgn_tag_pipe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tp_err_o.valid |-> tp_err_o.code inside {ERR_TAG_CE, ERR_TAG_UE, ERR_REPL_PARITY});
 
+  // REPLAY COUNT
+  // Request outcomes and T4 replays of this slice, printed at the end for the performance
+  // tests. The instance path names the slice.
+  longint unsigned lookups_q;
+  longint unsigned replays_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookups_q <= 0;
+      replays_q <= 0;
+    end else if (tp_out_valid_o && tp_out_o.kind <= TP_OUT_REPLAY) begin
+      lookups_q <= lookups_q + 1;
+      replays_q <= replays_q + longint'(tp_out_o.kind == TP_OUT_REPLAY);
+    end
+  end
+
+  final begin
+    $display("INFO: %m: %0d T4 replays in %0d request outcomes", replays_q, lookups_q);
+  end
+
 endmodule
 
 bind lgn_tag_pipe lgn_tag_pipe_chk u_lgn_tag_pipe_chk (
