@@ -437,10 +437,23 @@ module lgn_tag_pipe
   assign t3_row    = t3_merge ? result_q.row : s3_row_q;
   assign t3_hazard = check_hazard(s3_hazard_q, s3_q, result_q);
 
+  // A failed fill finds its way through its own allocation, which stays busy until this op,
+  // so an unreadable or repaired tag entry cannot hide it.
+  logic [NUM_WAYS-1:0] t3_own_busy;
+
+  always_comb begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      t3_own_busy[way] = trk_tp_busy_ways_i[way] && trk_tp_busy_trk_i[way] == s3_q.trk;
+    end
+  end
+
   always_comb begin
     t3_target = s3_match_q;
     if (s3_q.op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL, TP_OP_MT_SCRUB} && !s3_q.mt_by_addr) begin
       t3_target = NUM_WAYS'(1) << s3_q.mt_way;
+    end
+    if (s3_q.op == TP_OP_FILL_FAIL) begin
+      t3_target = t3_own_busy;
     end
     t3_found = t3_target != '0;
     t3_way   = lowest(t3_target);
@@ -562,31 +575,19 @@ module lgn_tag_pipe
   logic                       is_read;
   logic        [NUM_WAYS-1:0] bad_free;
   logic        [NUM_WAYS-1:0] bad_busy;
-  logic                       own_fail;
-  logic        [   WAY_W-1:0] own_fail_way;
+  logic        [NUM_WAYS-1:0] own_fail;
   // The owner fields of the target and victim entries are not needed
   // verilator lint_off UNUSEDSIGNAL
   entry_t                     target_entry;
   // verilator lint_on UNUSEDSIGNAL
   logic                       mt_write_back;
 
-  assign is_read      = s4_q.attr.kind == KIND_READ;
-  assign hit_busy     = busy[t4_way];
-  assign bad_free     = base.bad & ~busy;
-  assign bad_busy     = base.bad & busy;
+  assign is_read = s4_q.attr.kind == KIND_READ;
+  assign hit_busy = busy[t4_way];
+  assign bad_free = base.bad & ~busy;
+  assign own_fail = (s4_q.op == TP_OP_FILL_FAIL) ? s4_match_q : '0;
+  assign bad_busy = base.bad & busy & ~own_fail;
   assign target_entry = base.entry[t4_way];
-
-  // A failed fill whose own entry is unreadable is found by its busy holder instead
-  always_comb begin
-    own_fail     = 1'b0;
-    own_fail_way = '0;
-    for (int unsigned way = NUM_WAYS; way > 0; way--) begin
-      if (bad_busy[way-1] && s4_busy_trk_q[way-1] == s4_q.trk) begin
-        own_fail     = 1'b1;
-        own_fail_way = WAY_W'(way - 1);
-      end
-    end
-  end
 
   assign mt_write_back = s4_q.op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL}
                        && target_entry.valid && target_entry.dirty && !base.bad[t4_way];
@@ -623,12 +624,7 @@ module lgn_tag_pipe
           outcome = TP_OUT_REPLAY;
         end
       end
-      TP_OP_FILL_FAIL: begin
-        outcome = TP_OUT_FILL_FAIL;
-        if (!s4_hit_q) begin
-          out_way = own_fail_way;
-        end
-      end
+      TP_OP_FILL_FAIL: outcome = TP_OUT_FILL_FAIL;
       TP_OP_SWEEP: outcome = TP_OUT_MT_DONE;
       default: begin
         repl_cancel = !s4_hit_q || t4_stale || hit_busy;
@@ -675,14 +671,14 @@ module lgn_tag_pipe
       end
     end
 
-    if (s4_q.op == TP_OP_FILL_FAIL && (s4_hit_q || own_fail)) begin
+    if (s4_q.op == TP_OP_FILL_FAIL && s4_hit_q) begin
       next_row.entry[out_way] = '0;
       next_row.bad[out_way]   = 1'b0;
       changed[out_way]        = 1'b1;
     end
 
     // One busy unreadable entry per row write is rebuilt from its holder
-    if (bad_busy != '0 && !(s4_q.op == TP_OP_FILL_FAIL && own_fail)) begin
+    if (bad_busy != '0) begin
       repair     = 1'b1;
       repair_way = lowest(bad_busy);
     end
