@@ -735,8 +735,8 @@ module lgn_tag_pipe
     result.line = s4_q.attr.line;
     result.trk = s4_q.trk;
     result.chain_enter  = s4_q.valid && s4_q.op == TP_OP_REQ
-                        && (outcome inside {TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC}
-                            || (outcome == TP_OUT_MISS && need_fill));
+                        && (outcome inside {TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC,
+                                            TP_OUT_VIC_WAIT, TP_OUT_MISS, TP_OUT_REPLAY});
     result.victim_enter = s4_q.valid && (victim_wb || outcome == TP_OUT_MT_WB);
     result.victim_line = {(outcome == TP_OUT_MISS) ? victim_entry.tag : target_entry.tag, s4_set};
   end

@@ -267,7 +267,8 @@ module lgn_tracker_entry
   // whatever the outcome said, so that one line never has two tails.
   assign park_join = out_mine && !is_maint && !lentry_q && out_tail_hit_i && (
       (out_kind_i == TP_OUT_PARKED) || (out_kind_i == TP_OUT_SET_WAIT) ||
-      (out_kind_i == TP_OUT_NO_ALLOC));
+      (out_kind_i == TP_OUT_NO_ALLOC) || (out_kind_i == TP_OUT_VIC_WAIT) ||
+      (out_kind_i == TP_OUT_REPLAY));
   assign park_accept_o = park_join;
   assign vic_hit_accept_o = out_mine && !is_maint && (out_kind_i == TP_OUT_VIC_HIT) &&
       out_link_vic_ok_i;
@@ -344,8 +345,10 @@ module lgn_tracker_entry
             mo_wait_d = out_mo_hit_i;
             link_d = out_mo_trk_i;
           end else begin
-            // A full-line write takes no entry, later requests find its busy way and wait
-            // for the set.
+            if (!lentry_q) begin
+              lentry_d = 1'b1;
+              tail_d   = 1'b1;
+            end
             state_d  = ST_INSTALL;
             beats_d  = '1;
             issued_d = 1'b0;
@@ -374,14 +377,21 @@ module lgn_tracker_entry
             end
           end
         end
-        TP_OUT_PARKED: begin
-          // A chain head that meets its own chain was handed a stale forwarded outcome.
+        TP_OUT_PARKED, TP_OUT_REPLAY: begin
+          // A request reissued for a stale lookup or an ended link takes the line entry
+          // first, so that a younger request to its line, issued before the reissue, parks
+          // behind it instead of overtaking it. A chain head that meets its own chain was
+          // handed a stale forwarded outcome and keeps its entry.
           if (park_join) begin
             lentry_d = 1'b1;
             tail_d   = 1'b1;
             link_d   = out_tail_trk_i;
             state_d  = ST_PARKED;
           end else begin
+            if (!lentry_q) begin
+              lentry_d = 1'b1;
+              tail_d   = 1'b1;
+            end
             state_d = ST_WAKE;
           end
         end
@@ -411,14 +421,28 @@ module lgn_tracker_entry
           end
         end
         TP_OUT_VIC_WAIT: begin
-          if (!out_link_vic_ok_i) begin
+          // The entry keeps younger requests to the line behind this write, which would
+          // otherwise miss as soon as the write-back ends and overtake it.
+          if (park_join) begin
+            lentry_d = 1'b1;
+            tail_d   = 1'b1;
+            link_d   = out_tail_trk_i;
+            state_d  = ST_PARKED;
+          end else if (!out_link_vic_ok_i) begin
+            if (!lentry_q) begin
+              lentry_d = 1'b1;
+              tail_d   = 1'b1;
+            end
             state_d = ST_WAKE;
           end else begin
+            if (!lentry_q) begin
+              lentry_d = 1'b1;
+              tail_d   = 1'b1;
+            end
             link_d  = out_link_i;
             state_d = ST_VIC_WAIT;
           end
         end
-        TP_OUT_REPLAY: state_d = ST_WAKE;
         TP_OUT_FILL_FAIL: begin
           if (fail_q) begin
             alloc_d  = 1'b0;
