@@ -327,7 +327,8 @@ tracker became free.
   request of that class to that slice.
 - A credited request without a reservation is illegal (see above).
 - A reservation unused 4096 cycles after its grant (``RSV_TIMEOUT``) is returned to the
-  pool and logged as ``ERR_REQ_RSV_TIMEOUT``.
+  pool and logged as ``ERR_REQ_RSV_TIMEOUT``. A credited request uses the oldest
+  reservation of its port, slice and class.
 - The owed count of a port, slice and class saturates at 256 (``OWED_MAX``). A RETRY
   when it is already 256 is still sent, is logged as ``ERR_REQ_OWED_SAT`` and adds no
   credit.

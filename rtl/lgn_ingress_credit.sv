@@ -41,7 +41,6 @@ module lgn_ingress_credit
   localparam int unsigned TIMER_W = $clog2(RSV_TIMEOUT);
   localparam int unsigned SPARE_W = TRK_W + 4;  // signed
   localparam int unsigned MAX_STEP = 4;  // largest threshold the request path asks for
-  localparam logic [TIMER_W-1:0] TIMER_LAST = TIMER_W'(RSV_TIMEOUT - 1);
   localparam logic [OWED_W-1:0] OWED_LIMIT = OWED_W'(OWED_MAX);
 
   typedef enum logic [1:0] {
@@ -51,11 +50,12 @@ module lgn_ingress_credit
   } pool_e;
 
   localparam int unsigned NUM_POOLS = 3;
+  localparam int unsigned NUM_SLOTS = NUM_TRK;  // a reservation always holds a tracker
+  localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
 
   // CREDIT STATE
   logic [NUM_PAIRS-1:0][OWED_W-1:0] owed_q;
   logic [NUM_PAIRS-1:0][RSV_W-1:0] rsv_q;
-  logic [NUM_PAIRS-1:0][TIMER_W-1:0] timer_q;
   logic [NUM_CLASSES-1:0][RSV_W-1:0] rsv_total_q;
 
   // POOL STATE
@@ -73,7 +73,6 @@ module lgn_ingress_credit
   logic [NUM_PAIRS-1:0] fire_gnt;
   logic fire;
   logic [NUM_PAIRS-1:0] req_hit;
-  logic [NUM_PAIRS-1:0] expiring;
   logic [NUM_PAIRS-1:0] expire;
   logic [NUM_PAIRS-1:0] consume;
   logic [NUM_POOLS-1:0] step_ok;
@@ -155,10 +154,12 @@ module lgn_ingress_credit
   // One owed (port, class) per cycle gets a reservation and its grant. Each class has its
   // own round-robin over ports, and the class pointer alternates when both classes can be
   // granted, so that one class never lets a port of the other be overtaken without bound.
+  logic slot_free_any;
+
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        port_req[cls][port] = (owed_q[port*NUM_CLASSES+cls] != '0) &&
+        port_req[cls][port] = (owed_q[port*NUM_CLASSES+cls] != '0) && slot_free_any &&
             step_ok[(cls == int'(CLS_READ)) ? POOL_READ : POOL_WRITE];
       end
     end
@@ -205,24 +206,126 @@ module lgn_ingress_credit
   end
 
   // TIMEOUTS
-  // The timer of a pair restarts at every grant or use, so when it runs out every
-  // reservation of the pair has been unused for RSV_TIMEOUT cycles. It then stays expired
-  // and returns one reservation per cycle, each with its own event. Nothing is returned
-  // in a cycle in which the request path logs, because the slice has one event port.
+  // Every reservation has a slot with its pair, its place in the pair's grant order and the
+  // cycle of its grant. A use takes the oldest reservation of its pair, so the oldest one
+  // of a pair is always the first to run out. A slot is due 4096 cycles after its grant and
+  // stays due until it is returned, one per cycle, each with its own event. Nothing is
+  // returned in a cycle in which the request path logs, because the slice has one event
+  // port, and a pair that uses a reservation in this cycle returns none.
+  logic [NUM_SLOTS-1:0]              slot_valid_q;
+  logic [NUM_SLOTS-1:0]              slot_due_q;
+  logic [NUM_SLOTS-1:0][ PAIR_W-1:0] slot_pair_q;
+  logic [NUM_SLOTS-1:0][  RSV_W-1:0] slot_order_q;
+  logic [NUM_SLOTS-1:0][TIMER_W-1:0] slot_stamp_q;
+  logic [NUM_PAIRS-1:0][  RSV_W-1:0] granted_q;  // grants made, per pair, modulo 2^RSV_W
+  logic [NUM_PAIRS-1:0][  RSV_W-1:0] ended_q;  // reservations used or returned
+  logic [  TIMER_W-1:0]              now_q;
+
+  logic [NUM_SLOTS-1:0]              slot_oldest;
+  logic [NUM_SLOTS-1:0]              slot_due;
+  logic [NUM_SLOTS-1:0]              slot_use;
+  logic [NUM_SLOTS-1:0]              slot_expire;
+  logic [NUM_SLOTS-1:0]              slot_new;
+  logic [   SLOT_W-1:0]              new_slot;
+  logic [   PAIR_W-1:0]              fire_pair;
+  logic [   PAIR_W-1:0]              use_pair;
+
+  assign fire_pair = {port_gnt_idx[fire_cls], fire_cls};
+  assign use_pair  = {req_port_i, req_cls_i};
+
   always_comb begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      req_hit[pair] = req_valid_i && (PAIR_W'(pair) == {req_port_i, req_cls_i});
+      req_hit[pair] = req_valid_i && (PAIR_W'(pair) == use_pair);
       consume[pair] = req_hit[pair] && req_consume_i;
-      expiring[pair] = (timer_q[pair] == TIMER_LAST) && (rsv_q[pair] != '0) && !consume[pair] &&
-          !fire_gnt[pair];
     end
-    expire = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    slot_free_any = 1'b0;
+    new_slot = '0;
+    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+      if (!slot_valid_q[slot]) begin
+        slot_free_any = 1'b1;
+        new_slot = SLOT_W'(slot);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_oldest[slot] = slot_valid_q[slot] && (slot_order_q[slot] == ended_q[slot_pair_q[slot]]);
+      slot_due[slot] = slot_valid_q[slot] && (slot_due_q[slot] || (slot_stamp_q[slot] == now_q));
+      slot_use[slot] = slot_oldest[slot] && req_valid_i && req_consume_i &&
+          (slot_pair_q[slot] == use_pair);
+      slot_new[slot] = fire && (new_slot == SLOT_W'(slot));
+    end
+    slot_expire = '0;
     if (!req_err_i) begin
-      for (int pair = NUM_PAIRS - 1; pair >= 0; pair--) begin
-        if (expiring[pair]) begin
-          expire = '0;
-          expire[pair] = 1'b1;
+      for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+        if (slot_due[slot] && slot_oldest[slot] &&
+            !(req_valid_i && req_consume_i && (slot_pair_q[slot] == use_pair))) begin
+          slot_expire = '0;
+          slot_expire[slot] = 1'b1;
         end
+      end
+    end
+  end
+
+  always_comb begin
+    expire = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (slot_expire[slot]) expire[slot_pair_q[slot]] = 1'b1;
+    end
+  end
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_valid_q[slot] <= 1'b0;
+        slot_due_q[slot]   <= 1'b0;
+      end else if (slot_new[slot] || slot_use[slot] || slot_expire[slot] || slot_valid_q[slot]) begin
+        slot_valid_q[slot] <= slot_new[slot] ||
+            (slot_valid_q[slot] && !slot_use[slot] && !slot_expire[slot]);
+        slot_due_q[slot] <= !slot_new[slot] && slot_due[slot] && !slot_use[slot] &&
+            !slot_expire[slot];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_pair_q[slot]  <= '0;
+        slot_order_q[slot] <= '0;
+        slot_stamp_q[slot] <= '0;
+      end else if (slot_new[slot]) begin
+        slot_pair_q[slot]  <= fire_pair;
+        slot_order_q[slot] <= granted_q[fire_pair];
+        slot_stamp_q[slot] <= now_q;
+      end
+    end
+  end
+
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_order
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        granted_q[pair] <= '0;
+      end else if (fire_gnt[pair]) begin
+        granted_q[pair] <= granted_q[pair] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ended_q[pair] <= '0;
+      end else if (consume[pair] || expire[pair]) begin
+        ended_q[pair] <= ended_q[pair] + 1'b1;
       end
     end
   end
@@ -268,16 +371,6 @@ module lgn_ingress_credit
         rsv_q[pair] <= '0;
       end else if (fire_gnt[pair] || consume[pair] || expire[pair]) begin
         rsv_q[pair] <= rsv_next;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        timer_q[pair] <= '0;
-      end else if (rsv_q[pair] == '0 || fire_gnt[pair] || consume[pair]) begin
-        timer_q[pair] <= '0;
-      end else if (timer_q[pair] != TIMER_LAST) begin
-        timer_q[pair] <= timer_q[pair] + 1'b1;
       end
     end
 
