@@ -644,7 +644,11 @@ Way masks, quotas and stashing
   evicts the partition's lines (writing back dirty ones) until the occupancy equals the
   quota. Busy ways are skipped. A drain ends after one pass over the sets, and a
   partition still over its quota then is logged as ``ERR_DRAIN_OVER_QUOTA``. Meanwhile
-  its lines are preferred victims by rule b.
+  its lines are preferred victims by rule b. A drain step evicts a line only if the
+  partition is still over its quota at that step, so a drain never takes the occupancy
+  below the quota, and the drain ends early once the occupancy equals the quota.
+  Partitions that go over their quota at one boundary are drained one after another,
+  lowest first.
 - A STASH allocates like a WRITE when its partition's ``STASH.EN`` is set. Otherwise a
   STASH hit updates the line in place and a STASH miss is written to memory without
   allocation.
@@ -674,9 +678,56 @@ data written by the requests. An invalidate changes occupancy, a clean does not,
 neither changes HG or recency of the remaining lines. Maintenance lookups are not
 counted as hits or misses.
 
-The patrol scrubber of each slice reads one valid line and its tag row every
-``SCRUB.PERIOD`` cycles, walking the sets and ways in order. It corrects single-bit
-errors in place, logs what it finds, and skips busy ways.
+Walks
+~~~~~
+
+Each step of a walk is one maintenance lookup of one way in the tag pipeline. The walk
+visits the sets from 0 upward and the ways of each set from 0 upward, and a command by
+address is a single lookup of its line. A step acts only on a valid line in scope.
+Clean writes a dirty line back and leaves it valid and clean. Invalidate writes a dirty
+line back and invalidates the line, clean or dirty. The write-back is made by a
+maintenance tracker and is ordered with requests to the line exactly as the write-back
+of an evicted line is (see Ordering), so a read in the meantime gets the line's last
+contents and a write waits for the B. A step that finds its way busy skips it, and the
+walk returns to that way once the allocation that holds it has ended, so every way in
+scope is handled.
+
+While the walk has a step ready it gets at least one tag pipeline slot in every 16
+cycles, and it takes other slots only when no request or wake-up is waiting. A step
+that changes a tag row needs one more slot for the row write, so requests keep at
+least 14 slots in 16 and the walk always progresses. The walk has at most 4 steps in
+flight and each step holds a tracker, from the maintenance reserve or from trackers
+that no class reserve needs.
+
+After the last step of its walk, a slice records every tracker that has a memory write
+chosen or outstanding, whatever caused the write, and it is done when each of those
+writes has had its B. This covers a dirty line that a request evicted before the walk
+reached its set.
+
+- A command written during the reset sweep is held and starts when the sweep ends.
+- A ``MAINT_CMD`` write while ``MAINT_STATUS.BUSY`` is 1 is refused (see Refused
+  writes), and the running command goes on.
+- A reset during a command ends it. ``MAINT_STATUS`` reads zero afterwards and no
+  interrupt is raised, and the cache contents are lost as with any reset.
+- A slice runs one walk at a time. A command that arrives during a drain waits for the
+  drain to end, and a drain that becomes due during a command waits until the command
+  is done. When both wait, the command goes first. Neither is lost.
+
+Patrol scrub
+~~~~~~~~~~~~
+
+Every ``SCRUB.PERIOD`` cycles the scrubber of a slice sends one scrub step through the
+maintenance slot. The step reads the tag row and the replacement row of the scrub set
+and corrects them as a lookup does, then reads both beats of the first valid way of
+that set at or after the scrub way that is neither busy nor uncorrectable. Each beat is
+corrected in place in one atomic read, correct and write, so the correction never lands
+over a newer write, and an uncorrectable word stays poisoned. The next step starts at
+the following way. When the set has no such way left, the scrubber moves to the next
+set, so an empty set takes one period. Busy ways are skipped and are not revisited.
+What a step finds is logged at the granularity of Error records: at most one event for
+the tag row and at most one for each data beat. Scrub steps take no more of the tag
+pipeline than walk steps, so they add nothing to the response bound beyond one slot
+per period.
 
 Errors
 ------

@@ -326,7 +326,10 @@ package lgn_pkg;
     logic [LINE_ADDR_W-1:0] line;  // set for sweeps, clean and invalidate by set, line by address
     logic [WAY_W-1:0] way;
     logic by_addr;  // match the line's tag instead of walking one way
-    logic [TRK_W-1:0] trk;  // reserved tracker for a write-back
+    logic by_part;  // act only on a line owned by part
+    logic drain;  // act only while part is over its quota
+    logic [PART_W-1:0] part;
+    logic [TRK_W-1:0] trk;  // maintenance tracker of the step, writes back a dirty line
   } lgn_mt_req_t;
 
   // DATA ARRAY

@@ -31,6 +31,7 @@ module lgn_repl
     output lgn_tp_out_e                 repl_tp_res_t4_o,
     output logic         [   WAY_W-1:0] repl_tp_way_t4_o,
     output lgn_err_evt_t                repl_tp_err_t4_o,
+    output logic         [NUM_PARTS-1:0] repl_tp_over_quota_o,
 
     // CONFIGURATION AND COUNTERS
     input  lgn_part_cfg_t             regs_repl_cfg_i,
@@ -415,6 +416,7 @@ module lgn_repl
   end
 
   assign repl_tp_res_valid_t4_o = miss;
+  assign repl_tp_over_quota_o   = over_quota;
   assign repl_tp_res_t4_o       = result;
   assign repl_tp_way_t4_o       = victim_way_t4;
 

@@ -165,6 +165,7 @@ module lgn_slice
   lgn_trk_attr_t                                  mt_ing_alloc_attr;
   logic                                           mt_da_req_valid;
   lgn_da_req_t                                    mt_da_req;
+  logic              [  NUM_PARTS-1:0]            tp_mt_over_quota;
 
   assign slice_regs_sweep_done_o = mt_sweep_done;
 
@@ -220,6 +221,7 @@ module lgn_slice
       .mt_tp_req_valid_i     (mt_tp_req_valid),
       .tp_mt_req_ready_o     (tp_mt_req_ready),
       .mt_tp_req_i           (mt_tp_req),
+      .tp_mt_over_quota_o    (tp_mt_over_quota),
       .tp_trk_cam_valid_o    (tp_trk_cam_valid),
       .tp_trk_cam_line_o     (tp_trk_cam_line),
       .tp_trk_cam_trk_o      (tp_trk_cam_trk),
@@ -448,6 +450,7 @@ module lgn_slice
       .mt_tp_req_o           (mt_tp_req),
       .tp_out_valid_i        (tp_out_valid),
       .tp_out_i              (tp_out),
+      .tp_mt_over_quota_i    (tp_mt_over_quota),
       .mt_ing_alloc_req_o    (mt_ing_alloc_req),
       .mt_ing_alloc_attr_o   (mt_ing_alloc_attr),
       .ing_mt_alloc_gnt_i    (ing_mt_alloc_gnt),

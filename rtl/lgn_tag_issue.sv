@@ -36,6 +36,8 @@ module lgn_tag_issue
     output lgn_trk_attr_t             issue_attr_o,
     output logic          [WAY_W-1:0] issue_mt_way_o,
     output logic                      issue_mt_by_addr_o,
+    output logic                      issue_mt_by_part_o,
+    output logic                      issue_mt_drain_o,
     output logic                      issue_rsv_o,         // two response entries reserved
     output lgn_trk_attr_t             repair_attr_o
 );
@@ -122,6 +124,8 @@ module lgn_tag_issue
   assign tp_rsp_rsv_port_o = trk_tp_attr_i.port;
   assign issue_mt_way_o = mt_tp_req_i.way;
   assign issue_mt_by_addr_o = mt_tp_req_i.by_addr;
+  assign issue_mt_by_part_o = mt_tp_req_i.by_part;
+  assign issue_mt_drain_o = mt_tp_req_i.drain;
 
   always_comb begin
     issue_trk_o  = tp_trk_attr_trk_o;
@@ -135,6 +139,7 @@ module lgn_tag_issue
         issue_attr_o      = '0;
         issue_attr_o.kind = KIND_MAINT;
         issue_attr_o.line = mt_tp_req_i.line;
+        issue_attr_o.part = mt_tp_req_i.part;
       end
       default:  ;
     endcase

@@ -21,6 +21,7 @@ module lgn_tag_pipe
     input  logic                                       mt_tp_req_valid_i,
     output logic                                       tp_mt_req_ready_o,
     input  lgn_mt_req_t                                mt_tp_req_i,
+    output logic          [      NUM_PARTS-1:0]        tp_mt_over_quota_o,
 
     // ADDRESS CAM AND BUSY WAYS
     output logic                                      tp_trk_cam_valid_o,
@@ -83,6 +84,8 @@ module lgn_tag_pipe
     lgn_trk_attr_t    attr;
     logic [WAY_W-1:0] mt_way;
     logic             mt_by_addr;
+    logic             mt_by_part;
+    logic             mt_drain;
     logic             rsv;
   } op_t;
 
@@ -171,6 +174,8 @@ module lgn_tag_pipe
   lgn_trk_attr_t                issue_attr;
   logic          [   WAY_W-1:0] issue_mt_way;
   logic                         issue_mt_by_addr;
+  logic                         issue_mt_by_part;
+  logic                         issue_mt_drain;
   logic                         issue_rsv;
   // Only the line, partition and kind of a repair holder are needed
   // verilator lint_off UNUSEDSIGNAL
@@ -204,6 +209,8 @@ module lgn_tag_pipe
       .issue_attr_o       (issue_attr),
       .issue_mt_way_o     (issue_mt_way),
       .issue_mt_by_addr_o (issue_mt_by_addr),
+      .issue_mt_by_part_o (issue_mt_by_part),
+      .issue_mt_drain_o   (issue_mt_drain),
       .issue_rsv_o        (issue_rsv),
       .repair_attr_o      (repair_attr)
   );
@@ -303,6 +310,8 @@ module lgn_tag_pipe
     issue_stage.attr       = issue_attr;
     issue_stage.mt_way     = issue_mt_way;
     issue_stage.mt_by_addr = issue_mt_by_addr;
+    issue_stage.mt_by_part = issue_mt_by_part;
+    issue_stage.mt_drain   = issue_mt_drain;
     issue_stage.rsv        = issue_rsv;
   end
 
@@ -522,6 +531,7 @@ module lgn_tag_pipe
       .repl_tp_res_t4_o        (repl_res),
       .repl_tp_way_t4_o        (repl_way),
       .repl_tp_err_t4_o        (repl_err),
+      .repl_tp_over_quota_o    (tp_mt_over_quota_o),
       .regs_repl_cfg_i         (regs_tp_cfg_i),
       .regs_repl_end_interval_i(regs_tp_end_interval_i),
       .regs_repl_cnt_valid_i   (regs_tp_cnt_valid_i),
@@ -569,6 +579,12 @@ module lgn_tag_pipe
   entry_t                     target_entry;
   // verilator lint_on UNUSEDSIGNAL
   logic                       mt_write_back;
+  logic                       mt_owned;
+  logic                       mt_busy;
+  logic                       mt_skip;
+  logic                       mt_act;
+  logic        [   TRK_W-1:0] mt_busy_trk;
+  logic        [NUM_WAYS-1:0] scrub_ways;
 
   assign is_read      = s4_q.attr.kind == KIND_READ;
   assign hit_busy     = busy[t4_way];
@@ -588,8 +604,38 @@ module lgn_tag_pipe
     end
   end
 
-  assign mt_write_back = s4_q.op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL}
-                       && target_entry.valid && target_entry.dirty && !base.bad[t4_way];
+  // MAINTENANCE AT T4
+  // A clean or invalidate step acts on a valid, readable, idle line of its scope. A busy way
+  // is answered MT_BUSY with the tracker holding its allocation, so that the engine can
+  // return once that allocation has ended. An unreadable busy way is also revisited after
+  // its repair, because its line may belong to the scope. A drain step checks the quota at
+  // T4, so drain steps can overlap without taking a partition below its quota.
+  assign mt_owned = (!s4_q.mt_by_part || target_entry.owner == s4_q.attr.part)
+                  && (!s4_q.mt_drain || tp_mt_over_quota_o[s4_q.attr.part]);
+  assign mt_busy = hit_busy && (base.bad[t4_way] || mt_owned);
+  assign mt_skip = base.bad[t4_way] || !target_entry.valid || !mt_owned;
+  assign mt_act = s4_q.op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL} && s4_hit_q && !t4_stale
+                && !mt_busy && !mt_skip;
+  assign mt_write_back = mt_act && target_entry.dirty;
+
+  always_comb begin
+    if (s4_busy_q[t4_way]) begin
+      mt_busy_trk = s4_busy_trk_q[t4_way];
+    end else if (result_q.valid && result_q.alloc && result_q.set == s4_set &&
+                 result_q.alloc_way == t4_way) begin
+      mt_busy_trk = result_q.trk;
+    end else begin
+      mt_busy_trk = s4_q.trk;
+    end
+  end
+
+  // A scrub step takes the first valid, readable, idle way at or after its own way.
+  always_comb begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      scrub_ways[way] = WAY_W'(way) >= s4_q.mt_way && base.entry[way].valid && !base.bad[way]
+                      && !busy[way];
+    end
+  end
 
   always_comb begin
     outcome     = TP_OUT_MT_DONE;
@@ -630,12 +676,18 @@ module lgn_tag_pipe
         end
       end
       TP_OP_SWEEP: outcome = TP_OUT_MT_DONE;
+      TP_OP_MT_SCRUB: begin
+        repl_cancel = 1'b1;
+        outcome     = (scrub_ways != '0) ? TP_OUT_MT_DONE : TP_OUT_MT_BUSY;
+        out_way     = lowest(scrub_ways);
+      end
       default: begin
-        repl_cancel = !s4_hit_q || t4_stale || hit_busy;
+        repl_cancel = !mt_act;
         if (!s4_hit_q) begin
           outcome = TP_OUT_MT_DONE;
-        end else if (t4_stale || hit_busy) begin
-          outcome = TP_OUT_MT_BUSY;
+        end else if (t4_stale || mt_busy) begin
+          outcome  = TP_OUT_MT_BUSY;
+          out_link = mt_busy_trk;
         end else if (mt_write_back) begin
           outcome = TP_OUT_MT_WB;
         end
@@ -702,7 +754,7 @@ module lgn_tag_pipe
         changed[repl_way]              = 1'b1;
       end
       TP_OUT_MT_WB, TP_OUT_MT_DONE: begin
-        if (s4_q.op == TP_OP_MT_INVAL && s4_hit_q && target_entry.valid) begin
+        if (s4_q.op == TP_OP_MT_INVAL && mt_act) begin
           next_row.entry[t4_way] = '0;
           changed[t4_way]        = 1'b1;
         end else if (s4_q.op == TP_OP_MT_CLEAN && outcome == TP_OUT_MT_WB) begin
@@ -777,7 +829,7 @@ module lgn_tag_pipe
     tp_out_o.victim_wb   = victim_wb || outcome == TP_OUT_MT_WB;
     tp_out_o.victim_line = tp_out_o.victim_wb ? result.victim_line : '0;
     if (s4_q.op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL, TP_OP_MT_SCRUB} && s4_hit_q) begin
-      tp_out_o.line = {target_entry.tag, s4_set};
+      tp_out_o.line = {base.entry[out_way].tag, s4_set};
     end
   end
 
