@@ -693,9 +693,9 @@ walk returns to that way once the allocation that holds it has ended, so every w
 scope is handled.
 
 While the walk has a step ready it gets at least one tag pipeline slot in every 16
-cycles, and it takes other slots only when no request or wake-up is waiting. A step
-that changes a tag row needs one more slot for the row write, so requests keep at
-least 14 slots in 16 and the walk always progresses. The walk has at most 4 steps in
+cycles in which the pipeline can issue, and it takes other slots only when no request or
+wake-up is waiting. A step that changes a tag row needs one more slot for the row
+write, so requests keep at least 14 slots in 16 and the walk always progresses. The walk has at most 4 steps in
 flight and each step holds a tracker, from the maintenance reserve or from trackers
 that no class reserve needs.
 
@@ -725,9 +725,9 @@ over a newer write, and an uncorrectable word stays poisoned. The next step star
 the following way. When the set has no such way left, the scrubber moves to the next
 set, so an empty set takes one period. Busy ways are skipped and are not revisited.
 What a step finds is logged at the granularity of Error records: at most one event for
-the tag row and at most one for each data beat. Scrub steps take no more of the tag
-pipeline than walk steps, so they add nothing to the response bound beyond one slot
-per period.
+the tag row and at most one for each data beat. A scrub step takes one maintenance slot
+and one tracker, like a walk step, and goes ahead of the walk's next step when both are
+ready.
 
 Errors
 ------
