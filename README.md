@@ -73,7 +73,10 @@ What is built, with what has been run on it:
   correction and poison. Line buffer in one-read-one-write RAMs with SECDED on data and
   strobes.
 - Registers with pending configuration, refused writes, error records and interrupts.
-- Maintenance engine: the reset sweep only.
+- Maintenance engine: the reset sweep, clean and invalidate walks (by address, by
+  partition and of every line) that revisit busy ways and report done only after the B
+  of every memory write chosen or outstanding at the end of the walk, quota drains that
+  stop at the quota, and the patrol scrubber.
 
 ## Measured results
 
@@ -109,8 +112,8 @@ its reason. Tests named here are marked `known` in their list.
   `hot_line` and `one_way_wait`. Every other top-level test is marked `known`:
   - flush, invalidate and drain tests (`rand_flush`, `rand_dirty_evict`, `rand_poison`,
     `flush_under_misses`, `invalidate_under_misses`, `maint_scopes`, `quota_occupancy`,
-    `ecc_tag_double_occupancy`) need the maintenance engine, which is not built beyond the
-    reset sweep, so a maintenance command never completes;
+    `ecc_tag_double_occupancy`) have not been run at the top level since the maintenance
+    engine was built, so they stay `known`;
   - `credit_other_class`, `credit_grant_timeout` and `credit_grant_before_retry` fail their
     checks of the protocol-model cases CR-1, CR-2 and CR-4 (cause not yet found);
   - `exact_access`, `exact_miss`, `exact_masks` and `exact_quota` did not finish within
@@ -121,8 +124,9 @@ its reason. Tests named here are marked `known` in their list.
   - `rand_long` and the 2048-set performance tests have not been run to completion.
 - Performance targets are not measured. The tests exist in `dv/tests/perf` and are
   marked `known` until they have run.
-- Maintenance engine: clean, invalidate, drain of over-quota partitions and the patrol
-  scrubber are specified but not built. `MAINT_STATUS` never reports done.
+- Maintenance engine: it has no bench of its own in `make test`, and the top-level tests
+  that use it have not been run on it yet (see above). The walk time of a flush has not
+  been measured by a make target.
 - I/O stashing is built as the allocation rule (stash enable), but no top-level stash test
   has passed.
 - `make synth` and `make pnr` are not written, so there is no cell count, timing or layout
