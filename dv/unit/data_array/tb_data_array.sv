@@ -1,8 +1,9 @@
 // Testbench of the data array against a beat-level model of the array contents.
-module tb_data_array;
+module tb_data_array
   import lgn_pkg::*;
-
-  localparam int unsigned SETS = 16;
+#(
+    parameter int unsigned SETS = 16
+);
   localparam int unsigned SET_BITS = $clog2(SETS);
   localparam int unsigned USED_SETS = 4;
   localparam int unsigned USED_WAYS = 4;
@@ -179,34 +180,40 @@ module tb_data_array;
     return int'(beats[0]) + int'(beats[1]);
   endfunction
 
+  // Info layout of a data error: way, beat, word, then the set from bit 8
   function automatic void expect_err(input lgn_err_code_e code, input int unsigned set,
-                                     input int unsigned way);
+                                     input int unsigned way, input int unsigned beat,
+                                     input int unsigned word);
     logic [ERR_INFO_W+4:0] key;
-    key = {code, ERR_INFO_W'({SET_BITS'(set), WAY_W'(way)})};
+    logic [ERR_INFO_W-1:0] info;
+    info = ERR_INFO_W'(way) | (ERR_INFO_W'(beat) << 4) | (ERR_INFO_W'(word) << 5) |
+        (ERR_INFO_W'(set) << 8);
+    key = {code, info};
     if (err_exp.exists(key)) err_exp[key]++;
     else err_exp[key] = 1;
   endfunction
 
-  // A read of one beat as the array performs it: pending flips are found, logged once,
-  // corrected, and an uncorrectable word turns poisoned.
+  // A read of one beat as the array performs it: pending flips are found, logged once
+  // for the lowest uncorrectable word, else the lowest correctable word, corrected, and
+  // an uncorrectable word turns poisoned.
   function automatic void read_beat(input int unsigned set, input int unsigned way,
                                     input int unsigned beat);
-    logic any_ce;
-    logic any_ue;
-    any_ce = 1'b0;
-    any_ue = 1'b0;
+    int ce_word;
+    int ue_word;
+    ce_word = -1;
+    ue_word = -1;
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
       int unsigned flips;
       flips = array_model[set][way][beat].flips[word];
-      if (flips == 1 && !array_model[set][way][beat].poisoned[word]) any_ce = 1'b1;
+      if (flips == 1 && !array_model[set][way][beat].poisoned[word] && ce_word < 0) ce_word = word;
       if (flips >= 2 || (flips == 1 && array_model[set][way][beat].poisoned[word])) begin
-        any_ue = 1'b1;
+        if (ue_word < 0) ue_word = word;
         array_model[set][way][beat].poisoned[word] = 1'b1;
       end
       array_model[set][way][beat].flips[word] = 0;
     end
-    if (any_ue) expect_err(ERR_DATA_UE, set, way);
-    else if (any_ce) expect_err(ERR_DATA_CE, set, way);
+    if (ue_word >= 0) expect_err(ERR_DATA_UE, set, way, beat, ue_word);
+    else if (ce_word >= 0) expect_err(ERR_DATA_CE, set, way, beat, ce_word);
   endfunction
 
   function automatic void fill_beat(input int unsigned set, input int unsigned way,
@@ -257,6 +264,8 @@ module tb_data_array;
       trk_busy[req.trk] = 1'b1;
       trk_use[req.trk].op = req.op;
       trk_use[req.trk].beats_left = popcount2(req.beats);
+      // A victim line is the tracker's until its beats have left, not only until done
+      if (req.op == DA_RD_VICTIM) trk_use[req.trk].beats_left *= 2;
     end
     for (int beat = 0; beat < NUM_BEATS; beat++) begin
       if (!req.beats[beat]) continue;
@@ -349,6 +358,8 @@ module tb_data_array;
         fail($sformatf("unexpected victim beat trk %0d beat %0d", trk, beat));
       end else begin
         vic_exp_valid[trk][beat] = 1'b0;
+        trk_use[trk].beats_left--;
+        if (trk_use[trk].beats_left == 0) trk_busy[trk] = 1'b0;
         if (da_lbuf_vic_o.poison != |vic_exp_poisoned[trk][beat]) fail("victim poison");
         for (int word = 0; word < WORDS_PER_BEAT; word++) begin
           if (!vic_exp_poisoned[trk][beat][word] &&
@@ -551,10 +562,20 @@ module tb_data_array;
     array_model[set][way][beat].flips[word] += count;
   endfunction
 
+  // The runner names the test with +TEST
+  function automatic string test_name();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "tb_data_array";
+    return name;
+  endfunction
+
   initial begin
+    int unsigned seed;
     int unsigned start_beats;
     int unsigned start_cycle;
-    void'($urandom(SEED));
+    seed = SEED;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
     errors = 0;
     cycle = 0;
     rsp_beats = 0;
@@ -691,8 +712,8 @@ module tb_data_array;
       end
     end
 
-    if (errors == 0) $display("PASS tb_data_array");
-    else $display("FAIL tb_data_array: %0d errors", errors);
+    if (errors == 0) $display("PASS %s", test_name());
+    else $display("FAIL %s: %0d errors", test_name(), errors);
     $finish;
   end
 

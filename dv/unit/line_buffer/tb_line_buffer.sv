@@ -1,6 +1,9 @@
 // Testbench of the line buffer against a per-tracker model of the request and victim lines.
-module tb_line_buffer;
+module tb_line_buffer
   import lgn_pkg::*;
+#(
+    parameter int unsigned SETS = 16  // taken by the runner, unused by the line buffer
+);
 
   localparam int unsigned USED_TRK = 16;
   localparam int unsigned SEED = 3;
@@ -100,17 +103,23 @@ module tb_line_buffer;
   phase_e                   phase      [USED_TRK];
   int unsigned              outstanding[USED_TRK];
   int unsigned              reads_done [USED_TRK];
-  beat_data_t               ing_data   [USED_TRK] [NUM_BEATS];
-  logic        [STRB_W-1:0] ing_strb   [USED_TRK] [NUM_BEATS];
-  logic                     ing_poison [USED_TRK] [NUM_BEATS];
-  logic                     ing_flag   [USED_TRK] [NUM_BEATS];
-  beat_data_t               fill_data  [USED_TRK] [NUM_BEATS];
-  logic                     fill_poison[USED_TRK] [NUM_BEATS];
-  logic                     fill_err   [USED_TRK] [NUM_BEATS];
-  beat_data_t               vic_data   [USED_TRK] [NUM_BEATS];
-  logic                     vic_poison [USED_TRK] [NUM_BEATS];
-  logic                     vic_sent   [USED_TRK] [NUM_BEATS];
+  beat_data_t               ing_data   [USED_TRK]                    [NUM_BEATS];
+  logic        [STRB_W-1:0] ing_strb   [USED_TRK]                    [NUM_BEATS];
+  logic                     ing_poison [USED_TRK]                    [NUM_BEATS];
+  logic                     ing_flag   [USED_TRK]                    [NUM_BEATS];
+  beat_data_t               fill_data  [USED_TRK]                    [NUM_BEATS];
+  logic                     fill_poison[USED_TRK]                    [NUM_BEATS];
+  logic                     fill_err   [USED_TRK]                    [NUM_BEATS];
+  beat_data_t               vic_data   [USED_TRK]                    [NUM_BEATS];
+  logic                     vic_poison [USED_TRK]                    [NUM_BEATS];
+  logic                     vic_sent   [USED_TRK]                    [NUM_BEATS];
   logic                     flipped    [USED_TRK];
+  int                       flip_word  [USED_TRK]                    [NUM_BEATS];  // -1 when none
+  logic                     flip_double[USED_TRK]                    [NUM_BEATS];
+
+  // Error events keyed by {code, info}: expected from the reads, and seen at the output
+  int unsigned              err_exp    [logic      [ERR_INFO_W+4:0]];
+  int unsigned              err_seen   [logic      [ERR_INFO_W+4:0]];
 
   typedef struct {
     int unsigned  trk;
@@ -209,6 +218,23 @@ module tb_line_buffer;
     lgn_lbuf_beat_t exp;
     exp = expected(trk, src, beat);
     beats_checked++;
+    if (src == LB_VIC && flip_word[trk][beat] >= 0) begin
+      int word;
+      logic [ERR_INFO_W-1:0] info;
+      logic [ERR_INFO_W+4:0] key;
+      word = flip_word[trk][beat];
+      info = ERR_INFO_W'(trk) | (ERR_INFO_W'(1) << 6) | (ERR_INFO_W'(beat) << 7) |
+          (ERR_INFO_W'(word) << 8);
+      key = {flip_double[trk][beat] ? ERR_LBUF_UE : ERR_LBUF_CE, info};
+      if (err_exp.exists(key)) err_exp[key]++;
+      else err_exp[key] = 1;
+      // An uncorrectable word poisons its beat, and a strobe word its strobes as well
+      if (flip_double[trk][beat]) begin
+        exp.poison = 1'b1;
+        if (word < WORDS_PER_BEAT) exp.data[word*WORD_W+:WORD_W] = got.data[word*WORD_W+:WORD_W];
+        else exp.strb = got.strb;
+      end
+    end
     if (got.data != exp.data || got.strb != exp.strb || got.poison != exp.poison) begin
       fail($sformatf(
            "%s trk %0d src %0d beat %0d: poison %0b/%0b strb %h/%h data %s",
@@ -353,6 +379,7 @@ module tb_line_buffer;
         beat = vic_sent[trk][0] ? 1 : (vic_sent[trk][1] ? 0 : rand_below(2));
         if (!vic_sent[trk][beat]) begin
           vic_sent[trk][beat] = 1'b1;
+          flip_word[trk][beat] = -1;
           da_lbuf_vic_valid_i = 1'b1;
           da_lbuf_vic_i.trk = TRK_W'(trk);
           da_lbuf_vic_i.beat = BEAT_W'(beat);
@@ -519,6 +546,10 @@ module tb_line_buffer;
       end
     end
     if (lbuf_err_o.valid) begin
+      logic [ERR_INFO_W+4:0] key;
+      key = {lbuf_err_o.code, lbuf_err_o.info};
+      if (err_seen.exists(key)) err_seen[key]++;
+      else err_seen[key] = 1;
       if (lbuf_err_o.code == ERR_LBUF_CE) ce_events++;
       else if (lbuf_err_o.code == ERR_LBUF_UE) ue_events++;
       else fail("error code");
@@ -526,8 +557,18 @@ module tb_line_buffer;
     end
   endtask
 
+  // The runner names the test with +TEST
+  function automatic string test_name();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "tb_line_buffer";
+    return name;
+  endfunction
+
   initial begin
-    void'($urandom(SEED));
+    int unsigned seed;
+    seed = SEED;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
     cycle = 0;
     errors = 0;
     beats_checked = 0;
@@ -540,6 +581,10 @@ module tb_line_buffer;
       phase[trk] = P_FREE;
       outstanding[trk] = 0;
       flipped[trk] = 1'b0;
+      for (int beat = 0; beat < NUM_BEATS; beat++) begin
+        flip_word[trk][beat]   = -1;
+        flip_double[trk][beat] = 1'b0;
+      end
     end
     ing_lbuf_alloc_valid_i = 1'b0;
     ing_lbuf_wr_valid_i = 1'b0;
@@ -566,29 +611,71 @@ module tb_line_buffer;
              fills_done, vics_done, rsps_done);
     if (fills_done < 100 || vics_done < 100 || rsps_done < 100) fail("too little traffic");
 
-    // Single flips in captured victim lines are corrected on every read and logged
+    // Flips in captured victim lines. The line buffer does not rewrite a corrected word, so
+    // every read of a flipped beat is corrected and logged. Only a tracker with no read
+    // in flight is hit, so that every read after the flip is known to see it.
     allow_flips = 1'b1;
-    for (int round = 0; round < 50; round++) begin
+    for (int round = 0; round < 100; round++) begin
       int trk;
       trk = pick_trk(P_VREADY);
-      // A poisoned beat turns uncorrectable with one flip, so only clean beats are hit
-      if (trk >= 0 && !flipped[trk]) begin
+      if (trk >= 0 && !flipped[trk] && outstanding[trk] == 0) begin
         int unsigned beat;
+        int unsigned bit_index;
+        logic twice;
         beat = rand_below(2);
+        bit_index = rand_below(BEAT_CODE_W + STRB_CODE_W);
+        // A poisoned beat turns uncorrectable with one flip, so only clean beats are hit
+        twice = round >= 50;
         if (!vic_poison[trk][beat]) begin
           flipped[trk] = 1'b1;
+          flip_word[trk][beat] = bit_index < BEAT_CODE_W ? int'(bit_index / DATA_CODE_W) :
+              WORDS_PER_BEAT;
+          flip_double[trk][beat] = twice;
           lgn_fault_pkg::flip(lgn_fault_pkg::ram_id(0, lgn_fault_pkg::RAM_LBUF, 2 + beat), trk,
-                              rand_below(BEAT_CODE_W + STRB_CODE_W));
+                              bit_index);
+          if (twice) begin
+            // Second flip in the same word, so the word is uncorrectable
+            int unsigned first;
+            int unsigned width;
+            first = bit_index < BEAT_CODE_W ? (bit_index / DATA_CODE_W) * DATA_CODE_W : BEAT_CODE_W;
+            width = bit_index < BEAT_CODE_W ? DATA_CODE_W : STRB_CODE_W;
+            lgn_fault_pkg::flip(lgn_fault_pkg::ram_id(0, lgn_fault_pkg::RAM_LBUF, 2 + beat), trk,
+                                first + (bit_index - first + 1 + rand_below(width - 1)) % width);
+          end
         end
       end
       repeat (50) step();
     end
+    repeat (200) step();
     $display("flips: %0d correctable and %0d uncorrectable events", ce_events, ue_events);
     if (ce_events == 0) fail("no correctable event after single flips");
-    if (ue_events != 0) fail("uncorrectable event after single flips");
+    if (ue_events == 0) fail("no uncorrectable event after double flips");
+    foreach (err_exp[key]) begin
+      if (!err_seen.exists(key) || err_seen[key] != err_exp[key]) begin
+        fail($sformatf(
+             "error code %0d info %0h: %0d events, expected %0d",
+             key[ERR_INFO_W+:5],
+             key[ERR_INFO_W-1:0],
+             err_seen.exists(
+                 key
+             ) ? err_seen[key] : 0,
+             err_exp[key]
+             ));
+      end
+    end
+    foreach (err_seen[key]) begin
+      if (!err_exp.exists(key)) begin
+        fail($sformatf(
+             "unexpected error code %0d info %0h, %0d events",
+             key[ERR_INFO_W+:5],
+             key[ERR_INFO_W-1:0],
+             err_seen[key]
+             ));
+      end
+    end
 
-    if (errors == 0) $display("PASS tb_line_buffer");
-    else $display("FAIL tb_line_buffer: %0d errors", errors);
+    if (errors == 0) $display("PASS %s", test_name());
+    else $display("FAIL %s: %0d errors", test_name(), errors);
     $finish;
   end
 

@@ -106,6 +106,25 @@ module secded_case #(
       end
     end
 
+    // Column order of the array layouts: weight-3 patterns ascending, then weight-5
+    begin
+      int column;
+      column = 0;
+      for (int weight = 3; weight <= 5; weight += 2) begin
+        for (int value = 0; value < (1 << CHECK_W); value++) begin
+          if ($countones(value) == weight && column < int'(DATA_W)) begin
+            checks++;
+            if (columns[column] != CHECK_W'(value)) begin
+              errors++;
+              $display("FAIL %0d/%0d column %0d = %b, expected %b", DATA_W, CHECK_W, column,
+                       columns[column], CHECK_W'(value));
+            end
+            column++;
+          end
+        end
+      end
+    end
+
     for (int sample = 0; sample < int'(SAMPLES); sample ++) begin
       data = (sample == 0) ? '0 : (sample == 1) ? '1 : random_data();
       encode(data, 1'b0, code);

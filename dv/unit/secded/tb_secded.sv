@@ -1,5 +1,7 @@
 // Testbench of the SECDED encoder and decoder at every size in use.
-module tb_secded;
+module tb_secded #(
+    parameter int unsigned SETS = 16  // taken by the runner, unused here
+);
   localparam int unsigned NUM_SIZES = 4;
 
   logic        [NUM_SIZES-1:0] done;
@@ -41,13 +43,20 @@ module tb_secded;
       .errors_o(errors[3])
   );
 
+  // The runner names the test with +TEST
+  function automatic string test_name();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "tb_secded";
+    return name;
+  endfunction
+
   initial begin
     int unsigned total;
     wait (done == '1);
     total = 0;
     foreach (errors[i]) total += errors[i];
-    if (total == 0) $display("PASS tb_secded");
-    else $display("FAIL tb_secded: %0d errors", total);
+    if (total == 0) $display("PASS %s", test_name());
+    else $display("FAIL %s: %0d errors", test_name(), total);
     $finish;
   end
 
