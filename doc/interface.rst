@@ -757,9 +757,10 @@ Errors
        state is rebuilt with valid and owner from the tag entries, HG 0 and the
        recency list reset, then updated by the lookup. Hits and misses are unaffected.
      - ``ERR_REPL_PARITY`` with set and way
-   * - single- or double-bit error in the write-back buffer
-     - corrected, or the word is poisoned
-     - ``ERR_LBUF_CE`` or ``ERR_LBUF_UE``
+   * - single- or double-bit error in the line buffer
+     - corrected, or the beat is poisoned. The stored word is not rewritten, because
+       a line stays in the buffer only until its tracker is freed.
+     - ``ERR_LBUF_CE`` or ``ERR_LBUF_UE`` at every read that finds it
    * - drain leaves a partition over quota
      - the drain ends
      - ``ERR_DRAIN_OVER_QUOTA``

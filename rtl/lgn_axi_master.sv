@@ -302,7 +302,11 @@ module lgn_axi_master
   assign axi_mem_r_ready_o = r_in_ready && !r_stray_pend_q;
   assign r_fire = mem_axi_r_valid_i && axi_mem_r_ready_o;
   assign r_match = rd_live_q[mem_axi_r_i.id];
-  assign r_stray = r_fire && !r_match && mem_axi_r_i.last;
+  assign r_stray = r_fire && !r_match;
+
+  // RLAST is not used, the beat count decides
+  logic unused_rlast;
+  assign unused_rlast = mem_axi_r_i.last;
 
   always_comb begin
     fill_in.trk = mem_axi_r_i.id;

@@ -56,6 +56,7 @@ module lgn_data_bank
   localparam int unsigned VIC_DEPTH = 2;
   localparam int unsigned ERR_DEPTH = 3;
   localparam int unsigned HIT_W = DATA_W + 1;
+  localparam int unsigned WORD_SEL_W = $clog2(WORDS_PER_BEAT);
 
   typedef struct packed {
     lgn_da_op_e op;
@@ -103,6 +104,7 @@ module lgn_data_bank
   logic [WORDS_PER_BEAT-1:0] b_ue;
   logic [WORDS_PER_BEAT-1:0] b_poison;
   logic b_suppress;
+  logic [WORD_SEL_W-1:0] b_err_word;
 
   // STAGE C
   logic c_valid_q;
@@ -113,6 +115,7 @@ module lgn_data_bank
   logic c_write_q;
   logic c_log_ce_q;
   logic c_log_ue_q;
+  logic [WORD_SEL_W-1:0] c_err_word_q;
   logic c_read;
   logic c_port;
   logic [WORDS_PER_BEAT-1:0][WORD_W-1:0] c_word;
@@ -128,6 +131,7 @@ module lgn_data_bank
   lgn_vic_beat_t vic_in;
   lgn_err_evt_t err_in;
   logic [HIT_W-1:0] hit_out;
+  logic hit_in_poison;
 
   // QUEUE
   assign queue_in.op  = array_bank_op_i;
@@ -254,8 +258,22 @@ module lgn_data_bank
   // A read of the row that C is correcting saw the same error before the correction landed.
   assign b_suppress = c_valid_q && c_fix_q && c_q.row == b_q.row;
 
-  assign hit_push   = b_valid_q && b_q.op == DA_RD_HIT;
-  assign vic_push   = b_valid_q && b_q.op == DA_RD_VICTIM;
+  // Lowest uncorrectable word, else lowest correctable word
+  always_comb begin
+    b_err_word = '0;
+    for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
+      if (b_ce[word]) b_err_word = WORD_SEL_W'(word);
+    end
+    if (|b_ue) begin
+      for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
+        if (b_ue[word]) b_err_word = WORD_SEL_W'(word);
+      end
+    end
+  end
+
+  assign hit_push = b_valid_q && b_q.op == DA_RD_HIT;
+  assign hit_in_poison = |(b_ue | b_poison);
+  assign vic_push = b_valid_q && b_q.op == DA_RD_VICTIM;
 
   always_comb begin
     vic_in        = '0;
@@ -273,7 +291,7 @@ module lgn_data_bank
       .rst_ni     (rst_ni),
       .in_valid_i (hit_push),
       .in_ready_o (hit_ready),
-      .in_data_i  ({|(b_ue | b_poison), b_data}),
+      .in_data_i  ({hit_in_poison, b_data}),
       .out_valid_o(bank_array_hit_valid_o),
       .out_ready_i(array_bank_hit_pop_i),
       .out_data_o (hit_out),
@@ -323,9 +341,10 @@ module lgn_data_bank
 
   always_ff @(posedge clk_i) begin
     if (b_valid_q) begin
-      c_q      <= b_q;
-      c_data_q <= b_data;
-      c_bad_q  <= b_ue | b_poison;
+      c_q          <= b_q;
+      c_data_q     <= b_data;
+      c_bad_q      <= b_ue | b_poison;
+      c_err_word_q <= b_err_word;
     end
   end
 
@@ -367,7 +386,9 @@ module lgn_data_bank
     err_in = '0;
     err_in.valid = 1'b1;
     err_in.code = c_log_ue_q ? ERR_DATA_UE : ERR_DATA_CE;
-    err_in.info = ERR_INFO_W'({c_q.row[ROW_W-1:WAY_W], SET_LOW, c_q.row[WAY_W-1:0]});
+    err_in.info = ERR_INFO_W'({
+      c_q.row[ROW_W-1:WAY_W], SET_LOW, 1'b0, c_err_word_q, BEAT, c_q.row[WAY_W-1:0]
+    });
   end
 
   lgn_fifo #(

@@ -62,6 +62,9 @@ module lgn_line_buffer
   localparam int unsigned READER_FILL = 3;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned ERR_DEPTH = 2;
+  localparam int unsigned ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
+  localparam int unsigned WORD_SEL_W = 3;  // word 4 is the strobe word
 
   typedef struct packed {
     lgn_slice_rsp_t   rsp;
@@ -170,8 +173,11 @@ module lgn_line_buffer
   // ERROR EVENTS
   logic [NUM_READERS-1:0] err_new;
   lgn_err_evt_t [NUM_READERS-1:0] err_new_evt;
-  logic [NUM_READERS-1:0] err_slot_valid_q;
-  lgn_err_evt_t [NUM_READERS-1:0] err_slot_q;
+  logic [NUM_READERS-1:0] err_queue_valid;
+  lgn_err_evt_t [NUM_READERS-1:0] err_queue_head;
+  logic [NUM_READERS-1:0][ERR_COUNT_W-1:0] err_queue_count;
+  logic [NUM_READERS-1:0] err_room;
+  logic [NUM_READERS-1:0][WORD_SEL_W-1:0] d_err_word;
   logic [NUM_READERS-1:0] err_gnt;
   logic [LB_BANK_W-1:0] err_idx;
   logic err_any;
@@ -180,6 +186,7 @@ module lgn_line_buffer
   /* verilator lint_off UNUSEDSIGNAL */
   logic axi_ready;
   logic rsp_ready;
+  logic [NUM_READERS-1:0] err_queue_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [LB_BANK_W-1:0] bank_of(input lgn_lb_kind_e src,
@@ -324,7 +331,8 @@ module lgn_line_buffer
   always_comb begin
     for (int bank = 0; bank < NUM_LB_BANKS; bank++) begin
       for (int reader = 0; reader < NUM_READERS; reader++) begin
-        bank_req[bank][reader] = reader_req[reader] && int'(reader_bank[reader]) == bank;
+        bank_req[bank][reader] = reader_req[reader] && err_room[reader] &&
+            int'(reader_bank[reader]) == bank;
       end
     end
   end
@@ -393,6 +401,7 @@ module lgn_line_buffer
       d_beat[reader] = '0;
       d_ce[reader] = 1'b0;
       d_ue[reader] = 1'b0;
+      d_err_word[reader] = '0;
       if (d_row_valid_q[reader]) begin
         d_beat[reader].data = dec_data[bank];
         d_beat[reader].strb = dec_strb[bank];
@@ -400,6 +409,18 @@ module lgn_line_buffer
             dec_strb_ue[bank] || dec_strb_poison[bank];
         d_ce[reader] = |dec_word_ce[bank] || dec_strb_ce[bank];
         d_ue[reader] = |dec_word_ue[bank] || dec_strb_ue[bank];
+
+        // Lowest uncorrectable word, else lowest correctable word
+        if (dec_strb_ce[bank]) d_err_word[reader] = WORD_SEL_W'(WORDS_PER_BEAT);
+        for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
+          if (dec_word_ce[bank][word]) d_err_word[reader] = WORD_SEL_W'(word);
+        end
+        if (d_ue[reader]) begin
+          if (dec_strb_ue[bank]) d_err_word[reader] = WORD_SEL_W'(WORDS_PER_BEAT);
+          for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
+            if (dec_word_ue[bank][word]) d_err_word[reader] = WORD_SEL_W'(word);
+          end
+        end
       end
     end
   end
@@ -677,19 +698,39 @@ module lgn_line_buffer
   assign lbuf_trk_vic_done_trk_o    = vic_done_trk_q;
 
   // ERROR EVENTS
-  // One held event per reader. A second error from the same reader while its event waits
-  // for the output is dropped.
+  // Each reader queues its events, and a reader is granted only while its queue has room
+  // for the read already in flight and the next one, so no event is ever dropped.
   always_comb begin
     for (int reader = 0; reader < NUM_READERS; reader++) begin
-      logic valid;
-      valid = d_valid_q[reader];
-      if (reader == READER_FILL) valid = f1_valid_q && f1_did_read_q;
-      err_new[reader] = valid && (d_ce[reader] || d_ue[reader]);
+      logic [ LB_BANK_W-1:0] bank;
+      logic [WORD_SEL_W-1:0] word;
+      bank = d_bank_q[reader];
+      word = d_err_word[reader];
+      err_new[reader] = d_valid_q[reader] && (d_ce[reader] || d_ue[reader]);
       err_new_evt[reader] = '0;
       err_new_evt[reader].valid = 1'b1;
       err_new_evt[reader].code = d_ue[reader] ? ERR_LBUF_UE : ERR_LBUF_CE;
-      err_new_evt[reader].info = ERR_INFO_W'({d_bank_q[reader], d_row_q[reader]});
+      err_new_evt[reader].info = ERR_INFO_W'({word, bank[0], bank[1], d_row_q[reader]});
     end
+  end
+
+  for (genvar reader = 0; reader < NUM_READERS; reader++) begin : g_err_queue
+    lgn_fifo #(
+        .WIDTH($bits(lgn_err_evt_t)),
+        .DEPTH(ERR_DEPTH)
+    ) u_err_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (err_new[reader]),
+        .in_ready_o (err_queue_ready[reader]),
+        .in_data_i  (err_new_evt[reader]),
+        .out_valid_o(err_queue_valid[reader]),
+        .out_ready_i(err_gnt[reader]),
+        .out_data_o (err_queue_head[reader]),
+        .count_o    (err_queue_count[reader])
+    );
+
+    assign err_room[reader] = 32'(err_queue_count[reader]) + 32'(d_valid_q[reader]) < ERR_DEPTH;
   end
 
   lgn_rr_arb #(
@@ -697,29 +738,13 @@ module lgn_line_buffer
   ) u_err_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (err_slot_valid_q),
+      .req_i      (err_queue_valid),
       .advance_i  (err_any),
       .gnt_o      (err_gnt),
       .gnt_idx_o  (err_idx),
       .gnt_valid_o(err_any)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_slot_valid_q <= '0;
-    end else if (|err_new || err_any) begin
-      err_slot_valid_q <= (err_slot_valid_q & ~err_gnt) | err_new;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int reader = 0; reader < NUM_READERS; reader++) begin
-      if (err_new[reader] && (!err_slot_valid_q[reader] || err_gnt[reader])) begin
-        err_slot_q[reader] <= err_new_evt[reader];
-      end
-    end
-  end
-
-  assign lbuf_err_o = err_any ? err_slot_q[err_idx] : '0;
+  assign lbuf_err_o = err_any ? err_queue_head[err_idx] : '0;
 
 endmodule

@@ -28,11 +28,48 @@ module lgn_axi_master_chk
     input lgn_mem_wr_t    trk_axi_wr_i,
 
     // INTERNAL STATE
-    input logic [(1 << AXI_ID_W)-1:0] rd_live_q,
-    input logic [(1 << AXI_ID_W)-1:0] wr_live_q,
-    input logic                       lbuf_data_fire,
-    input logic                       desc_valid
+    input logic           [(1 << AXI_ID_W)-1:0] rd_live_q,
+    input logic           [(1 << AXI_ID_W)-1:0] wr_live_q,
+    input logic                                 lbuf_data_fire,
+    input logic                                 desc_valid,
+    input lgn_lbuf_beat_t                       lbuf_axi_rd_i,
+    input logic                                 w_fire
 );
+
+  // POISON
+  // Poison bits of the beats taken from the line buffer, in W order
+  localparam int unsigned W_TRACK = 4;
+  logic [W_TRACK-1:0] w_poison_q;
+  logic [$clog2(W_TRACK+1)-1:0] w_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_poison_q <= '0;
+      w_count_q  <= '0;
+    end else begin
+      logic [W_TRACK-1:0] poison;
+      logic [$clog2(W_TRACK+1)-1:0] count;
+      poison = w_poison_q;
+      count  = w_count_q;
+      if (w_fire && count != '0) begin
+        poison = poison >> 1;
+        count  = count - 1'b1;
+      end
+      if (lbuf_data_fire && 32'(count) < W_TRACK) begin
+        poison[$clog2(W_TRACK)'(count)] = lbuf_axi_rd_i.poison;
+        count = count + 1'b1;
+      end
+      w_poison_q <= poison;
+      w_count_q  <= count;
+    end
+  end
+
+  a_w_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_fire |-> w_count_q != '0);
+
+  a_w_poison :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_fire && w_count_q != '0 |-> axi_mem_w_o.user == w_poison_q[0]);
 
   logic [AXI_ID_W:0] rd_live_count;
 
@@ -139,5 +176,7 @@ bind lgn_axi_master lgn_axi_master_chk u_lgn_axi_master_chk (
     .rd_live_q            (rd_live_q),
     .wr_live_q            (wr_live_q),
     .lbuf_data_fire       (lbuf_data_fire),
-    .desc_valid           (desc_valid)
+    .desc_valid           (desc_valid),
+    .lbuf_axi_rd_i        (lbuf_axi_rd_i),
+    .w_fire               (w_fire)
 );

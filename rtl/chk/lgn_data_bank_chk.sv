@@ -4,27 +4,89 @@ module lgn_data_bank_chk
 #(
     parameter int unsigned ROW_W = 14
 ) (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   array_bank_push_i,
-    input logic                   queue_ready,
-    input logic                   array_bank_wdata_valid_i,
-    input logic                   wdata_ready,
-    input logic                   hit_push,
-    input logic                   hit_ready,
-    input logic                   vic_push,
-    input logic                   vic_ready,
-    input logic                   err_push,
-    input logic                   err_ready,
-    input logic                   issue,
-    input logic                   c_port,
-    input lgn_da_op_e             head_op,
-    input logic       [ROW_W-1:0] head_row,
-    input logic                   b_read,
-    input logic       [ROW_W-1:0] b_row,
-    input logic                   ram_req,
-    input logic                   ram_we
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            array_bank_push_i,
+    input logic                            queue_ready,
+    input logic                            array_bank_wdata_valid_i,
+    input logic                            wdata_ready,
+    input logic                            hit_push,
+    input logic                            hit_ready,
+    input logic                            vic_push,
+    input logic                            vic_ready,
+    input logic                            err_push,
+    input logic                            err_ready,
+    input logic                            issue,
+    input logic                            c_port,
+    input lgn_da_op_e                      head_op,
+    input logic       [         ROW_W-1:0] head_row,
+    input logic                            b_read,
+    input logic       [         ROW_W-1:0] b_row,
+    input logic                            ram_req,
+    input logic                            ram_we,
+    input logic       [   BEAT_CODE_W-1:0] ram_wdata,
+    input logic       [WORDS_PER_BEAT-1:0] b_bad,
+    input logic                            hit_in_poison,
+    input logic                            vic_in_poison,
+    input logic                            fill_write,
+    input logic                            fill_poison,
+    input logic                            merge_write,
+    input logic                            merge_is_write,
+    input logic       [WORDS_PER_BEAT-1:0] merge_bad,
+    input logic       [        STRB_W-1:0] merge_strb,
+    input logic                            merge_poison
 );
+  // POISON
+  // Written words are decoded here, apart from the bank's own encoders.
+  logic [WORDS_PER_BEAT-1:0] write_poison;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WORDS_PER_BEAT-1:0] unused_ce;
+  logic [WORDS_PER_BEAT-1:0] unused_ue;
+  logic [WORDS_PER_BEAT-1:0][WORD_W-1:0] unused_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_dec
+    lgn_secded_dec #(
+        .DATA_W (WORD_W),
+        .CHECK_W(DATA_CHECK_W)
+    ) u_dec (
+        .code_i  (ram_wdata[word*DATA_CODE_W+:DATA_CODE_W]),
+        .data_o  (unused_data[word]),
+        .ce_o    (unused_ce[word]),
+        .ue_o    (unused_ue[word]),
+        .poison_o(write_poison[word])
+    );
+  end
+
+  // A bad word stays poisoned unless a clean write covers all eight of its bytes, and a
+  // poisoned write poisons every word it touches.
+  logic [WORDS_PER_BEAT-1:0] merge_keep_poison;
+
+  always_comb begin
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      logic [7:0] strobes;
+      strobes = merge_is_write ? merge_strb[word*8+:8] : '0;
+      merge_keep_poison[word] = (merge_bad[word] && strobes != 8'hFF) ||
+          (merge_is_write && merge_poison && strobes != '0);
+    end
+  end
+
+  a_hit_poison :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hit_push && b_bad != '0 |-> hit_in_poison);
+
+  a_vic_poison :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      vic_push && b_bad != '0 |-> vic_in_poison);
+
+  a_fill_poison :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_write && fill_poison |-> write_poison == '1);
+
+  a_merge_poison :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_write |-> (write_poison & merge_keep_poison) == merge_keep_poison);
+
   // QUEUES NEVER OVERFLOW
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) array_bank_push_i |-> queue_ready);
@@ -79,5 +141,16 @@ bind lgn_data_bank lgn_data_bank_chk #(
     .b_read                  (b_read),
     .b_row                   (b_q.row),
     .ram_req                 (ram_req),
-    .ram_we                  (ram_we)
+    .ram_we                  (ram_we),
+    .ram_wdata               (ram_wdata),
+    .b_bad                   (b_ue | b_poison),
+    .hit_in_poison           (hit_in_poison),
+    .vic_in_poison           (vic_in.poison),
+    .fill_write              (issue && head.op == DA_WR_FILL),
+    .fill_poison             (wdata_head.poison),
+    .merge_write             (c_port),
+    .merge_is_write          (c_q.op == DA_WR_HIT),
+    .merge_bad               (c_bad_q),
+    .merge_strb              (wdata_head.strb),
+    .merge_poison            (wdata_head.poison)
 );

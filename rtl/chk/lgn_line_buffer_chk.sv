@@ -2,32 +2,104 @@
 module lgn_line_buffer_chk
   import lgn_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           axi_lbuf_fill_valid_i,
-    input logic                           lbuf_axi_fill_ready_o,
-    input lgn_fill_beat_t                 axi_lbuf_fill_i,
-    input logic                           trk_lbuf_rsp_valid_i,
-    input lgn_lbuf_rsp_req_t              trk_lbuf_rsp_i,
-    input logic                           lbuf_rsp_valid_o,
-    input logic                           rsp_lbuf_ready_i,
-    input lgn_slice_rsp_t                 lbuf_rsp_o,
-    input logic                           lbuf_axi_rd_valid_o,
-    input logic                           axi_lbuf_rd_ready_i,
-    input lgn_lbuf_beat_t                 lbuf_axi_rd_o,
-    input logic                           axi_push,
-    input logic                           axi_ready,
-    input logic                           rsp_push,
-    input logic                           rsp_ready,
-    input logic                           f1_write,
-    input logic                           f2_write,
-    input logic                           f1_skid,
-    input logic                           f2_valid_q,
-    input logic                           ing_lbuf_wr_valid_i,
-    input lgn_lbuf_wr_t                   ing_lbuf_wr_i,
-    input logic              [BEAT_W-1:0] f1_beat,
-    input logic              [BEAT_W-1:0] f2_beat
+    input logic                                                        clk_i,
+    input logic                                                        rst_ni,
+    input logic                                                        axi_lbuf_fill_valid_i,
+    input logic                                                        lbuf_axi_fill_ready_o,
+    input lgn_fill_beat_t                                              axi_lbuf_fill_i,
+    input logic                                                        trk_lbuf_rsp_valid_i,
+    input lgn_lbuf_rsp_req_t                                           trk_lbuf_rsp_i,
+    input logic                                                        lbuf_rsp_valid_o,
+    input logic                                                        rsp_lbuf_ready_i,
+    input lgn_slice_rsp_t                                              lbuf_rsp_o,
+    input logic                                                        lbuf_axi_rd_valid_o,
+    input logic                                                        axi_lbuf_rd_ready_i,
+    input lgn_lbuf_beat_t                                              lbuf_axi_rd_o,
+    input logic                                                        axi_push,
+    input logic                                                        axi_ready,
+    input logic                                                        rsp_push,
+    input logic                                                        rsp_ready,
+    input logic                                                        f1_write,
+    input logic                                                        f2_write,
+    input logic                                                        f1_skid,
+    input logic                                                        f2_valid_q,
+    input logic                                                        ing_lbuf_wr_valid_i,
+    input lgn_lbuf_wr_t                                                ing_lbuf_wr_i,
+    input logic              [BEAT_W-1:0]                              f1_beat,
+    input logic              [BEAT_W-1:0]                              f2_beat,
+    input logic                                                        da_lbuf_vic_valid_i,
+    input lgn_vic_beat_t                                               da_lbuf_vic_i,
+    input logic              [       3:0][BEAT_CODE_W+STRB_CODE_W-1:0] ram_wdata,
+    input logic              [       3:0][BEAT_CODE_W+STRB_CODE_W-1:0] ram_rdata,
+    input logic              [       3:0]                              read_valid,
+    input logic              [       3:0][                        1:0] read_bank,
+    input logic              [       3:0]                              read_poison
 );
+  // POISON
+  // A read that finds a poisoned or uncorrectable word returns its beat poisoned. Rows
+  // are decoded here apart from the line buffer's own decoders.
+  logic [3:0][WORDS_PER_BEAT:0] row_bad;
+
+  for (genvar bank = 0; bank < 4; bank++) begin : g_row
+    for (genvar word = 0; word <= WORDS_PER_BEAT; word++) begin : g_word
+      localparam int unsigned LOW = word * DATA_CODE_W;
+      localparam int unsigned DW = word < WORDS_PER_BEAT ? WORD_W : STRB_W;
+      localparam int unsigned CW = word < WORDS_PER_BEAT ? DATA_CHECK_W : STRB_CHECK_W;
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_ce;
+      logic [DW-1:0] unused_data;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic poison;
+      logic ue;
+      lgn_secded_dec #(
+          .DATA_W (DW),
+          .CHECK_W(CW)
+      ) u_dec (
+          .code_i  (ram_rdata[bank][LOW+:DW+CW]),
+          .data_o  (unused_data),
+          .ce_o    (unused_ce),
+          .ue_o    (ue),
+          .poison_o(poison)
+      );
+      assign row_bad[bank][word] = ue || poison;
+    end
+  end
+
+  for (genvar reader = 0; reader < 4; reader++) begin : g_reader
+    a_read_poison :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_valid[reader] && row_bad[read_bank[reader]] != '0 |-> read_poison[reader]);
+  end
+
+  // A poisoned victim beat is stored with every word poisoned, decoded here apart from the
+  // line buffer's own encoders.
+  logic [NUM_BEATS-1:0][WORDS_PER_BEAT-1:0] vic_stored_poison;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_BEATS-1:0][WORDS_PER_BEAT-1:0] unused_ce;
+  logic [NUM_BEATS-1:0][WORDS_PER_BEAT-1:0] unused_ue;
+  logic [NUM_BEATS-1:0][WORDS_PER_BEAT-1:0][WORD_W-1:0] unused_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar beat = 0; beat < NUM_BEATS; beat++) begin : g_vic_beat
+    for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_word
+      lgn_secded_dec #(
+          .DATA_W (WORD_W),
+          .CHECK_W(DATA_CHECK_W)
+      ) u_dec (
+          .code_i  (ram_wdata[NUM_BEATS+beat][word*DATA_CODE_W+:DATA_CODE_W]),
+          .data_o  (unused_data[beat][word]),
+          .ce_o    (unused_ce[beat][word]),
+          .ue_o    (unused_ue[beat][word]),
+          .poison_o(vic_stored_poison[beat][word])
+      );
+    end
+  end
+
+  a_vic_poison_stored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      da_lbuf_vic_valid_i && da_lbuf_vic_i.poison |->
+      vic_stored_poison[da_lbuf_vic_i.beat] == '1);
+
   // REQUESTS
   a_rsp_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -105,5 +177,12 @@ bind lgn_line_buffer lgn_line_buffer_chk u_lgn_line_buffer_chk (
     .ing_lbuf_wr_valid_i  (ing_lbuf_wr_valid_i),
     .ing_lbuf_wr_i        (ing_lbuf_wr_i),
     .f1_beat              (f1_q.beat),
-    .f2_beat              (f2_beat_q)
+    .f2_beat              (f2_beat_q),
+    .da_lbuf_vic_valid_i  (da_lbuf_vic_valid_i),
+    .da_lbuf_vic_i        (da_lbuf_vic_i),
+    .ram_wdata            (ram_wdata),
+    .ram_rdata            (ram_rdata),
+    .read_valid           (d_valid_q & d_row_valid_q),
+    .read_bank            (d_bank_q),
+    .read_poison          ({d_beat[3].poison, d_beat[2].poison, d_beat[1].poison, d_beat[0].poison})
 );
