@@ -208,7 +208,13 @@ module lgn_regs
       end
       SEL_ERR_INFO_LO: read_data = rec_info[sel_rec][31:0];
       SEL_ERR_INFO_HI: begin
-        read_data = {5'd0, rec_slice[sel_rec], 4'd0, rec_info[sel_rec][ERR_INFO_W-1:32]};
+        // Only the request record names a slice, the bits are reserved in the others
+        read_data = {
+          5'd0,
+          (sel_rec == '0) ? rec_slice[sel_rec] : SLICE_W'(0),
+          4'd0,
+          rec_info[sel_rec][ERR_INFO_W-1:32]
+        };
       end
       SEL_CNT_SEL: read_data = {14'd0, cnt_kind_q, 4'd0, cnt_part_q, 5'd0, cnt_slice_q};
       default: read_data = '0;

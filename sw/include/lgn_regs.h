@@ -168,6 +168,24 @@
 #define LGN_ERR_INFO_SLICE_MASK      0x07000000u
 #define LGN_ERR_INFO_RESET           0x00000000u
 
+/* INFO FIELDS OF ARRAY ERRORS, in the 52-bit info */
+#define LGN_INFO_WAY_SHIFT           0u
+#define LGN_INFO_WAY_MASK            0x0000000Fu
+#define LGN_INFO_DATA_BEAT_SHIFT     4u
+#define LGN_INFO_DATA_BEAT_MASK      0x00000010u
+#define LGN_INFO_DATA_WORD_SHIFT     5u
+#define LGN_INFO_DATA_WORD_MASK      0x00000060u
+#define LGN_INFO_SET_SHIFT           8u
+#define LGN_INFO_LBUF_TRK_SHIFT      0u
+#define LGN_INFO_LBUF_TRK_MASK       0x0000003Fu
+#define LGN_INFO_LBUF_KIND_SHIFT     6u
+#define LGN_INFO_LBUF_KIND_MASK      0x00000040u
+#define LGN_INFO_LBUF_BEAT_SHIFT     7u
+#define LGN_INFO_LBUF_BEAT_MASK      0x00000080u
+#define LGN_INFO_LBUF_WORD_SHIFT     8u
+#define LGN_INFO_LBUF_WORD_MASK      0x00000700u
+#define LGN_INFO_LBUF_WORD_STRB      4u
+
 /* ERROR CODES */
 #define LGN_ERR_NONE                 0u
 #define LGN_ERR_REQ_OPCODE           1u
