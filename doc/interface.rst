@@ -737,9 +737,8 @@ Errors
      - corrected data is used and the word is corrected in place
      - ``ERR_DATA_CE``
    * - double-bit data error
-     - the word is rewritten poisoned in place, and the beat is returned with
-       ``poison`` set or written back with WUSER set
-     - ``ERR_DATA_UE`` at the read that finds it
+     - the beat is returned with ``poison`` set, or written back with WUSER set
+     - ``ERR_DATA_UE`` at every read that finds it
    * - partial write into a beat with an uncorrectable word
      - the word becomes clean only if all eight of its bytes are written, and is stored
        poisoned otherwise

@@ -111,6 +111,9 @@ module lgn_data_bank
   entry_t c_q;
   logic [WORDS_PER_BEAT-1:0][WORD_W-1:0] c_data_q;
   logic [WORDS_PER_BEAT-1:0] c_bad_q;  // uncorrectable or poisoned word
+  logic [WORDS_PER_BEAT-1:0] c_ue_q;
+  logic [WORDS_PER_BEAT-1:0][DATA_CHECK_W-1:0] c_check_q;  // stored check bits
+  logic [BEAT_CODE_W-1:0] merge_code;
   logic c_fix_q;
   logic c_write_q;
   logic c_log_ce_q;
@@ -255,7 +258,9 @@ module lgn_data_bank
     );
   end
 
-  // A read of the row that C is correcting saw the same error before the correction landed.
+  // A read of the row that C is correcting saw the same correctable error before the
+  // correction landed, so it neither logs nor corrects it again. An uncorrectable word is
+  // logged by every read.
   assign b_suppress = c_valid_q && c_fix_q && c_q.row == b_q.row;
 
   // Lowest uncorrectable word, else lowest correctable word
@@ -332,10 +337,10 @@ module lgn_data_bank
       c_log_ce_q <= 1'b0;
       c_log_ue_q <= 1'b0;
     end else if (b_valid_q || c_valid_q) begin
-      c_fix_q    <= b_read && b_q.op != DA_WR_HIT && |(b_ce | b_ue) && !b_suppress;
-      c_write_q  <= b_read && (b_q.op == DA_WR_HIT || (|(b_ce | b_ue) && !b_suppress));
+      c_fix_q    <= b_read && b_q.op != DA_WR_HIT && |b_ce && !b_suppress;
+      c_write_q  <= b_read && (b_q.op == DA_WR_HIT || (|b_ce && !b_suppress));
       c_log_ce_q <= b_read && |b_ce && !(|b_ue) && !b_suppress;
-      c_log_ue_q <= b_read && |b_ue && !b_suppress;
+      c_log_ue_q <= b_read && |b_ue;
     end
   end
 
@@ -344,7 +349,11 @@ module lgn_data_bank
       c_q          <= b_q;
       c_data_q     <= b_data;
       c_bad_q      <= b_ue | b_poison;
+      c_ue_q       <= b_ue;
       c_err_word_q <= b_err_word;
+      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+        c_check_q[word] <= ram_rdata[word*DATA_CODE_W+WORD_W+:DATA_CHECK_W];
+      end
     end
   end
 
@@ -373,8 +382,12 @@ module lgn_data_bank
     ) u_enc (
         .data_i  (c_word[word]),
         .poison_i(c_word_poison[word]),
-        .code_o  (write_code[word*DATA_CODE_W+:DATA_CODE_W])
+        .code_o  (merge_code[word*DATA_CODE_W+:DATA_CODE_W])
     );
+
+    // A correction leaves an uncorrectable word as it was stored, so that every read logs it
+    assign write_code[word*DATA_CODE_W+:DATA_CODE_W] = (c_q.op != DA_WR_HIT && c_ue_q[word]) ?
+        {c_check_q[word], c_data_q[word]} : merge_code[word*DATA_CODE_W+:DATA_CODE_W];
   end
 
   assign wdata_pop = (issue && head.op == DA_WR_FILL) || (c_valid_q && c_q.op == DA_WR_HIT);

@@ -34,14 +34,15 @@ module lgn_data_bank_chk
     input logic                            merge_is_write,
     input logic       [WORDS_PER_BEAT-1:0] merge_bad,
     input logic       [        STRB_W-1:0] merge_strb,
-    input logic                            merge_poison
+    input logic                            merge_poison,
+    input logic       [WORDS_PER_BEAT-1:0] merge_ue
 );
   // POISON
   // Written words are decoded here, apart from the bank's own encoders.
   logic [WORDS_PER_BEAT-1:0] write_poison;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WORDS_PER_BEAT-1:0] unused_ce;
-  logic [WORDS_PER_BEAT-1:0] unused_ue;
+  logic [WORDS_PER_BEAT-1:0] write_ue;
   logic [WORDS_PER_BEAT-1:0][WORD_W-1:0] unused_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -53,21 +54,22 @@ module lgn_data_bank_chk
         .code_i  (ram_wdata[word*DATA_CODE_W+:DATA_CODE_W]),
         .data_o  (unused_data[word]),
         .ce_o    (unused_ce[word]),
-        .ue_o    (unused_ue[word]),
+        .ue_o    (write_ue[word]),
         .poison_o(write_poison[word])
     );
   end
 
   // A bad word stays poisoned unless a clean write covers all eight of its bytes, and a
-  // poisoned write poisons every word it touches.
+  // poisoned write poisons every word it touches. A correction rewrites an uncorrectable
+  // word as it was stored, so it still decodes as uncorrectable.
   logic [WORDS_PER_BEAT-1:0] merge_keep_poison;
 
   always_comb begin
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
       logic [7:0] strobes;
       strobes = merge_is_write ? merge_strb[word*8+:8] : '0;
-      merge_keep_poison[word] = (merge_bad[word] && strobes != 8'hFF) ||
-          (merge_is_write && merge_poison && strobes != '0);
+      merge_keep_poison[word] = merge_is_write ? (merge_bad[word] && strobes != 8'hFF) ||
+          (merge_poison && strobes != '0) : merge_bad[word] && !merge_ue[word];
     end
   end
 
@@ -86,6 +88,10 @@ module lgn_data_bank_chk
   a_merge_poison :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       merge_write |-> (write_poison & merge_keep_poison) == merge_keep_poison);
+
+  a_correction_keeps_ue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_write && !merge_is_write |-> (write_ue & merge_ue) == merge_ue);
 
   // QUEUES NEVER OVERFLOW
   a_queue_room :
@@ -152,5 +158,6 @@ bind lgn_data_bank lgn_data_bank_chk #(
     .merge_is_write          (c_q.op == DA_WR_HIT),
     .merge_bad               (c_bad_q),
     .merge_strb              (wdata_head.strb),
-    .merge_poison            (wdata_head.poison)
+    .merge_poison            (wdata_head.poison),
+    .merge_ue                (c_ue_q)
 );

@@ -193,27 +193,34 @@ module tb_data_array
     else err_exp[key] = 1;
   endfunction
 
-  // A read of one beat as the array performs it: pending flips are found, logged once
-  // for the lowest uncorrectable word, else the lowest correctable word, corrected, and
-  // an uncorrectable word turns poisoned.
-  function automatic void read_beat(input int unsigned set, input int unsigned way,
-                                    input int unsigned beat);
+  // A read of one beat as the array performs it. It gives one event, for the lowest
+  // uncorrectable word, else the lowest correctable word. A correctable word is corrected in
+  // place. An uncorrectable word is left as stored, so every read logs it again. The
+  // returned mask holds the words that read as poisoned.
+  function automatic logic [WORDS_PER_BEAT-1:0] read_beat(
+      input int unsigned set, input int unsigned way, input int unsigned beat);
     int ce_word;
     int ue_word;
+    logic [WORDS_PER_BEAT-1:0] bad;
     ce_word = -1;
     ue_word = -1;
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
       int unsigned flips;
+      logic poisoned;
       flips = array_model[set][way][beat].flips[word];
-      if (flips == 1 && !array_model[set][way][beat].poisoned[word] && ce_word < 0) ce_word = word;
-      if (flips >= 2 || (flips == 1 && array_model[set][way][beat].poisoned[word])) begin
+      poisoned = array_model[set][way][beat].poisoned[word];
+      bad[word] = poisoned;
+      if (flips == 1 && !poisoned) begin
+        if (ce_word < 0) ce_word = word;
+        array_model[set][way][beat].flips[word] = 0;
+      end else if (flips != 0) begin
         if (ue_word < 0) ue_word = word;
-        array_model[set][way][beat].poisoned[word] = 1'b1;
+        bad[word] = 1'b1;
       end
-      array_model[set][way][beat].flips[word] = 0;
     end
     if (ue_word >= 0) expect_err(ERR_DATA_UE, set, way, beat, ue_word);
     else if (ce_word >= 0) expect_err(ERR_DATA_CE, set, way, beat, ce_word);
+    return bad;
   endfunction
 
   function automatic void fill_beat(input int unsigned set, input int unsigned way,
@@ -225,9 +232,11 @@ module tb_data_array
     array_model[set][way][beat].data = line_data[trk][beat];
   endfunction
 
+  // The merged beat is encoded afresh, so no flip survives it
   function automatic void merge_beat(input int unsigned set, input int unsigned way,
                                      input int unsigned beat, input int unsigned trk);
-    read_beat(set, way, beat);
+    logic [WORDS_PER_BEAT-1:0] bad;
+    bad = read_beat(set, way, beat);
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
       logic [7:0] strobes;
       strobes = line_strb[trk][beat][word*8+:8];
@@ -237,9 +246,9 @@ module tb_data_array
               line_data[trk][beat][word][byte_index*8+:8];
         end
       end
-      array_model[set][way][beat].poisoned[word] =
-          (array_model[set][way][beat].poisoned[word] && !(&strobes)) ||
+      array_model[set][way][beat].poisoned[word] = (bad[word] && !(&strobes)) ||
           (line_poison[trk][beat] && |strobes);
+      array_model[set][way][beat].flips[word] = 0;
     end
   endfunction
 
@@ -272,21 +281,19 @@ module tb_data_array
       unique case (req.op)
         DA_RD_HIT: begin
           rsp_exp_t exp;
-          read_beat(set, way, beat);
+          exp.poisoned = read_beat(set, way, beat);
           exp.port = req.port;
           exp.rid = req.rid;
           exp.data = array_model[set][way][beat].data;
-          exp.poisoned = array_model[set][way][beat].poisoned;
           exp.last = beat == 1 || !req.beats[1];
           rsp_exp.push_back(exp);
         end
         DA_RD_VICTIM: begin
-          read_beat(set, way, beat);
+          vic_exp_poisoned[req.trk][beat] = read_beat(set, way, beat);
           vic_exp_data[req.trk][beat] = array_model[set][way][beat].data;
-          vic_exp_poisoned[req.trk][beat] = array_model[set][way][beat].poisoned;
           vic_exp_valid[req.trk][beat] = 1'b1;
         end
-        DA_RD_SCRUB: read_beat(set, way, beat);
+        DA_RD_SCRUB: void'(read_beat(set, way, beat));
         DA_WR_HIT: merge_beat(set, way, beat, req.trk);
         DA_WR_FILL: fill_beat(set, way, beat, req.trk);
         default: fail("bad op in model");
@@ -562,6 +569,20 @@ module tb_data_array
     array_model[set][way][beat].flips[word] += count;
   endfunction
 
+  // Coverage of the read and write race: a partial write issues while the read of the same
+  // row is one stage ahead
+  int unsigned race_hits;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_race
+    always @(posedge clk_i) begin
+      if (u_dut.g_bank[bank].u_bank.issue && u_dut.g_bank[bank].u_bank.head.op == DA_WR_HIT &&
+          u_dut.g_bank[bank].u_bank.b_valid_q && u_dut.g_bank[bank].u_bank.b_q.op == DA_RD_HIT &&
+          u_dut.g_bank[bank].u_bank.b_q.row == u_dut.g_bank[bank].u_bank.head.row) begin
+        race_hits++;
+      end
+    end
+  end
+
   // The runner names the test with +TEST
   function automatic string test_name();
     string name;
@@ -648,6 +669,60 @@ module tb_data_array
       if (latency != 3) fail($sformatf("hit latency %0d, budget 3", latency));
       drain(100);
     end
+
+    // A read finds a single-bit error and a partial write of the same beat issues one cycle
+    // later. Three partial writes to other ways of the bank go first, so the read and the
+    // write wait in the bank queue until the write's data is there.
+    for (int round = 0; round < 16; round++) begin
+      int unsigned set;
+      int unsigned way;
+      int unsigned beat;
+      set  = round % USED_SETS;
+      way  = round % USED_WAYS;
+      beat = (round / 4) % 2;
+      inject(set, way, beat, 1, 1);
+      step();
+      for (int index = 0; index < 5; index++) begin
+        lgn_da_req_t req;
+        lgn_da_op_e op;
+        int trk;
+        op = index == 3 ? DA_RD_HIT : DA_WR_HIT;
+        trk = free_trk();
+        req = make_req(op, trk);
+        req.line = LINE_ADDR_W'(set);
+        req.way = (index < 3) ? WAY_W'((way + 1 + index) % USED_WAYS) : WAY_W'(way);
+        req.beats = beat == 0 ? 2'b01 : 2'b10;
+        if (op == DA_WR_HIT) begin
+          prepare_line(trk, 1'b0);
+          line_poison[trk][beat] = 1'b0;
+          line_strb[trk][beat][15:8] = 8'h3C;  // part of the flipped word
+        end
+        trk_busy[trk] = 1'b1;
+        trk_use[trk].op = op;
+        trk_use[trk].beats_left = 99;
+        tp_pipe[TP_DELAY-1] = req;
+        tp_pipe_valid[TP_DELAY-1] = 1'b1;
+        step();
+      end
+      drain(200);
+      begin
+        lgn_da_req_t req;
+        int trk;
+        trk = free_trk();
+        req = make_req(DA_RD_HIT, trk);
+        req.line = LINE_ADDR_W'(set);
+        req.way = WAY_W'(way);
+        req.beats = 2'b11;
+        trk_busy[trk] = 1'b1;
+        tp_pipe[TP_DELAY-1] = req;
+        tp_pipe_valid[TP_DELAY-1] = 1'b1;
+        step();
+        drain(100);
+      end
+    end
+    $display("read and write race: %0d errors logged, race reached %0d times", err_events,
+             race_hits);
+    if (race_hits == 0) fail("the read and write race was not reached");
 
     // Random traffic from every source
     tp_enable = 1'b1;
