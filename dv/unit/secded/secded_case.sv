@@ -163,6 +163,16 @@ module secded_case #(
         flipped[i] ^= 1'b1;
         expect_decode(flipped, data, 1'b0, 1'b1, 1'b0, 1'b0, $sformatf("poison+single %0d", i));
 
+        // The sticky pattern of an uncorrectable data word, with and without one flip
+        if (CHECK_W == 8) begin
+          logic [CODE_W-1:0] sticky;
+          sticky = code ^ {CHECK_W'(8'hBF), {DATA_W{1'b0}}};
+          if (i == 0) expect_decode(sticky, data, 1'b0, 1'b1, 1'b0, 1'b0, "sticky");
+          flipped = sticky;
+          flipped[i] ^= 1'b1;
+          expect_decode(flipped, data, 1'b0, 1'b1, 1'b0, 1'b0, $sformatf("sticky+single %0d", i));
+        end
+
         for (int j = 0; j < i; j++) begin
           flipped = code;
           flipped[i] ^= 1'b1;
