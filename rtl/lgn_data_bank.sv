@@ -56,6 +56,7 @@ module lgn_data_bank
   localparam int unsigned VIC_DEPTH = 2;
   localparam int unsigned ERR_DEPTH = 3;
   localparam int unsigned HIT_W = DATA_W + 1;
+  localparam int unsigned WORD_SEL_W = $clog2(WORDS_PER_BEAT);
 
   typedef struct packed {
     lgn_da_op_e op;
@@ -103,16 +104,21 @@ module lgn_data_bank
   logic [WORDS_PER_BEAT-1:0] b_ue;
   logic [WORDS_PER_BEAT-1:0] b_poison;
   logic b_suppress;
+  logic [WORD_SEL_W-1:0] b_err_word;
 
   // STAGE C
   logic c_valid_q;
   entry_t c_q;
   logic [WORDS_PER_BEAT-1:0][WORD_W-1:0] c_data_q;
   logic [WORDS_PER_BEAT-1:0] c_bad_q;  // uncorrectable or poisoned word
+  logic [WORDS_PER_BEAT-1:0] c_ue_q;
+  logic [WORDS_PER_BEAT-1:0][DATA_CHECK_W-1:0] c_check_q;  // stored check bits
+  logic [BEAT_CODE_W-1:0] merge_code;
   logic c_fix_q;
   logic c_write_q;
   logic c_log_ce_q;
   logic c_log_ue_q;
+  logic [WORD_SEL_W-1:0] c_err_word_q;
   logic c_read;
   logic c_port;
   logic [WORDS_PER_BEAT-1:0][WORD_W-1:0] c_word;
@@ -128,6 +134,7 @@ module lgn_data_bank
   lgn_vic_beat_t vic_in;
   lgn_err_evt_t err_in;
   logic [HIT_W-1:0] hit_out;
+  logic hit_in_poison;
 
   // QUEUE
   assign queue_in.op  = array_bank_op_i;
@@ -251,11 +258,27 @@ module lgn_data_bank
     );
   end
 
-  // A read of the row that C is correcting saw the same error before the correction landed.
+  // A read of the row that C is correcting saw the same correctable error before the
+  // correction landed, so it neither logs nor corrects it again. An uncorrectable word is
+  // logged by every read.
   assign b_suppress = c_valid_q && c_fix_q && c_q.row == b_q.row;
 
-  assign hit_push   = b_valid_q && b_q.op == DA_RD_HIT;
-  assign vic_push   = b_valid_q && b_q.op == DA_RD_VICTIM;
+  // Lowest uncorrectable word, else lowest correctable word
+  always_comb begin
+    b_err_word = '0;
+    for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
+      if (b_ce[word]) b_err_word = WORD_SEL_W'(word);
+    end
+    if (|b_ue) begin
+      for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
+        if (b_ue[word]) b_err_word = WORD_SEL_W'(word);
+      end
+    end
+  end
+
+  assign hit_push = b_valid_q && b_q.op == DA_RD_HIT;
+  assign hit_in_poison = |(b_ue | b_poison);
+  assign vic_push = b_valid_q && b_q.op == DA_RD_VICTIM;
 
   always_comb begin
     vic_in        = '0;
@@ -273,7 +296,7 @@ module lgn_data_bank
       .rst_ni     (rst_ni),
       .in_valid_i (hit_push),
       .in_ready_o (hit_ready),
-      .in_data_i  ({|(b_ue | b_poison), b_data}),
+      .in_data_i  ({hit_in_poison, b_data}),
       .out_valid_o(bank_array_hit_valid_o),
       .out_ready_i(array_bank_hit_pop_i),
       .out_data_o (hit_out),
@@ -314,18 +337,23 @@ module lgn_data_bank
       c_log_ce_q <= 1'b0;
       c_log_ue_q <= 1'b0;
     end else if (b_valid_q || c_valid_q) begin
-      c_fix_q    <= b_read && b_q.op != DA_WR_HIT && |(b_ce | b_ue) && !b_suppress;
-      c_write_q  <= b_read && (b_q.op == DA_WR_HIT || (|(b_ce | b_ue) && !b_suppress));
+      c_fix_q    <= b_read && b_q.op != DA_WR_HIT && |b_ce && !b_suppress;
+      c_write_q  <= b_read && (b_q.op == DA_WR_HIT || (|b_ce && !b_suppress));
       c_log_ce_q <= b_read && |b_ce && !(|b_ue) && !b_suppress;
-      c_log_ue_q <= b_read && |b_ue && !b_suppress;
+      c_log_ue_q <= b_read && |b_ue;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (b_valid_q) begin
-      c_q      <= b_q;
-      c_data_q <= b_data;
-      c_bad_q  <= b_ue | b_poison;
+      c_q          <= b_q;
+      c_data_q     <= b_data;
+      c_bad_q      <= b_ue | b_poison;
+      c_ue_q       <= b_ue;
+      c_err_word_q <= b_err_word;
+      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+        c_check_q[word] <= ram_rdata[word*DATA_CODE_W+WORD_W+:DATA_CHECK_W];
+      end
     end
   end
 
@@ -354,8 +382,12 @@ module lgn_data_bank
     ) u_enc (
         .data_i  (c_word[word]),
         .poison_i(c_word_poison[word]),
-        .code_o  (write_code[word*DATA_CODE_W+:DATA_CODE_W])
+        .code_o  (merge_code[word*DATA_CODE_W+:DATA_CODE_W])
     );
+
+    // A correction leaves an uncorrectable word as it was stored, so that every read logs it
+    assign write_code[word*DATA_CODE_W+:DATA_CODE_W] = (c_q.op != DA_WR_HIT && c_ue_q[word]) ?
+        {c_check_q[word], c_data_q[word]} : merge_code[word*DATA_CODE_W+:DATA_CODE_W];
   end
 
   assign wdata_pop = (issue && head.op == DA_WR_FILL) || (c_valid_q && c_q.op == DA_WR_HIT);
@@ -367,7 +399,9 @@ module lgn_data_bank
     err_in = '0;
     err_in.valid = 1'b1;
     err_in.code = c_log_ue_q ? ERR_DATA_UE : ERR_DATA_CE;
-    err_in.info = ERR_INFO_W'({c_q.row[ROW_W-1:WAY_W], SET_LOW, c_q.row[WAY_W-1:0]});
+    err_in.info = ERR_INFO_W'({
+      c_q.row[ROW_W-1:WAY_W], SET_LOW, 1'b0, c_err_word_q, BEAT, c_q.row[WAY_W-1:0]
+    });
   end
 
   lgn_fifo #(

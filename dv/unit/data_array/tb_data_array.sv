@@ -1,8 +1,9 @@
 // Testbench of the data array against a beat-level model of the array contents.
-module tb_data_array;
+module tb_data_array
   import lgn_pkg::*;
-
-  localparam int unsigned SETS = 16;
+#(
+    parameter int unsigned SETS = 16
+);
   localparam int unsigned SET_BITS = $clog2(SETS);
   localparam int unsigned USED_SETS = 4;
   localparam int unsigned USED_WAYS = 4;
@@ -179,34 +180,47 @@ module tb_data_array;
     return int'(beats[0]) + int'(beats[1]);
   endfunction
 
+  // Info layout of a data error: way, beat, word, then the set from bit 8
   function automatic void expect_err(input lgn_err_code_e code, input int unsigned set,
-                                     input int unsigned way);
+                                     input int unsigned way, input int unsigned beat,
+                                     input int unsigned word);
     logic [ERR_INFO_W+4:0] key;
-    key = {code, ERR_INFO_W'({SET_BITS'(set), WAY_W'(way)})};
+    logic [ERR_INFO_W-1:0] info;
+    info = ERR_INFO_W'(way) | (ERR_INFO_W'(beat) << 4) | (ERR_INFO_W'(word) << 5) |
+        (ERR_INFO_W'(set) << 8);
+    key = {code, info};
     if (err_exp.exists(key)) err_exp[key]++;
     else err_exp[key] = 1;
   endfunction
 
-  // A read of one beat as the array performs it: pending flips are found, logged once,
-  // corrected, and an uncorrectable word turns poisoned.
-  function automatic void read_beat(input int unsigned set, input int unsigned way,
-                                    input int unsigned beat);
-    logic any_ce;
-    logic any_ue;
-    any_ce = 1'b0;
-    any_ue = 1'b0;
+  // A read of one beat as the array performs it. It gives one event, for the lowest
+  // uncorrectable word, else the lowest correctable word. A correctable word is corrected in
+  // place. An uncorrectable word is left as stored, so every read logs it again. The
+  // returned mask holds the words that read as poisoned.
+  function automatic logic [WORDS_PER_BEAT-1:0] read_beat(
+      input int unsigned set, input int unsigned way, input int unsigned beat);
+    int ce_word;
+    int ue_word;
+    logic [WORDS_PER_BEAT-1:0] bad;
+    ce_word = -1;
+    ue_word = -1;
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
       int unsigned flips;
+      logic poisoned;
       flips = array_model[set][way][beat].flips[word];
-      if (flips == 1 && !array_model[set][way][beat].poisoned[word]) any_ce = 1'b1;
-      if (flips >= 2 || (flips == 1 && array_model[set][way][beat].poisoned[word])) begin
-        any_ue = 1'b1;
-        array_model[set][way][beat].poisoned[word] = 1'b1;
+      poisoned = array_model[set][way][beat].poisoned[word];
+      bad[word] = poisoned;
+      if (flips == 1 && !poisoned) begin
+        if (ce_word < 0) ce_word = word;
+        array_model[set][way][beat].flips[word] = 0;
+      end else if (flips != 0) begin
+        if (ue_word < 0) ue_word = word;
+        bad[word] = 1'b1;
       end
-      array_model[set][way][beat].flips[word] = 0;
     end
-    if (any_ue) expect_err(ERR_DATA_UE, set, way);
-    else if (any_ce) expect_err(ERR_DATA_CE, set, way);
+    if (ue_word >= 0) expect_err(ERR_DATA_UE, set, way, beat, ue_word);
+    else if (ce_word >= 0) expect_err(ERR_DATA_CE, set, way, beat, ce_word);
+    return bad;
   endfunction
 
   function automatic void fill_beat(input int unsigned set, input int unsigned way,
@@ -218,9 +232,11 @@ module tb_data_array;
     array_model[set][way][beat].data = line_data[trk][beat];
   endfunction
 
+  // The merged beat is encoded afresh, so no flip survives it
   function automatic void merge_beat(input int unsigned set, input int unsigned way,
                                      input int unsigned beat, input int unsigned trk);
-    read_beat(set, way, beat);
+    logic [WORDS_PER_BEAT-1:0] bad;
+    bad = read_beat(set, way, beat);
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
       logic [7:0] strobes;
       strobes = line_strb[trk][beat][word*8+:8];
@@ -230,9 +246,9 @@ module tb_data_array;
               line_data[trk][beat][word][byte_index*8+:8];
         end
       end
-      array_model[set][way][beat].poisoned[word] =
-          (array_model[set][way][beat].poisoned[word] && !(&strobes)) ||
+      array_model[set][way][beat].poisoned[word] = (bad[word] && !(&strobes)) ||
           (line_poison[trk][beat] && |strobes);
+      array_model[set][way][beat].flips[word] = 0;
     end
   endfunction
 
@@ -257,27 +273,27 @@ module tb_data_array;
       trk_busy[req.trk] = 1'b1;
       trk_use[req.trk].op = req.op;
       trk_use[req.trk].beats_left = popcount2(req.beats);
+      // A victim line is the tracker's until its beats have left, not only until done
+      if (req.op == DA_RD_VICTIM) trk_use[req.trk].beats_left *= 2;
     end
     for (int beat = 0; beat < NUM_BEATS; beat++) begin
       if (!req.beats[beat]) continue;
       unique case (req.op)
         DA_RD_HIT: begin
           rsp_exp_t exp;
-          read_beat(set, way, beat);
+          exp.poisoned = read_beat(set, way, beat);
           exp.port = req.port;
           exp.rid = req.rid;
           exp.data = array_model[set][way][beat].data;
-          exp.poisoned = array_model[set][way][beat].poisoned;
           exp.last = beat == 1 || !req.beats[1];
           rsp_exp.push_back(exp);
         end
         DA_RD_VICTIM: begin
-          read_beat(set, way, beat);
+          vic_exp_poisoned[req.trk][beat] = read_beat(set, way, beat);
           vic_exp_data[req.trk][beat] = array_model[set][way][beat].data;
-          vic_exp_poisoned[req.trk][beat] = array_model[set][way][beat].poisoned;
           vic_exp_valid[req.trk][beat] = 1'b1;
         end
-        DA_RD_SCRUB: read_beat(set, way, beat);
+        DA_RD_SCRUB: void'(read_beat(set, way, beat));
         DA_WR_HIT: merge_beat(set, way, beat, req.trk);
         DA_WR_FILL: fill_beat(set, way, beat, req.trk);
         default: fail("bad op in model");
@@ -349,6 +365,8 @@ module tb_data_array;
         fail($sformatf("unexpected victim beat trk %0d beat %0d", trk, beat));
       end else begin
         vic_exp_valid[trk][beat] = 1'b0;
+        trk_use[trk].beats_left--;
+        if (trk_use[trk].beats_left == 0) trk_busy[trk] = 1'b0;
         if (da_lbuf_vic_o.poison != |vic_exp_poisoned[trk][beat]) fail("victim poison");
         for (int word = 0; word < WORDS_PER_BEAT; word++) begin
           if (!vic_exp_poisoned[trk][beat][word] &&
@@ -551,10 +569,34 @@ module tb_data_array;
     array_model[set][way][beat].flips[word] += count;
   endfunction
 
+  // Coverage of the read and write race: a partial write issues while the read of the same
+  // row is one stage ahead
+  int unsigned race_hits;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_race
+    always @(posedge clk_i) begin
+      if (u_dut.g_bank[bank].u_bank.issue && u_dut.g_bank[bank].u_bank.head.op == DA_WR_HIT &&
+          u_dut.g_bank[bank].u_bank.b_valid_q && u_dut.g_bank[bank].u_bank.b_q.op == DA_RD_HIT &&
+          u_dut.g_bank[bank].u_bank.b_q.row == u_dut.g_bank[bank].u_bank.head.row) begin
+        race_hits++;
+      end
+    end
+  end
+
+  // The runner names the test with +TEST
+  function automatic string test_name();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "tb_data_array";
+    return name;
+  endfunction
+
   initial begin
+    int unsigned seed;
     int unsigned start_beats;
     int unsigned start_cycle;
-    void'($urandom(SEED));
+    seed = SEED;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
     errors = 0;
     cycle = 0;
     rsp_beats = 0;
@@ -628,6 +670,60 @@ module tb_data_array;
       drain(100);
     end
 
+    // A read finds a single-bit error and a partial write of the same beat issues one cycle
+    // later. Three partial writes to other ways of the bank go first, so the read and the
+    // write wait in the bank queue until the write's data is there.
+    for (int round = 0; round < 16; round++) begin
+      int unsigned set;
+      int unsigned way;
+      int unsigned beat;
+      set  = round % USED_SETS;
+      way  = round % USED_WAYS;
+      beat = (round / 4) % 2;
+      inject(set, way, beat, 1, 1);
+      step();
+      for (int index = 0; index < 5; index++) begin
+        lgn_da_req_t req;
+        lgn_da_op_e op;
+        int trk;
+        op = index == 3 ? DA_RD_HIT : DA_WR_HIT;
+        trk = free_trk();
+        req = make_req(op, trk);
+        req.line = LINE_ADDR_W'(set);
+        req.way = (index < 3) ? WAY_W'((way + 1 + index) % USED_WAYS) : WAY_W'(way);
+        req.beats = beat == 0 ? 2'b01 : 2'b10;
+        if (op == DA_WR_HIT) begin
+          prepare_line(trk, 1'b0);
+          line_poison[trk][beat] = 1'b0;
+          line_strb[trk][beat][15:8] = 8'h3C;  // part of the flipped word
+        end
+        trk_busy[trk] = 1'b1;
+        trk_use[trk].op = op;
+        trk_use[trk].beats_left = 99;
+        tp_pipe[TP_DELAY-1] = req;
+        tp_pipe_valid[TP_DELAY-1] = 1'b1;
+        step();
+      end
+      drain(200);
+      begin
+        lgn_da_req_t req;
+        int trk;
+        trk = free_trk();
+        req = make_req(DA_RD_HIT, trk);
+        req.line = LINE_ADDR_W'(set);
+        req.way = WAY_W'(way);
+        req.beats = 2'b11;
+        trk_busy[trk] = 1'b1;
+        tp_pipe[TP_DELAY-1] = req;
+        tp_pipe_valid[TP_DELAY-1] = 1'b1;
+        step();
+        drain(100);
+      end
+    end
+    $display("read and write race: %0d errors logged, race reached %0d times", err_events,
+             race_hits);
+    if (race_hits == 0) fail("the read and write race was not reached");
+
     // Random traffic from every source
     tp_enable = 1'b1;
     tp_rate = 60;
@@ -691,8 +787,8 @@ module tb_data_array;
       end
     end
 
-    if (errors == 0) $display("PASS tb_data_array");
-    else $display("FAIL tb_data_array: %0d errors", errors);
+    if (errors == 0) $display("PASS %s", test_name());
+    else $display("FAIL %s: %0d errors", test_name(), errors);
     $finish;
   end
 
