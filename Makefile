@@ -38,6 +38,9 @@ elab:
 # PROTOCOL MODELS (outside CI)
 -include model/model.mk
 
+# SYNTHESIS (outside CI)
+include syn/synth.mk
+
 # MUTANTS
 mutants:
 	bash scripts/mutants.sh run $(BUILD)/mutants
