@@ -1,4 +1,4 @@
-// Response return: slice to port matching and the per-port output buffers.
+// Response return: one slice arbiter and one output buffer per requester port.
 module lgn_dist_rsp
   import lgn_pkg::*;
 (
@@ -16,53 +16,36 @@ module lgn_dist_rsp
     output lgn_rsp_t [NUM_PORTS-1:0] dist_port_rsp_o
 );
 
-  // Two entries per port so that the match only looks at registered occupancy.
+  // Two entries per port so that the arbiters only look at registered occupancy.
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned RSP_W = $bits(lgn_rsp_t);
 
-  // MATCH STATE
-  logic [NUM_PORTS-1:0] port_lock_q;
-  logic [NUM_PORTS-1:0][SLICE_W-1:0] port_lock_slice_q;
-  logic [NUM_SLICES-1:0] slice_lock_q;
+  // PORT STATE
+  logic     [NUM_PORTS-1:0]                  port_lock_q;
+  logic     [NUM_PORTS-1:0][    SLICE_W-1:0] port_lock_slice_q;
 
-  // REQUEST, GRANT, ACCEPT
-  logic [NUM_PORTS-1:0] port_space;
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] port_req;
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] port_gnt;
-  logic [NUM_PORTS-1:0][SLICE_W-1:0] port_gnt_idx;
+  // SLICE ARBITRATION
+  logic     [NUM_PORTS-1:0][ NUM_SLICES-1:0] port_req;
+  logic     [NUM_PORTS-1:0][ NUM_SLICES-1:0] port_gnt;
+  logic     [NUM_PORTS-1:0][    SLICE_W-1:0] port_gnt_idx;
+  logic     [NUM_PORTS-1:0]                  port_push;
+  lgn_rsp_t [NUM_PORTS-1:0]                  port_beat;
+
+  // OUTPUT BUFFERS
+  logic     [NUM_PORTS-1:0]                  port_fifo_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_PORTS-1:0] port_gnt_valid;  // the grant vector carries the same information
-  logic [NUM_SLICES-1:0][PORT_W-1:0] slice_acc_idx;  // the accept vector selects the beat
+  logic     [NUM_PORTS-1:0][OUT_COUNT_W-1:0] port_count;  // read by the bound checker only
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_req;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_acc;
-  logic [NUM_SLICES-1:0] slice_acc_valid;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] match;
 
-  // MOVED BEATS
-  logic [NUM_PORTS-1:0] port_push;
-  lgn_rsp_t [NUM_PORTS-1:0] port_beat;
-  logic [NUM_PORTS-1:0] port_fifo_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_PORTS-1:0][OUT_COUNT_W-1:0] port_count;  // read by the bound checker only
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_SLICES-1:0] slice_moved;
-  logic [NUM_SLICES-1:0] slice_moved_last;
-
-  // PORT GRANT
+  // Every port picks its own slice. A slice keeps one queue per port, so it can hand
+  // beats to several ports in one cycle, and a port stays with one slice until the
+  // last beat of a response.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    assign port_space[port] = port_fifo_ready[port];
-
     always_comb begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        if (port_lock_q[port]) begin
-          port_req[port][slice] = slice_dist_rsp_valid_i[slice][port] && port_space[port] &&
-              (port_lock_slice_q[port] == SLICE_W'(slice));
-        end else begin
-          port_req[port][slice] = slice_dist_rsp_valid_i[slice][port] && port_space[port] &&
-              !slice_lock_q[slice];
-        end
+        port_req[port][slice] = slice_dist_rsp_valid_i[slice][port] && port_fifo_ready[port] &&
+            (!port_lock_q[port] || port_lock_slice_q[port] == SLICE_W'(slice));
       end
     end
 
@@ -75,63 +58,24 @@ module lgn_dist_rsp
         .advance_i  (port_push[port] && port_beat[port].last),
         .gnt_o      (port_gnt[port]),
         .gnt_idx_o  (port_gnt_idx[port]),
-        .gnt_valid_o(port_gnt_valid[port])
-    );
-  end
-
-  // SLICE ACCEPT
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-    always_comb begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        slice_req[slice][port] = port_gnt[port][slice];
-      end
-    end
-
-    lgn_rr_arb #(
-        .NUM(NUM_PORTS)
-    ) u_slice_arb (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .req_i      (slice_req[slice]),
-        .advance_i  (slice_moved_last[slice]),
-        .gnt_o      (slice_acc[slice]),
-        .gnt_idx_o  (slice_acc_idx[slice]),
-        .gnt_valid_o(slice_acc_valid[slice])
+        .gnt_valid_o(port_push[port])
     );
 
-    assign match[slice] = slice_acc[slice];
-    assign dist_slice_rsp_pop_o[slice] = match[slice];
-    assign slice_moved[slice] = slice_acc_valid[slice];
-
+    // BEAT SELECT
     always_comb begin
-      slice_moved_last[slice] = 1'b0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        slice_moved_last[slice] |= match[slice][port] && slice_dist_rsp_i[slice][port].last;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        slice_lock_q[slice] <= 1'b0;
-      end else if (slice_moved[slice]) begin
-        slice_lock_q[slice] <= !slice_moved_last[slice];
-      end
-    end
-  end
-
-  // PORT OUTPUT
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_out
-    always_comb begin
-      port_push[port] = 1'b0;
       port_beat[port] = '0;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        if (match[slice][port]) begin
-          port_push[port] = 1'b1;
+        if (port_gnt[port][slice]) begin
           port_beat[port] = port_beat[port] | slice_dist_rsp_i[slice][port];
         end
       end
     end
 
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_pop
+      assign dist_slice_rsp_pop_o[slice][port] = port_gnt[port][slice];
+    end
+
+    // RESPONSE LOCK
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         port_lock_q[port] <= 1'b0;
@@ -148,6 +92,7 @@ module lgn_dist_rsp
       end
     end
 
+    // OUTPUT BUFFER
     lgn_fifo #(
         .WIDTH(RSP_W),
         .DEPTH(OUT_DEPTH)

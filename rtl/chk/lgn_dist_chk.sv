@@ -35,6 +35,8 @@ module lgn_dist_chk
   logic [NUM_SLICES-1:0][PORT_W-1:0] slice_open_port_q;
   logic [NUM_PORTS-1:0] port_open_q;
   logic [NUM_PORTS-1:0][RID_W-1:0] port_open_rid_q;
+  logic [NUM_PORTS-1:0] port_pop_open_q;
+  logic [NUM_PORTS-1:0][SLICE_W-1:0] port_pop_slice_q;
 
   assign slice_fire = dist_slice_req_valid_o & slice_dist_req_ready_i;
   assign port_rsp_fire = dist_port_rsp_valid_o & port_dist_rsp_ready_i;
@@ -45,6 +47,8 @@ module lgn_dist_chk
       slice_open_port_q <= '0;
       port_open_q <= '0;
       port_open_rid_q <= '0;
+      port_pop_open_q <= '0;
+      port_pop_slice_q <= '0;
     end else begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         if (slice_fire[slice]) begin
@@ -53,6 +57,12 @@ module lgn_dist_chk
         end
       end
       for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          if (dist_slice_rsp_pop_o[slice][port]) begin
+            port_pop_open_q[port]  <= !slice_dist_rsp_i[slice][port].last;
+            port_pop_slice_q[port] <= SLICE_W'(slice);
+          end
+        end
         if (port_rsp_fire[port]) begin
           port_open_q[port] <= !dist_port_rsp_o[port].last;
           port_open_rid_q[port] <= dist_port_rsp_o[port].rid;
@@ -94,8 +104,6 @@ module lgn_dist_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (dist_slice_rsp_pop_o[slice] & ~slice_dist_rsp_valid_i[slice]) == '0);
 
-    a_pop_one_per_slice :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(dist_slice_rsp_pop_o[slice]));
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -108,6 +116,11 @@ module lgn_dist_chk
 
     a_pop_one_per_port :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(port_pops));
+
+    // A port takes every beat of a response from the slice that gave its first beat.
+    a_pop_same_slice :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        port_pop_open_q[port] && port_pops != '0 |-> port_pops[port_pop_slice_q[port]]);
 
     // PORT RESPONSE CHANNEL
     a_rsp_stable :
