@@ -150,7 +150,7 @@ def count_lines(name):
 def parse_sta(path):
     """Return (worst slack, total negative slack, [(slack, start, end)]) of one corner."""
     lines = read(path)
-    if not lines or not lines[0].startswith("== corner"):
+    if not lines or not re.match(r"^== \S+ corner \S+ (max|min)$", lines[0]):
         raise ReportError(f"{path}: no corner header")
     worst = None
     tns = None
@@ -240,8 +240,14 @@ def main():
     try:
         slice_modules, slice_types = parse_stat(reports / "lgn_slice" / "base" / "synth_stat.txt")
         top_modules, top_types = parse_stat(reports / "lgn_llc_top" / "base" / "synth_stat.txt")
-        setup = parse_sta(build / "sta" / "setup_wc.rpt")
-        hold = parse_sta(build / "sta" / "hold_bc.rpt")
+        timing = [
+            ("setup of one slice, slow corner (WC)", "setup", parse_sta(build / "sta" / "slice_setup_wc.rpt")),
+            ("hold of one slice, fast corner (BC)", "hold", parse_sta(build / "sta" / "slice_hold_bc.rpt")),
+            ("setup of the top level with eight slice models, slow corner (WC)", "setup",
+             parse_sta(build / "sta" / "top_setup_wc.rpt")),
+            ("hold of the top level with eight slice models, fast corner (BC)", "hold",
+             parse_sta(build / "sta" / "top_hold_bc.rpt")),
+        ]
         known = read_known()
 
         # MODULES
@@ -297,14 +303,21 @@ def main():
             print(f"{unit}: {lines} lines, {cells}")
 
         # TIMING
-        for name, check, (worst, tns, paths) in (("setup, slow corner (WC)", "setup", setup),
-                                                 ("hold, fast corner (BC)", "hold", hold)):
+        for name, check, (worst, tns, paths) in timing:
             print(f"== {name}")
             print(f"worst slack {worst:.1f} ps, total negative slack {tns:.1f} ps")
             rows = collapse(paths)
-            print(f"ten worst of {len(paths)} reported endpoints, copies in the slices merged:")
+            print(f"ten worst of {len(paths)} reported endpoints (copies in the eight slices merged):")
             for slack, start, end, copies in rows[:10]:
                 print(f"{slack:9.1f}  {start} -> {end}" + (f"  (x{copies})" if copies > 1 else ""))
+            failing = {}
+            for slack, _, end in paths:
+                if slack < 0:
+                    unit = re.sub(r"g_slice\[\d\]", "g_slice[*]", end.split("/")[0])
+                    count, unit_worst = failing.get(unit, (0, 0.0))
+                    failing[unit] = (count + 1, min(unit_worst, slack))
+            for unit, (count, unit_worst) in sorted(failing.items(), key=lambda item: item[1][1]):
+                print(f"failing endpoints in {unit}: {count}, worst {unit_worst:.1f} ps")
             problems += check_negative(check, worst, tns, paths, known)
         for kind, glob, reason in known:
             print(f"known {kind} issue {glob}: {reason}")

@@ -6,12 +6,22 @@ SYN_THREADS ?= 4
 SYN_ORFS = env TMPDIR=/tmp NUM_CORES=$(SYN_THREADS) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_BUILD)
 SYN_RESULTS := $(SYN_BUILD)/results/asap7
-SYN_NETLISTS = $(SYN_RESULTS)/lgn_llc_top/base/1_2_yosys.v $(SYN_RESULTS)/lgn_slice/base/1_2_yosys.v
+SYN_STA := $(SYN_BUILD)/sta
+SYN_SLICE_NETLIST := $(SYN_RESULTS)/lgn_slice/base/1_2_yosys.v
+SYN_TOP_NETLIST := $(SYN_RESULTS)/lgn_llc_top/base/1_2_yosys.v
 syn_libs = $(shell $(SYN_ORFS) LGN_PART=top print-$(1)_LIB_FILES | sed -n 's/^$(1)_LIB_FILES: //p')
 
-# The slice is synthesized once and instanced eight times under the synthesized top level,
-# and the stitched netlist is timed with setup in the slow corner and hold in the fast one.
-.PHONY: synth synth-slice synth-top synth-sta synth-report
+# One STA run: design, netlist, SDC, delay, corner, report name, extra Liberty, model to write
+define syn_sta
+	LGN_LIBS="$(call syn_libs,$(5)) $(7)" LGN_NETLIST=$(2) LGN_DESIGN=$(1) LGN_SDC=$(abspath $(3)) \
+	LGN_DELAY=$(4) LGN_CORNER=$(5) LGN_REPORT=$(SYN_STA)/$(6).rpt LGN_PATHS=$(SYN_STA)/$(6)_paths.rpt \
+	LGN_MODEL=$(8) /usr/bin/time -v $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_STA)/$(6).log 2>&1
+endef
+
+# The slice is synthesized and timed once. The top level is timed with the eight slices
+# as instances of a timing model written from the slice netlist in the same corner, and
+# setup is checked in the slow corner, hold in the fast one.
+.PHONY: synth synth-slice synth-top synth-sta synth-sta-slice synth-sta-top synth-report
 
 synth: synth-slice synth-top
 	$(MAKE) --no-print-directory synth-sta
@@ -24,15 +34,17 @@ synth-top:
 	$(SYN_ORFS) LGN_PART=top synth
 
 synth-sta:
-	mkdir -p $(SYN_BUILD)/sta
-	LGN_LIBS="$(call syn_libs,WC)" LGN_NETLISTS="$(SYN_NETLISTS)" LGN_SDC=$(abspath syn/lgn_llc.sdc) \
-	LGN_DELAY=max LGN_CORNER=WC LGN_REPORT=$(SYN_BUILD)/sta/setup_wc.rpt \
-	LGN_PATHS=$(SYN_BUILD)/sta/setup_wc_paths.rpt \
-	/usr/bin/time -v $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/sta/setup_wc.log 2>&1
-	LGN_LIBS="$(call syn_libs,BC)" LGN_NETLISTS="$(SYN_NETLISTS)" LGN_SDC=$(abspath syn/lgn_llc.sdc) \
-	LGN_DELAY=min LGN_CORNER=BC LGN_REPORT=$(SYN_BUILD)/sta/hold_bc.rpt \
-	LGN_PATHS=$(SYN_BUILD)/sta/hold_bc_paths.rpt \
-	/usr/bin/time -v $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/sta/hold_bc.log 2>&1
+	$(MAKE) --no-print-directory synth-sta-slice
+	$(MAKE) --no-print-directory synth-sta-top
+
+synth-sta-slice:
+	mkdir -p $(SYN_STA)
+	$(call syn_sta,lgn_slice,$(SYN_SLICE_NETLIST),syn/lgn_slice.sdc,max,WC,slice_setup_wc,,$(SYN_STA)/lgn_slice_wc.lib)
+	$(call syn_sta,lgn_slice,$(SYN_SLICE_NETLIST),syn/lgn_slice.sdc,min,BC,slice_hold_bc,,$(SYN_STA)/lgn_slice_bc.lib)
+
+synth-sta-top:
+	$(call syn_sta,lgn_llc,$(SYN_TOP_NETLIST),syn/lgn_llc.sdc,max,WC,top_setup_wc,$(SYN_STA)/lgn_slice_wc.lib,)
+	$(call syn_sta,lgn_llc,$(SYN_TOP_NETLIST),syn/lgn_llc.sdc,min,BC,top_hold_bc,$(SYN_STA)/lgn_slice_bc.lib,)
 
 synth-report:
 	python3 syn/report.py $(SYN_BUILD)
