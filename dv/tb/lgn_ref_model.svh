@@ -27,6 +27,7 @@ class lgn_ref_model;
   int unsigned reads_checked;
   int unsigned writes_applied;
   int unsigned errors_seen;
+  int unsigned reordered_acks;  // ACKs of one port, class and line seen out of acceptance order
 
   function new(lgn_memory_image image, int unsigned sets);
     this.image = image;
@@ -148,10 +149,26 @@ class lgn_ref_model;
     if (exact) predict(request);
   endfunction
 
+  // Writes of one port and class to one line take effect in acceptance order, but their
+  // ACKs can come back in any order. Bytes already written by a younger write of that
+  // port and class, answered earlier, are therefore left alone.
   function void apply_write(lgn_tb_request request);
-    lgn_line entry = line_of(request.line());
+    line_addr_t line = request.line();
+    lgn_line entry = line_of(line);
     bit strobe[64];
     for (int index = 0; index < 64; index++) strobe[index] = request.writes_byte(index);
+    if (write_log.exists(line)) begin
+      foreach (write_log[line][position]) begin
+        lgn_tb_request younger = write_log[line][position];
+        if (younger == request || !younger.done || younger.dropped) continue;
+        if (younger.rtype != lgn_pkg::RSP_ACK || younger.port != request.port) continue;
+        if (younger.cls() != request.cls() || younger.accept_cycle <= request.accept_cycle)
+          continue;
+        for (int index = 0; index < 64; index++)
+        if (younger.writes_byte(index)) strobe[index] = 1'b0;
+        reordered_acks++;
+      end
+    end
     entry.apply_write(strobe, request.data, request.beat_poison);
     writes_applied++;
   endfunction
@@ -289,6 +306,44 @@ class lgn_ref_model;
     lgn_report::fail("exact prediction needs the replacement model, which is not compiled in");
     exact = 0;
 `endif
+  endfunction
+
+  // Predicted write-backs of a slice whose AW has not been seen yet
+  function int unsigned writebacks_awaited(int unsigned slice);
+    int unsigned count = 0;
+    foreach (aw_expected[line])
+    if (aw_expected[line] != 0 && int'(lgn_pkg::slice_of_line(line)) == slice)
+      count += aw_expected[line];
+    return count;
+  endfunction
+
+  // Report what the design and the model disagree on so far, then start afresh, so a
+  // directed test can name the step that went wrong
+  function bit exact_step_clean(string step);
+    bit clean = 1'b1;
+    foreach (aw_expected[line]) begin
+      if (aw_expected[line] != 0) begin
+        lgn_report::fail($sformatf("%s: predicted write-back of line %h did not come", step, line));
+        clean = 1'b0;
+      end
+    end
+    foreach (aw_unmatched[line]) begin
+      if (aw_unmatched[line] != 0) begin
+        lgn_report::fail($sformatf(
+                         "%s: write of line %h that the model does not predict", step, line));
+        clean = 1'b0;
+      end
+    end
+    foreach (ar_unmatched[line]) begin
+      if (ar_unmatched[line] != 0) begin
+        lgn_report::fail($sformatf("%s: read of line %h that no request explains", step, line));
+        clean = 1'b0;
+      end
+    end
+    aw_expected.delete();
+    aw_unmatched.delete();
+    ar_unmatched.delete();
+    return clean;
   endfunction
 
   // Called once the design is idle

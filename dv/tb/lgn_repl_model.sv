@@ -249,6 +249,24 @@ package lgn_repl_model_pkg;
       end
     endfunction
 
+    // The victim a miss by part would take now, with other's PHG taken as phg. Directed
+    // tests use it to show that a wrong PHG would change the victim.
+    function int victim_with_phg(int unsigned set, logic [PART_W-1:0] part,
+                                 logic [PART_W-1:0] other, logic [HG_W-1:0] phg);
+      logic [HG_W-1:0] saved = parts[other].phg;
+      logic [NUM_WAYS-1:0] candidates = eligible_ways(set, part);
+      repl_rule_e rule;
+      int way = -1;
+      parts[other].phg = phg;
+      if (candidates != 0) choose_victim(set, candidates, way, rule);
+      parts[other].phg = saved;
+      return way;
+    endfunction
+
+    function logic [LINE_ADDR_W-1:0] line_at(int unsigned set, int unsigned way);
+      return lines[set*NUM_WAYS+way];
+    endfunction
+
     // PARITY FALLBACK
     // The row is rebuilt from the tag side, which the model holds as its own valid and owner
     // fields, so only HG and the recency list are lost.
