@@ -26,7 +26,7 @@ Its result comes from that run and is not recorded here.
      - CAM entries are made at the T4 outcome. T4 results are forwarded to younger
        operations in T1 to T3, or a stale younger operation is replayed in order.
        Memory order also covers write-backs that are chosen but not yet issued.
-     - same_cycle_miss
+     - same_cycle_miss, tp_write_reads (TP-2 of the tag pipeline model)
    * - DR-2
      - With CAM entries made at acceptance, a read and a later write to one line sit in
        different class queues. The write issues first and parks behind the read, then
@@ -34,7 +34,7 @@ Its result comes from that run and is not recorded here.
      - hang
      - CAM entries at T4 only. Order is defined per port and class and is free between
        classes and ports.
-     - chains
+     - chains, read_write_one_port, tp_read_twice (TP-1), tp_victim_writes (TP-3)
    * - DR-3
      - Eight ports read one resident line. Every hit enters the CAM, so each read parks
        behind a hit that never wakes it.
@@ -109,14 +109,15 @@ Its result comes from that run and is not recorded here.
        thrashing, and its lines become preferred victims.
      - wrong result
      - The hit flag is set on every hit.
-     - exact_miss, repl_miss_mode
+     - exact_gap_zero, exact_miss, repl_miss_mode
    * - DR-13
      - The lookup right after the interval-ending miss formed its victim keys with the
        old PHG and configuration, so the reference model predicts another victim.
      - wrong result
      - The next lookup uses the new values even when already in flight (replayed if
        its keys are stale).
-     - repl_rollover (same cycle), exact_access (order around each boundary)
+     - repl_rollover (same cycle), exact_rollover (hit against a ``CMD`` boundary at 16
+       offsets), exact_access (order around each boundary)
    * - DR-14
      - Uniform read hits from eight ports to eight slices. A single response queue per
        slice waits on one busy port and caps the return side near 62% of a beat per
@@ -139,7 +140,7 @@ Its result comes from that run and is not recorded here.
      - target missed
      - An interval without access leaves a partition's state unchanged. Thrashing
        needs misses without hits.
-     - exact_pause, repl_pause; no isolation test yet
+     - exact_pause_reuse, exact_pause, repl_pause; no isolation test yet
    * - DR-17
      - The line buffer needs about one write and one and a half reads a cycle under
        dirty misses, and in flops it costs about 70,000 cells that do not shrink with

@@ -47,6 +47,14 @@ function automatic lgn_test lgn_select_test(string name);
       credit = new(name, name.substr(7, name.len() - 1));
       test   = credit;
     end
+    "exact_gap_zero", "exact_rollover", "exact_pause_reuse": begin
+      exact = new(name, name.substr(6, name.len() - 1));
+      test  = exact;
+    end
+    "read_write_one_port", "tp_read_twice", "tp_write_reads", "tp_victim_writes": begin
+      hazard = new(name, name);
+      test   = hazard;
+    end
     default: test = null;
   endcase
 `ifdef LGN_PERF_TESTS
