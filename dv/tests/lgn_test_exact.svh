@@ -5,7 +5,7 @@ class lgn_test_exact extends lgn_test;
 
   string variant;
   int unsigned requests_per_slice = 120;
-  int unsigned sets_used = 2;
+  int unsigned sets_used = 3;
   int unsigned tags_used = 24;
   int unsigned parts[$] = '{0, 1, 2};
   int unsigned streamer = 16;  // a partition that only misses, 16 for none
@@ -107,7 +107,8 @@ class lgn_test_exact extends lgn_test;
   // RANDOM STREAM
   task slice_stream(int unsigned slice);
     for (int unsigned count = 0; count < requests_per_slice && !stopped(); count++) begin
-      int unsigned set = 3 + lgn_random::range(0, sets_used - 1) * 5;
+      // Sets 1 and 2 are monitor sets of partitions 1 and 2, set 3 of none in use
+      int unsigned set = 1 + lgn_random::range(0, sets_used - 1);
       int unsigned part = parts[lgn_random::range(0, parts.size()-1)];
       line_addr_t line;
       lgn_tb_request request;
