@@ -58,6 +58,7 @@ class lgn_axi_memory;
   int unsigned extra_beat_percent = 0;
   bit hold_reads;  // a test can freeze R to keep fills in flight
   int unsigned error_next_reads;  // answer this many next ARs with an error
+  int unsigned error_next_writes;  // answer this many next write bursts with an error
   int unsigned release_reads;  // bursts still let through while reads are held
 
   // COUNTERS
@@ -73,7 +74,12 @@ class lgn_axi_memory;
   longint read_busy_cycles;  // cycles with at least one read outstanding
   longint last_ar_cycle = -1;
   line_addr_t last_ar_line;
+  int unsigned last_ar_id;
   line_addr_t last_aw_line;
+  int unsigned aw_count[line_addr_t];  // write bursts per line
+  int unsigned ar_count[line_addr_t];  // read bursts per line
+  int unsigned stray_r_beats;  // stray R beats taken by the design
+  int unsigned stray_b_taken;  // stray B taken by the design
 
   // STATE
   read_burst_t read_queue[$];
@@ -137,6 +143,8 @@ class lgn_axi_memory;
     ar_waiting = 0;
     aw_waiting = 0;
     w_waiting = 0;
+    aw_count.delete();
+    ar_count.delete();
   endfunction
 
   // L so far, counting transactions still open at their present age
@@ -223,6 +231,56 @@ class lgn_axi_memory;
     if (hold_w) w_held = 1'b1;
     b_queue.push_front(response);
     strays_b++;
+  endfunction
+
+  // DIRECTED INJECTION
+  function int unsigned writes_of(line_addr_t line);
+    return aw_count.exists(line) ? aw_count[line] : 0;
+  endfunction
+
+  function int unsigned reads_of(line_addr_t line);
+    return ar_count.exists(line) ? ar_count[line] : 0;
+  endfunction
+
+  // An ID with no read, write or address request of its own at this moment
+  function int unsigned quiet_id();
+    for (int unsigned id = 63; id > 0; id--) begin
+      if (!id_reading(
+              id
+          ) && !id_writing(
+              id
+          ) && !ar_blocked[id] && !aw_blocked[id] && !(vif.ar_valid && vif.ar.id == id) &&
+              !(vif.aw_valid && vif.aw.id == id))
+        return id;
+    end
+    return 0;
+  endfunction
+
+  // A burst of stray R beats with an ID that has nothing outstanding
+  function void stray_read(int unsigned id, int unsigned beats);
+    add_stray_read(id, beats);
+  endfunction
+
+  // A B with an ID whose write has not finished its W beats; W stays held until it is taken
+  function bit early_write_response();
+    foreach (write_queue[index]) begin
+      if (write_queue[index].beats < 2) begin
+        add_stray_write_response(write_queue[index].id, 1'b1);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // An R beat for the AR on the channel now, before its handshake
+  function bit early_read();
+    if (!vif.ar_valid || ar_blocked[vif.ar.id]) return 1'b0;
+    add_stray_read(vif.ar.id, 1);
+    return 1'b1;
+  endfunction
+
+  function void stray_write_response(int unsigned id);
+    add_stray_write_response(id, 1'b0);
   endfunction
 
   // INJECTION
@@ -418,8 +476,11 @@ class lgn_axi_memory;
     if (!reads_open.exists(line)) reads_open[line] = 0;
     reads_open[line]++;
     reads++;
+    if (!ar_count.exists(line)) ar_count[line] = 0;
+    ar_count[line]++;
     last_ar_cycle = cycle;
     last_ar_line  = line;
+    last_ar_id    = ax.id;
     if (reads_outstanding() > max_reads_outstanding) max_reads_outstanding = reads_outstanding();
     model.observe_ar(line);
   endfunction
@@ -429,6 +490,7 @@ class lgn_axi_memory;
     r_presenting = 0;
     burst.beat++;
     if (!burst.stray) read_beats++;
+    else stray_r_beats++;
     if (burst.beat < burst.beats) begin
       read_queue[r_index] = burst;
       return;
@@ -458,6 +520,8 @@ class lgn_axi_memory;
     if (!model.writes_open.exists(line)) model.writes_open[line] = 0;
     model.writes_open[line]++;
     writes++;
+    if (!aw_count.exists(line)) aw_count[line] = 0;
+    aw_count[line]++;
     last_aw_line = line;
     model.observe_aw(line);
     match_write_beats();
@@ -504,6 +568,10 @@ class lgn_axi_memory;
     response.ready_cycle = cycle + lgn_random::range(write_latency_min, write_latency_max);
     response.resp = lgn_random::percent(bresp_error_percent) ? error_response() :
         lgn_pkg::AXI_RESP_OKAY;
+    if (error_next_writes != 0) begin
+      error_next_writes--;
+      response.resp = error_response();
+    end
 
     // A write answered with an error leaves memory as it was
     if (response.resp == lgn_pkg::AXI_RESP_OKAY) begin
@@ -523,6 +591,7 @@ class lgn_axi_memory;
     b_presenting = 0;
     b_queue.delete(b_index);
     if (response.stray) begin
+      stray_b_taken++;
       aw_blocked[response.id] = 0;
       w_held = 0;
       return;

@@ -93,33 +93,63 @@ class lgn_reg_helper;
   endfunction
 
   // MAINTENANCE
-  task maintenance(lgn_pkg::lgn_mt_op_e op, lgn_pkg::lgn_mt_scope_e scope, int unsigned part,
-                   logic [lgn_pkg::ADDR_W-1:0] addr, longint limit, output bit slverr);
-    data_t  status;
-    longint waited = 0;
+  longint maint_done_cycle;  // cycle of the last MAINT_STATUS read that showed done
+
+  static function data_t maint_command(lgn_pkg::lgn_mt_op_e op, lgn_pkg::lgn_mt_scope_e scope,
+                                       int unsigned part);
+    return data_t'(op) | (data_t'(scope) << 4) | (data_t'(part[3:0]) << 8);
+  endfunction
+
+  // Cycles a command may take: a walk of every way of every slice at one way per step
+  // and two cycles a step, plus a write-back and a fill for each of the 64 trackers
+  function longint maint_limit();
+    longint latency = (lgn_report::latency_bound < 200) ? 200 : lgn_report::latency_bound;
+    return longint'(model.sets) * lgn_pkg::NUM_WAYS * 2 + 64 * (2 * latency + 128);
+  endfunction
+
+  task start_maintenance(lgn_pkg::lgn_mt_op_e op, lgn_pkg::lgn_mt_scope_e scope, int unsigned part,
+                         logic [lgn_pkg::ADDR_W-1:0] addr, output bit slverr);
     if (scope == lgn_pkg::MT_SCOPE_ADDR) begin
       write_checked(lgn_pkg::REG_MAINT_ADDR_LO, addr[31:0]);
       write_checked(lgn_pkg::REG_MAINT_ADDR_HI, data_t'(addr[51:32]));
     end
-    apb.write(lgn_pkg::REG_MAINT_CMD,
-              data_t'(op) | (data_t'(scope) << 4) | (data_t'(part[3:0]) << 8), slverr);
-    if (slverr) return;
+    apb.write(lgn_pkg::REG_MAINT_CMD, maint_command(op, scope, part), slverr);
+  endtask
+
+  task wait_maintenance(longint limit, output bit done);
+    data_t  status;
+    longint start = lgn_report::cycle;
+    done = 0;
     do begin
       read_checked(lgn_pkg::REG_MAINT_STATUS, status);
-      waited += 3;
-      if (waited > limit) begin
-        lgn_report::fail(
-            $sformatf("maintenance op %0d scope %0d not done within %0d cycles", op, scope, limit));
-        return;
+      // Every later step of a test waits on the command, so the test ends here
+      if (lgn_report::cycle - start > limit) begin
+        lgn_report::fail($sformatf("maintenance command not done within %0d cycles", limit));
+        $display("TEST FAILED: %s", lgn_report::first_reason);
+        $finish;
       end
     end while (status[0] || !status[1]);
+    maint_done_cycle = lgn_report::cycle;
+    done = 1'b1;
+  endtask
+
+  task maintenance(lgn_pkg::lgn_mt_op_e op, lgn_pkg::lgn_mt_scope_e scope, int unsigned part,
+                   logic [lgn_pkg::ADDR_W-1:0] addr, longint limit, output bit slverr);
+    bit done;
+    start_maintenance(op, scope, part, addr, slverr);
+    if (slverr) return;
+    wait_maintenance(limit, done);
   endtask
 
   task flush_all(bit invalidate = 1'b0);
     bit slverr;
     maintenance(invalidate ? lgn_pkg::MT_OP_INVAL : lgn_pkg::MT_OP_CLEAN, lgn_pkg::MT_SCOPE_ALL, 0,
-                '0, 400_000, slverr);
+                '0, maint_limit(), slverr);
     if (slverr) lgn_report::fail("flush command refused");
+  endtask
+
+  task set_scrub(int unsigned period);
+    write_checked(lgn_pkg::REG_SCRUB, data_t'(period[15:0]));
   endtask
 
   // COUNTERS AND RECORDS
@@ -155,5 +185,62 @@ class lgn_reg_helper;
 
   task clear_record(int unsigned which, int unsigned slice);
     write_checked(record_base(which, slice), 32'h8000_0000);
+  endtask
+
+  // Read a record and compare every field that the caller gives; a negative value skips it
+  task check_record(int unsigned which, int unsigned slice, string what, int code = -1,
+                    int count = -1, longint info = -1, int overflow = -1, int info_slice = -1);
+    data_t status;
+    data_t low;
+    data_t high;
+    addr_t base = record_base(which, slice);
+    read_checked(base, status);
+    read_checked(base + 4, low);
+    read_checked(base + 8, high);
+    if (count == 0) begin
+      if (status != 0 || low != 0 || high != 0)
+        lgn_report::fail(
+            $sformatf("%s: record should be empty, status %h info %h_%h", what, status, high, low));
+      return;
+    end
+    if (!status[31]) begin
+      lgn_report::fail($sformatf("%s: record not valid, status %h", what, status));
+      return;
+    end
+    if (code >= 0 && int'(status[28:24]) != code)
+      lgn_report::fail($sformatf("%s: code %0d, expected %0d", what, status[28:24], code));
+    if (count >= 0 && int'(status[15:0]) != count)
+      lgn_report::fail($sformatf("%s: count %0d, expected %0d", what, status[15:0], count));
+    if (overflow >= 0 && int'(status[30]) != overflow)
+      lgn_report::fail($sformatf("%s: overflow %0b, expected %0b", what, status[30], overflow));
+    if (info >= 0 && {high[19:0], low} != 52'(info))
+      lgn_report::fail($sformatf("%s: info %h, expected %h", what, {high[19:0], low}, 52'(info)));
+    if (info_slice >= 0 && int'(high[26:24]) != info_slice)
+      lgn_report::fail($sformatf("%s: slice %0d, expected %0d", what, high[26:24], info_slice));
+  endtask
+
+  task read_status_word(int unsigned which, int unsigned slice, output data_t status);
+    read_checked(record_base(which, slice), status);
+  endtask
+
+  task clear_all_records();
+    clear_record(0, 0);
+    for (int unsigned slice = 0; slice < lgn_pkg::NUM_SLICES; slice++) begin
+      clear_record(1, slice);
+      clear_record(2, slice);
+    end
+  endtask
+
+  // INTERRUPTS
+  task irq_status(output data_t value);
+    read_checked(lgn_pkg::REG_IRQ_STATUS, value);
+  endtask
+
+  task irq_clear(data_t bits);
+    write_checked(lgn_pkg::REG_IRQ_STATUS, bits);
+  endtask
+
+  task irq_enable(data_t bits);
+    write_checked(lgn_pkg::REG_IRQ_ENABLE, bits);
   endtask
 endclass

@@ -1,5 +1,7 @@
-// Bit flips in the tag and data arrays through the RAM models
-class lgn_test_ecc extends lgn_test;
+// Shared steps of the error, maintenance and configuration tests
+virtual class lgn_test_checked extends lgn_test;
+  typedef logic [31:0] data_t;
+
   string variant;
 
   function new(string name, string variant);
@@ -7,168 +9,876 @@ class lgn_test_ecc extends lgn_test;
     this.variant = variant;
   endfunction
 
-  function int unsigned tag_code_width();
+  pure virtual task run();
+
+  // BUDGET
+  // A lone request in an idle slice needs at most a write-back, a fill and the pipeline,
+  // the per-tracker term 2L + 128 of the response bound. L is the slowest memory setting
+  // plus an allowance for ready stalls.
+  function longint memory_latency();
+    longint latency = 0;
+    foreach (env.mem[slice]) begin
+      if (env.mem[slice].latency_max > latency) latency = env.mem[slice].latency_max;
+      if (env.mem[slice].write_latency_max > latency) latency = env.mem[slice].write_latency_max;
+    end
+    return latency + 32;
+  endfunction
+
+  function longint request_time();
+    return 2 * memory_latency() + 128;
+  endfunction
+
+  // Serial requests, maintenance walks and fixed waits of the test, after the reset sweep
+  function void set_budget(longint requests, longint walks, longint waits);
+    longint budget = env.sets + 16 + requests * request_time() + walks * env.regs.maint_limit() +
+        waits + 4000;
+    env.cycle_limit = env.cycle + budget;
+    lgn_report::info($sformatf("cycle budget %0d", budget));
+  endfunction
+
+  // ARRAY LAYOUT
+  function int unsigned tag_entry_width();
     return 7 + 1 + 1 + PART_W + (LINE_ADDR_W - $clog2(env.sets));
   endfunction
 
-  // Way of a line as the replacement model holds it, -1 when absent
-  function int way_of(line_addr_t line);
-`ifdef LGN_REPL_MODEL
-    return env.model.repl[slice_of_line(line)].lookup(line);
-`else
-    fail("this test needs the replacement model");
-    return -1;
-`endif
+  function void flip_data(int unsigned slice, int unsigned set, int unsigned way, int unsigned beat,
+                          int unsigned word, int unsigned bit_index);
+    env.flip(lgn_fault_pkg::ram_id(slice, lgn_fault_pkg::RAM_DATA, 2 * beat + (set % 2)),
+             (set / 2) * NUM_WAYS + way, word * 72 + bit_index);
   endfunction
 
-  // Flip one stored bit of a line's data: beat, word of the beat, bit of the 72-bit word
-  function void flip_data(line_addr_t line, int unsigned beat, int unsigned word,
-                          int unsigned bit_index);
-    int unsigned set = env.set_of_line(line);
-    int way = way_of(line);
-    int unsigned bank = 2 * beat + (set % 2);
-    if (way < 0) begin
-      fail($sformatf("line %h is not resident in the model", line));
-      return;
-    end
-    env.flip(lgn_fault_pkg::ram_id(slice_of_line(line), lgn_fault_pkg::RAM_DATA, bank),
-             (set / 2) * NUM_WAYS + way, word * DATA_CODE_W + bit_index);
+  function void flip_tag(int unsigned slice, int unsigned set, int unsigned way,
+                         int unsigned bit_index);
+    env.flip(lgn_fault_pkg::ram_id(slice, lgn_fault_pkg::RAM_TAG, 0), set,
+             way * tag_entry_width() + bit_index);
   endfunction
 
-  task install(int unsigned port, line_addr_t line, bit dirty, int unsigned part = 0);
+  function void flip_repl(int unsigned slice, int unsigned set, int unsigned bit_index);
+    env.flip(lgn_fault_pkg::ram_id(slice, lgn_fault_pkg::RAM_REPL, 0), set, bit_index);
+  endfunction
+
+  static function longint data_info(int unsigned set, int unsigned way, int unsigned beat,
+                                    int unsigned word);
+    return (longint'(set) << 8) | longint'(word << 5) | longint'(beat << 4) | longint'(way);
+  endfunction
+
+  static function longint way_info(int unsigned set, int unsigned way);
+    return (longint'(set) << 8) | longint'(way);
+  endfunction
+
+  // LINES
+  // The sweep leaves a set empty, so the k-th line installed in an untouched set lands in
+  // way k (invalid ways go lowest first).
+  task fill_set(int unsigned port, int unsigned slice, int unsigned set, int unsigned count,
+                int unsigned part, bit dirty, int unsigned first = 0);
     lgn_tb_request request;
-    env.model.exact = 1;
-    if (dirty) write(port, line, part, request);
-    else read(port, line, part, request);
-    while (!env.mem[slice_of_line(line)].idle()) env.wait_cycles(1);
-    env.model.exact = 0;
+    for (int unsigned k = first; k < first + count; k++) begin
+      if (dirty) write(port, env.line_in(slice, set, k), part, request);
+      else read(port, env.line_in(slice, set, k), part, request);
+      wait_slice_idle(slice);
+    end
   endtask
 
-  task expect_record(int unsigned which, int unsigned slice, lgn_err_code_e code, string what);
-    bit valid;
-    lgn_err_code_e seen;
-    int unsigned count;
-    logic [51:0] info;
-    env.regs.read_record(which, slice, valid, seen, count, info);
-    if (!valid || seen != code)
-      fail($sformatf(
-           "%s: record valid %0b code %s, expected %s", what, valid, seen.name(), code.name()));
+  // Memory holds what the model expects of the line, poison told per beat
+  function void memory_matches(line_addr_t line, string what);
+    lgn_line wanted = env.model.line_of(line);
+    lgn_line memory = env.image.get(line);
+    for (int beat = 0; beat < 2; beat++) begin
+      if (memory.beat_poisoned(beat) != wanted.beat_poisoned(beat)) begin
+        fail($sformatf(
+             "%s: memory line %h beat %0d poison %0b, expected %0b",
+             what,
+             line,
+             beat,
+             memory.beat_poisoned(
+                 beat
+             ),
+             wanted.beat_poisoned(
+                 beat
+             )
+             ));
+        return;
+      end
+      if (wanted.beat_poisoned(beat)) continue;
+      for (int index = beat * 32; index < beat * 32 + 32; index++) begin
+        if (memory.data[index] != wanted.data[index]) begin
+          fail($sformatf(
+               "%s: memory line %h byte %0d is %02h, expected %02h",
+               what,
+               line,
+               index,
+               memory.data[index],
+               wanted.data[index]
+               ));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // Read every line the test touched and let the model check the data and poison
+  task read_back_all();
+    lgn_tb_request requests  [$];
+    int unsigned   count = 0;
+    env.drain();
+    env.cycle_limit += (env.model.expected.num() / NUM_PORTS + 1) * request_time() + 2000;
+    foreach (env.model.expected[line]) begin
+      lgn_tb_request request = lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0);
+      env.port[count%NUM_PORTS].send(request);
+      requests.push_back(request);
+      count++;
+    end
+    foreach (requests[index]) wait_done(requests[index]);
+    lgn_report::info($sformatf("%0d lines read back", count));
   endtask
+
+  task wait_slice_idle(int unsigned slice);
+    while (!env.mem[slice].idle()) env.wait_cycles(1);
+  endtask
+
+  function void expect_writes(line_addr_t line, int unsigned wanted, string what);
+    int unsigned seen = env.mem[slice_of_line(line)].writes_of(line);
+    if (seen != wanted)
+      fail($sformatf(
+           "%s: line %h written to memory %0d times, expected %0d", what, line, seen, wanted));
+  endfunction
+
+  task wait_done(lgn_tb_request request);
+    while (!request.done) env.wait_cycles(1);
+  endtask
+
+  task expect_response(lgn_tb_request request, lgn_rsp_type_e rtype, string what);
+    wait_done(request);
+    if (request.dropped) fail($sformatf("%s: no response", what));
+    else if (request.rtype != rtype)
+      fail($sformatf("%s: %s, expected %s", what, request.rtype.name(), rtype.name()));
+  endtask
+
+  task read_counter(int unsigned slice, lgn_cnt_kind_e kind, int unsigned part,
+                    output data_t value);
+    env.regs.read_counter(slice, kind, part, value);
+  endtask
+
+  task expect_counter(int unsigned slice, lgn_cnt_kind_e kind, int unsigned part, longint wanted,
+                      string what);
+    data_t value;
+    env.regs.read_counter(slice, kind, part, value);
+    if (value != data_t'(wanted))
+      fail($sformatf(
+           "%s: slice %0d partition %0d %s counter %0d, expected %0d",
+           what,
+           slice,
+           part,
+           kind.name(),
+           value,
+           wanted
+           ));
+  endtask
+
+  // Every event reaches its record within 16 cycles
+  task settle();
+    env.wait_cycles(20);
+  endtask
+
+  // RECORDS AND INTERRUPTS
+  task expect_irq_status(data_t wanted_bits, data_t mask, string what);
+    data_t value;
+    env.regs.irq_status(value);
+    if ((value & mask) != (wanted_bits & mask))
+      fail($sformatf("%s: IRQ_STATUS %h, expected %h under mask %h", what, value, wanted_bits, mask
+           ));
+  endtask
+
+  // The error line follows IRQ_STATUS bits 2 to 0 and their enables from a flop
+  task expect_irq_error_line(bit wanted, string what);
+    env.wait_cycles(2);
+    if (env.apb_vif.irq_error !== wanted)
+      fail($sformatf("%s: error interrupt %b, expected %b", what, env.apb_vif.irq_error, wanted));
+  endtask
+
+  task expect_irq_maint_line(bit wanted, string what);
+    env.wait_cycles(2);
+    if (env.apb_vif.irq_maint !== wanted)
+      fail($sformatf(
+           "%s: maintenance interrupt %b, expected %b", what, env.apb_vif.irq_maint, wanted));
+  endtask
+endclass
+
+// Bit flips in every array, memory errors, request errors and the records
+class lgn_test_ecc extends lgn_test_checked;
+  function new(string name, string variant);
+    super.new(name, variant);
+  endfunction
 
   virtual task run();
-    env.wait_ready();
     case (variant)
-      "single_bit_race": single_bit_race();
-      "double_bit_partial_write": double_bit_partial_write();
-      "poison_flip": poison_flip();
-      "tag_double_busy": tag_double_busy();
-      "tag_double_occupancy": tag_double_occupancy();
-      default: fail($sformatf("unknown ECC variant %s", variant));
+      "ecc_single_bit_race": set_budget(40, 0, 200);
+      "ecc_double_bit_partial_write": set_budget(40, 0, 200);
+      "ecc_poison_flip": set_budget(12, 0, 200);
+      "ecc_tag_double_busy": set_budget(12, 0, 400);
+      "ecc_tag_double_occupancy": set_budget(24, 1, 200);
+      "ecc_repl_parity": set_budget(48, 0, 200);
+      "rand_poison_flips": set_budget(8 * 60 / 2, 0, 2000);
+      "req_owed_saturation", "req_credit": set_budget(120, 0, 4000);
+      "req_rsv_timeout": set_budget(120, 0, 4096 + 4000);
+      default: set_budget(40, 0, 1000);
     endcase
-    env.flush_at_end = 1;
+    env.wait_ready();
+    env.regs.clear_all_records();
+    case (variant)
+      "ecc_single_bit_race": single_bit_race();
+      "ecc_double_bit_partial_write": double_bit_partial_write();
+      "ecc_poison_flip": poison_flip();
+      "ecc_tag_double_busy": tag_double_busy();
+      "ecc_tag_double_occupancy": tag_double_occupancy();
+      "ecc_repl_parity": repl_parity();
+      "rand_poison_flips": rand_poison_flips();
+      "axi_rresp_fill": axi_rresp_fill();
+      "axi_bresp": axi_bresp();
+      "axi_stray_r": axi_stray_r();
+      "axi_stray_b": axi_stray_b();
+      "axi_extra_r": axi_extra_r();
+      "axi_early_r": axi_early_r();
+      "axi_early_b": axi_early_b();
+      "req_opcode": req_illegal(0);
+      "req_cross": req_illegal(1);
+      "req_part": req_illegal(2);
+      "req_credit": req_credit();
+      "req_owed_saturation": req_owed_saturation();
+      "req_rsv_timeout": req_rsv_timeout();
+      "record_all_slices": record_all_slices();
+      default: fail($sformatf("unknown error test %s", variant));
+    endcase
+    read_back_all();
   endtask
 
-  // A correctable error, then a read and a partial write of that beat in one cycle
+  // DATA ARRAY
+  // DR-5: a read meets a correctable word in beat 0 and a partial write into that word
+  // follows a cycle later; the correction must not restore the old bytes
   task single_bit_race();
+    int unsigned delays[6] = '{1, 1, 0, 1, 2, 1};
     for (int unsigned round = 0; round < 6; round++) begin
-      line_addr_t line = env.line_in(1, 30 + round, 0);
+      int unsigned set = 30 + round;
+      line_addr_t line = env.line_in(1, set, 0);
       lgn_tb_request reader;
       lgn_tb_request writer;
-      install(0, line, round % 2);
-      flip_data(line, round % 2, 1, 5 + round);
+      fill_set(0, 1, set, 1, 0, round % 2);
+      env.regs.clear_record(1, 1);
+      flip_data(1, set, 0, 0, 1, 5 + 9 * round);
       env.wait_cycles(2);
       reader = lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0);
-      writer = lgn_tb_request::make_write(lgn_env::addr_of(line, (round % 2) * 32 + 8), 3, 0);
+      writer = lgn_tb_request::make_write(lgn_env::addr_of(line, 8), 3, 0);
       env.port[0].send(reader);
+      env.wait_cycles(delays[round]);
       env.port[1].send(writer);
-      while (!reader.done || !writer.done) env.wait_cycles(1);
-      read_expect(2, line, 1'b1, "line after the correction");
+      expect_response(reader, RSP_DATA, "racing read");
+      expect_response(writer, RSP_ACK, "racing write");
+      read_expect(2, line, 1'b1, "line after the race");
+      settle();
+      env.regs.check_record(1, 1, $sformatf("round %0d correctable record", round),
+                            int'(ERR_DATA_CE), 1, data_info(set, 0, 0, 1), 0);
     end
-    expect_record(1, 1, ERR_DATA_CE, "slice 1 correctable record");
   endtask
 
   // A partial write into a word with a double-bit error keeps it poisoned
   task double_bit_partial_write();
-    line_addr_t line = env.line_in(2, 50, 0);
+    int unsigned set = 50;
+    line_addr_t line = env.line_in(2, set, 0);
     lgn_tb_request request;
-    install(0, line, 1'b1);
-    flip_data(line, 0, 0, 3);
-    flip_data(line, 0, 0, 9);
+    fill_set(0, 2, set, 1, 0, 1'b1);
+    flip_data(2, set, 0, 0, 0, 3);
+    flip_data(2, set, 0, 0, 0, 9);
     env.model.poison_word(line, 0);
     env.wait_cycles(2);
     env.port[0].execute(lgn_tb_request::make_write(lgn_env::addr_of(line, 2), 3, 0));
     read(1, line, 0, request);
     if (!request.rpoison[0]) fail("beat with a partly written double-bit word is not poisoned");
-    expect_record(2, 2, ERR_DATA_UE, "slice 2 uncorrectable record");
+    settle();
+    env.regs.check_record(2, 2, "uncorrectable record after the partial write", int'(ERR_DATA_UE),
+                          1, data_info(set, 0, 0, 0), 0);
+    env.regs.check_record(1, 2, "correctable record", -1, 0);
+
     env.port[0].execute(lgn_tb_request::make_write(lgn_env::addr_of(line, 0), 7, 0));
     read(1, line, 0, request);
     if (request.rpoison[0])
       fail("beat still poisoned after all eight bytes of the word were written");
+    settle();
+    env.regs.check_record(2, 2, "uncorrectable record after the word was rewritten",
+                          int'(ERR_DATA_UE), 1);
 
-    // A double-bit word in a dirty line must leave with WUSER set
-    flip_data(line, 1, 2, 0);
-    flip_data(line, 1, 2, 40);
+    // A double-bit word of a dirty line leaves with WUSER set: fifteen more lines age it to
+    // HG 15 and the next miss evicts it
+    flip_data(2, set, 0, 1, 2, 0);
+    flip_data(2, set, 0, 1, 2, 40);
     env.model.poison_word(line, 6);
+    env.wait_cycles(2);
+    fill_set(0, 2, set, NUM_WAYS, 0, 1'b0, 1);
+    expect_writes(line, 1, "dirty line with a double-bit word");
+    memory_matches(line, "written-back line with a double-bit word");
   endtask
 
-  // A poisoned word with one more flipped bit must still read as poisoned
+  // SR-4: a poisoned word with one more flipped bit still reads as uncorrectable
   task poison_flip();
-    line_addr_t line = env.line_in(3, 51, 0);
+    int unsigned set = 51;
+    line_addr_t line = env.line_in(3, set, 0);
     lgn_tb_request request;
-    install(0, line, 1'b0);
+    fill_set(0, 3, set, 1, 0, 1'b0);
     request = lgn_tb_request::make_write(lgn_env::addr_of(line), 63, 0);
     request.beat_poison[0] = 1;
     env.port[0].execute(request);
-    flip_data(line, 0, 0, 0);
-    flip_data(line, 0, 3, 70);
+    settle();
+    env.regs.check_record(2, 3, "uncorrectable record after a poisoned write", -1, 0);
+
+    flip_data(3, set, 0, 0, 0, 0);
+    flip_data(3, set, 0, 0, 3, 70);
     env.wait_cycles(2);
     read(1, line, 0, request);
     if (!request.rpoison[0]) fail("poisoned beat with one flipped bit read as clean");
     if (request.rpoison[1]) fail("clean beat read as poisoned");
+    settle();
+    env.regs.check_record(2, 3, "uncorrectable record", int'(ERR_DATA_UE), 1, data_info(set, 0, 0, 0
+                          ), 0);
+    env.regs.check_record(1, 3, "correctable record", -1, 0);
+
+    flip_data(3, set, 0, 1, 2, 17);
+    env.wait_cycles(2);
+    read(1, line, 0, request);
+    settle();
+    env.regs.check_record(1, 3, "correctable record of the clean beat", int'(ERR_DATA_CE), 1,
+                          data_info(set, 0, 1, 2), 0);
+    env.regs.check_record(2, 3, "uncorrectable record after the second read", int'(ERR_DATA_UE), 2);
   endtask
 
-  // A double-bit error in the tag entry of a way whose fill is in flight
+  // TAG ARRAY
+  // DR-7: a double-bit error on the tag entry of a way whose fill is in flight
   task tag_double_busy();
-    line_addr_t line = env.line_in(4, 77, 0);
+    int unsigned set = 77;
+    line_addr_t line = env.line_in(4, set, 0);
+    lgn_tb_request writer;
+    lgn_tb_request other;
     lgn_tb_request request;
     int unsigned reads_before = env.mem[4].reads;
     env.mem[4].hold_reads = 1;
-    request = lgn_tb_request::make_write(lgn_env::addr_of(line, 12), 9, 0);
-    env.port[0].send(request);
+    writer = lgn_tb_request::make_write(lgn_env::addr_of(line, 12), 9, 0);
+    env.port[0].send(writer);
     while (env.mem[4].reads == reads_before) env.wait_cycles(1);
     env.wait_cycles(5);
 
-    // The set was empty after the sweep, so the fill went to way 0
-    env.flip(lgn_fault_pkg::ram_id(4, lgn_fault_pkg::RAM_TAG, 0), 77, 0);
-    env.flip(lgn_fault_pkg::ram_id(4, lgn_fault_pkg::RAM_TAG, 0), 77, 3);
-    env.wait_cycles(100);
+    flip_tag(4, set, 0, 0);
+    flip_tag(4, set, 0, 3);
+    env.wait_cycles(2);
+
+    // A miss to another line of the set reads the row while way 0 is still busy
+    other = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(4, set, 1)), 63, 0);
+    env.port[1].send(other);
+    while (env.mem[4].reads < reads_before + 2) env.wait_cycles(1);
+    settle();
+    env.regs.check_record(2, 4, "uncorrectable record", int'(ERR_TAG_UE), 1, way_info(set, 0), 0);
     env.mem[4].hold_reads = 0;
-    while (!request.done) env.wait_cycles(1);
-    read(1, line, 0, request);
+    expect_response(writer, RSP_ACK, "write whose tag entry failed while busy");
+    expect_response(other, RSP_DATA, "read beside it");
+    wait_slice_idle(4);
+    read_expect(2, line, 1'b1, "line whose busy tag entry was rebuilt");
+    expect_counter(4, CNT_OCC, 0, 2, "occupancy");
   endtask
 
-  // Double-bit errors on a valid and an invalid way, then a quota drain
+  // DR-8: double-bit errors on a valid way and on an invalid way, then a drain
   task tag_double_occupancy();
+    int unsigned set = 90;
     bit slverr;
-    logic [31:0] value;
     lgn_tb_request request;
-    for (int unsigned index = 0; index < 4; index++) install(0, env.line_in(5, 90, index), 1'b0, 3);
-    env.flip(lgn_fault_pkg::ram_id(5, lgn_fault_pkg::RAM_TAG, 0), 90, 1 * tag_code_width() + 2);
-    env.flip(lgn_fault_pkg::ram_id(5, lgn_fault_pkg::RAM_TAG, 0), 90, 1 * tag_code_width() + 5);
-    env.flip(lgn_fault_pkg::ram_id(5, lgn_fault_pkg::RAM_TAG, 0), 90, 9 * tag_code_width() + 2);
-    env.flip(lgn_fault_pkg::ram_id(5, lgn_fault_pkg::RAM_TAG, 0), 90, 9 * tag_code_width() + 5);
+    data_t value;
+    fill_set(0, 5, set, 4, 3, 1'b0);
+    flip_tag(5, set, 1, 2);
+    flip_tag(5, set, 1, 5);
+    flip_tag(5, set, 9, 2);
+    flip_tag(5, set, 9, 5);
     env.wait_cycles(2);
-    for (int unsigned index = 0; index < 4; index++) read(1, env.line_in(5, 90, index), 3, request);
-    for (int unsigned index = 0; index < 4; index++) read(1, env.line_in(5, 90, index), 3, request);
-    env.regs.read_counter(5, CNT_OCC, 0, value);
-    if (value != 0) fail($sformatf("partition 0 occupancy in slice 5 is %0d, expected 0", value));
-    env.regs.read_counter(5, CNT_OCC, 3, value);
-    if (value > 4)
-      fail($sformatf("partition 3 occupancy in slice 5 is %0d, at most 4 expected", value));
+
+    // The hit on way 0 reads the row and rewrites both entries invalid
+    read_expect(1, env.line_in(5, set, 0), 1'b1, "line of way 0", 3);
+    settle();
+    env.regs.check_record(2, 5, "uncorrectable record", int'(ERR_TAG_UE), 1, way_info(set, 1), 0);
+    expect_counter(5, CNT_OCC, 3, 3, "occupancy after the valid way was lost");
+    expect_counter(5, CNT_OCC, 0, 0, "occupancy of the stale owner");
+    read_expect(1, env.line_in(5, set, 1), 1'b0, "line of the lost way", 3);
+    for (int unsigned k = 0; k < 4; k++)
+      read_expect(1, env.line_in(5, set, k), 1'b1, "line after the refill", 3);
+    expect_counter(5, CNT_OCC, 3, 4, "occupancy after the refill");
+    expect_counter(5, CNT_OCC, 0, 0, "occupancy of the stale owner after the refill");
+    expect_counter(5, CNT_MISS, 3, 5, "misses");
+    expect_counter(5, CNT_HIT, 3, 5, "hits");
+
+    // A drain to quota 1 must end with the occupancy at the quota
+    env.regs.clear_record(2, 5);
     env.regs.set_quota(3, 1, slverr);
     env.regs.end_interval();
-    env.wait_cycles(20000);
-    env.regs.read_counter(5, CNT_OCC, 3, value);
-    if (value > 1) fail($sformatf("partition 3 occupancy %0d after a drain to quota 1", value));
+    begin
+      longint start = env.cycle;
+      do begin
+        read_counter(5, CNT_OCC, 3, value);
+        if (env.cycle - start > env.regs.maint_limit()) begin
+          fail($sformatf("drain of partition 3 left occupancy %0d over quota 1", value));
+          break;
+        end
+      end while (value > 1);
+    end
+    settle();
+    env.regs.check_record(2, 5, "record after the drain", -1, 0);
+    expect_counter(5, CNT_OCC, 0, 0, "occupancy of the stale owner after the drain");
+  endtask
+
+  // REPLACEMENT ARRAY
+  // A parity error makes the lookup take the safe victim, the lowest eligible valid way,
+  // where the normal choice would be way 5; the set then restarts with HG 0
+  task repl_parity();
+    int unsigned slice = 6;
+    int unsigned set = 40;
+    lgn_tb_request request;
+    line_addr_t evicted;
+
+    fill_set(0, slice, set, NUM_WAYS, 0, 1'b1);
+    // Hit every way but 5 in order, so that way 5 alone holds HG 15
+    for (int unsigned way = 0; way < NUM_WAYS; way++)
+      if (way != 5) read_expect(1, env.line_in(slice, set, way), 1'b1, "line of the full set");
+
+    flip_repl(slice, set, 9 * 10 + 9);
+    env.wait_cycles(2);
+    write(2, env.line_in(slice, set, 16), 0, request);
+    wait_slice_idle(slice);
+    evicted = env.mem[slice].last_aw_line;
+    if (env.mem[slice].writes_of(env.line_in(slice, set, 0)) != 1)
+      fail($sformatf(
+           "parity miss wrote back line %h, expected the line of way 0 (%h)",
+           evicted,
+           env.line_in(
+               slice, set, 0
+           )
+           ));
+    settle();
+    env.regs.check_record(1, slice, "correctable record", int'(ERR_REPL_PARITY), 1, way_info(set, 9
+                          ), 0);
+
+    // Rebuilt with HG 0 and aged once by that lookup: ways 1 to 15 tie, lowest way wins
+    write(2, env.line_in(slice, set, 17), 0, request);
+    wait_slice_idle(slice);
+    if (env.mem[slice].writes_of(env.line_in(slice, set, 1)) != 1)
+      fail($sformatf(
+           "miss after the rebuild wrote back line %h, expected the line of way 1",
+           env.mem[slice].last_aw_line
+           ));
+    read_expect(3, env.line_in(slice, set, 5), 1'b1, "line of way 5 after the rebuild");
+    settle();
+    env.regs.check_record(1, slice, "correctable record after the rebuild", int'(ERR_REPL_PARITY),
+                          1);
+  endtask
+
+  // RANDOM
+  // Single-bit flips in every array under random traffic with poisoned beats from the
+  // requesters and from RUSER; no row is flipped twice, so every flip stays correctable
+  task rand_poison_flips();
+    lgn_traffic_cfg cfg = new();
+    bit flipped[string];
+    int unsigned flips = 0;
+    bit traffic_done = 0;
+    cfg.requests_per_port = 60;
+    cfg.conflict_sets = 4;
+    cfg.conflict_tags = 24;
+    cfg.parts = '{0, 1, 2, 3};
+    cfg.poison_percent = 10;
+    foreach (env.mem[slice]) env.mem[slice].rpoison_percent = 2;
+    fork
+      begin
+        env.random_traffic(cfg);
+        traffic_done = 1;
+      end
+      while (!traffic_done) begin
+        int unsigned slice = lgn_random::range(0, NUM_SLICES - 1);
+        int unsigned kind = lgn_random::range(0, 3);
+        int unsigned bank = 0;
+        int unsigned row;
+        int unsigned bit_index;
+        string key;
+        env.wait_cycles(lgn_random::range(20, 60));
+        case (kind)
+          0: begin
+            row = cfg.conflict_set_base + lgn_random::range(0, cfg.conflict_sets - 1);
+            bit_index = lgn_random::range(0, NUM_WAYS * tag_entry_width() - 1);
+          end
+          1: begin
+            row = cfg.conflict_set_base + lgn_random::range(0, cfg.conflict_sets - 1);
+            bit_index = lgn_random::range(0, 227);
+          end
+          2: begin
+            int unsigned set = cfg.conflict_set_base + lgn_random::range(0, cfg.conflict_sets - 1);
+            bank = 2 * lgn_random::range(0, 1) + set % 2;
+            row = (set / 2) * NUM_WAYS + lgn_random::range(0, NUM_WAYS - 1);
+            bit_index = lgn_random::range(0, 4 * 72 - 1);
+          end
+          default: begin
+            bank = lgn_random::range(0, 3);
+            row = lgn_random::range(0, 63);
+            bit_index = lgn_random::range(0, 326);
+          end
+        endcase
+        key = $sformatf("%0d.%0d.%0d.%0d", slice, kind, bank, row);
+        if (flipped.exists(key)) continue;
+        flipped[key] = 1'b1;
+        env.flip(lgn_fault_pkg::ram_id(slice, lgn_fault_pkg::ram_kind_e'(kind), bank), row,
+                 bit_index);
+        flips++;
+      end
+    join
+    foreach (env.mem[slice]) env.mem[slice].rpoison_percent = 0;
+    lgn_report::info($sformatf("%0d bit flips", flips));
+  endtask
+
+  // MEMORY ERRORS
+  // RRESP errors on a fill for an allocation (read and partial write) and on a read
+  // without allocation (partition 7 at quota 0)
+  task axi_rresp_fill();
+    int unsigned slice = 3;
+    line_addr_t line = env.line_in(slice, 70, 0);
+    lgn_tb_request request;
+    bit slverr;
+
+    env.mem[slice].error_next_reads = 1;
+    request = lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0);
+    env.port[0].send(request);
+    expect_response(request, RSP_ERROR, "read whose fill failed");
+    settle();
+    env.regs.check_record(2, slice, "record after a failed read fill", int'(ERR_AXI_RRESP), 1,
+                          longint'(lgn_env::addr_of(line)), 0);
+    expect_counter(slice, CNT_OCC, 0, 0, "occupancy after a failed fill");
+    read_expect(1, line, 1'b0, "line whose fill failed");
+    expect_counter(slice, CNT_OCC, 0, 1, "occupancy after the second fill");
+
+    env.regs.clear_record(2, slice);
+    line = env.line_in(slice, 71, 0);
+    env.mem[slice].error_next_reads = 1;
+    request = lgn_tb_request::make_write(lgn_env::addr_of(line, 4), 20, 0);
+    env.port[0].send(request);
+    expect_response(request, RSP_ERROR, "partial write whose fill failed");
+    settle();
+    env.regs.check_record(2, slice, "record after a failed write fill", int'(ERR_AXI_RRESP), 1,
+                          longint'(lgn_env::addr_of(line)), 0);
+    read_expect(1, line, 1'b0, "line of the failed partial write");
+
+    env.regs.clear_record(2, slice);
+    env.regs.set_quota(7, 0, slverr);
+    env.regs.end_interval();
+    line = env.line_in(slice, 72, 0);
+    env.mem[slice].error_next_reads = 1;
+    request = lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 7);
+    env.port[0].send(request);
+    expect_response(request, RSP_ERROR, "read without allocation whose fill failed");
+    settle();
+    env.regs.check_record(2, slice, "record after a failed read without allocation",
+                          int'(ERR_AXI_RRESP), 1, longint'(lgn_env::addr_of(line)), 0);
+    expect_counter(slice, CNT_OCC, 7, 0, "occupancy of partition 7");
+  endtask
+
+  // BRESP errors on a write without allocation and on a victim write-back
+  task axi_bresp();
+    int unsigned slice = 4;
+    int unsigned set = 73;
+    line_addr_t line = env.line_in(slice, 74, 0);
+    lgn_tb_request request;
+
+    env.mem[slice].error_next_writes = 1;
+    request = lgn_tb_request::make_stash(lgn_env::addr_of(line), 63, 0);
+    env.port[0].send(request);
+    expect_response(request, RSP_ERROR, "STASH without allocation whose write failed");
+    settle();
+    env.regs.check_record(2, slice, "record after a failed write", int'(ERR_AXI_BRESP), 1,
+                          longint'(lgn_env::addr_of(line)), 0);
+
+    // Sixteen dirty lines inserted in order: way 0 holds the largest HG and is the victim
+    fill_set(0, slice, set, NUM_WAYS, 0, 1'b1);
+    env.regs.clear_record(2, slice);
+    env.mem[slice].error_next_writes = 1;
+    read(1, env.line_in(slice, set, 16), 0, request);
+    wait_slice_idle(slice);
+    settle();
+    env.regs.check_record(2, slice, "record after a failed write-back", int'(ERR_AXI_BRESP), 1,
+                          longint'(lgn_env::addr_of(env.line_in(slice, set, 0))), 0);
+    read_expect(2, env.line_in(slice, set, 0), 1'b0, "line whose write-back failed");
+  endtask
+
+  // Two stray R beats with an idle ID are two events
+  task axi_stray_r();
+    int unsigned slice = 5;
+    int unsigned id = env.mem[slice].quiet_id();
+    longint start = env.cycle;
+    lgn_tb_request request;
+    env.mem[slice].stray_read(id, 2);
+    while (env.mem[slice].stray_r_beats < 2) begin
+      env.wait_cycles(1);
+      if (env.cycle - start > 1000) begin
+        fail("stray R beats not taken within 1000 cycles");
+        break;
+      end
+    end
+    settle();
+    env.regs.check_record(2, slice, "record after two stray R beats", int'(ERR_AXI_STRAY_R), 2,
+                          longint'(id), 1);
+    read_expect(0, env.line_in(slice, 10, 0), 1'b0, "read after the stray beats");
+  endtask
+
+  task axi_stray_b();
+    int unsigned slice = 6;
+    int unsigned id = env.mem[slice].quiet_id();
+    longint start = env.cycle;
+    env.mem[slice].stray_write_response(id);
+    while (env.mem[slice].stray_b_taken < 1) begin
+      env.wait_cycles(1);
+      if (env.cycle - start > 1000) begin
+        fail("stray B not taken within 1000 cycles");
+        break;
+      end
+    end
+    settle();
+    env.regs.check_record(2, slice, "record after a stray B", int'(ERR_AXI_STRAY_B), 1,
+                          longint'(id), 0);
+  endtask
+
+  // A third R beat after a complete fill
+  task axi_extra_r();
+    int unsigned slice = 2;
+    line_addr_t line = env.line_in(slice, 11, 0);
+    lgn_tb_request request;
+    env.mem[slice].extra_beat_percent = 100;
+    read(0, line, 0, request);
+    env.mem[slice].extra_beat_percent = 0;
+    while (env.mem[slice].stray_r_beats < 1) env.wait_cycles(1);
+    settle();
+    env.regs.check_record(2, slice, "record after a beat past the burst", int'(ERR_AXI_STRAY_R), 1,
+                          longint'(env.mem[slice].last_ar_id), 0);
+    read_expect(1, line, 1'b1, "line after the extra beat");
+  endtask
+
+  // DR-10: an R beat with the ID of an AR that has not yet had its handshake
+  task axi_early_r();
+    int unsigned slice = 6;
+    line_addr_t line = env.line_in(slice, 12, 0);
+    lgn_tb_request request;
+    int unsigned id;
+    env.mem[slice].ar_ready_percent = 0;
+    request = lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0);
+    env.port[0].send(request);
+    while (!env.mem[slice].vif.ar_valid) env.wait_cycles(1);
+    id = env.mem[slice].vif.ar.id;
+    if (!env.mem[slice].early_read()) fail("could not place an R beat before the AR handshake");
+    env.mem[slice].ar_ready_percent = 100;
+    expect_response(request, RSP_DATA, "read whose ID had an early R beat");
+    settle();
+    env.regs.check_record(2, slice, "record after an early R beat", int'(ERR_AXI_STRAY_R), 1,
+                          longint'(id), 0);
+  endtask
+
+  // DR-10: a B for a write-back before its W beats; a read of the evicted line right after
+  // must still see the dirty data
+  task axi_early_b();
+    int unsigned slice = 7;
+    int unsigned set = 13;
+    line_addr_t victim = env.line_in(slice, set, 0);
+    lgn_tb_request request;
+    lgn_tb_request reader;
+    int id;
+    fill_set(0, slice, set, NUM_WAYS, 0, 1'b1);
+    env.mem[slice].w_ready_percent = 0;
+    request = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, 16)), 63, 0);
+    env.port[0].send(request);
+    while (env.mem[slice].write_queue.size() == 0) env.wait_cycles(1);
+    id = int'(env.mem[slice].write_queue[0].id);
+    if (!env.mem[slice].early_write_response()) fail("could not place a B before the W beats");
+    env.mem[slice].w_ready_percent = 100;
+    while (env.mem[slice].stray_b_taken < 1) env.wait_cycles(1);
+    reader = lgn_tb_request::make_read(lgn_env::addr_of(victim), 63, 0);
+    env.port[1].send(reader);
+    expect_response(reader, RSP_DATA, "read of the line under write-back");
+    expect_response(request, RSP_DATA, "read that evicted it");
+    settle();
+    env.regs.check_record(2, slice, "record after an early B", int'(ERR_AXI_STRAY_B), 1,
+                          longint'(id), 0);
+  endtask
+
+  // REQUEST ERRORS
+  // kind 0 opcode, 1 crossing, 2 partition; the second request of each kind also breaks
+  // every later rule, which must not change the logged code
+  task req_illegal(int unsigned kind);
+    lgn_err_code_e codes[3] = '{ERR_REQ_OPCODE, ERR_REQ_CROSS, ERR_REQ_PART};
+    data_t irq_bits = 32'h1;
+    env.regs.irq_enable(irq_bits);
+    for (int unsigned round = 0; round < 2; round++) begin
+      int unsigned slice = 3 + round;
+      line_addr_t line = env.line_in(slice, 20 + round, 0);
+      lgn_tb_request request;
+      request = lgn_tb_request::make_write(lgn_env::addr_of(line, 20), 40, 1);
+      case (kind)
+        0: request.opcode = 4'(3 + 9 * round);
+        1: request.addr[5:0] = 6'd30;
+        default: request.part = 16 + 200 * round;
+      endcase
+      if (round == 1) begin
+        if (kind < 1) request.addr[5:0] = 6'd30;
+        if (kind < 2) request.part = 99;
+        request.force_credited = 1;
+      end
+      env.port[round].send(request);
+      expect_response(request, RSP_ERROR, "illegal request");
+      settle();
+      env.regs.check_record(0, 0, $sformatf("request record, round %0d", round), int'(codes[kind]),
+                            1, longint'(request.addr), 0, int'(slice));
+      expect_irq_status(irq_bits, 32'hF, "interrupt status");
+      expect_irq_error_line(1'b1, "error interrupt after an illegal request");
+      env.regs.clear_record(0, 0);
+      env.regs.irq_clear(irq_bits);
+      expect_irq_error_line(1'b0, "error interrupt after the clear");
+      read_expect(round, line, 1'b0, "legal read after the illegal request", 1);
+    end
+    env.regs.check_record(0, 0, "request record after legal traffic", -1, 0);
+  endtask
+
+  // Keep the read trackers of slice 2 busy behind held fills until some port is retried
+  task fill_slice_two(ref lgn_tb_request flood[$]);
+    int unsigned retried = 0;
+    longint start = env.cycle;
+    env.mem[2].hold_reads = 1;
+    for (int unsigned index = 0; index < 84; index++) begin
+      lgn_tb_request request = lgn_tb_request::make_read(
+          lgn_env::addr_of(env.line_in(2, 200 + index / 4, index % 4)), 63, 0
+      );
+      env.port[index%7].send(request);
+      flood.push_back(request);
+    end
+    while (retried == 0) begin
+      env.wait_cycles(1);
+      retried = 0;
+      for (int unsigned port = 0; port < 7; port++) retried += env.port[port].retried;
+      if (env.cycle - start > 4000) begin
+        fail("84 held reads to slice 2 drew no RETRY");
+        return;
+      end
+    end
+  endtask
+
+  // A credited request without a reservation is refused and cancels one owed credit
+  task req_credit();
+    lgn_tb_request flood[$];
+    lgn_tb_request request;
+    line_addr_t line = env.line_in(2, 400, 0);
+    env.port[7].ignore_grants = 1;
+    fill_slice_two(flood);
+    request = lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0);
+    request.check = 0;
+    env.port[7].send(request);
+    while (env.port[7].retried == 0) env.wait_cycles(1);
+    env.regs.clear_record(0, 0);
+
+    request = lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0);
+    request.force_credited = 1;
+    env.port[7].send(request);
+    expect_response(request, RSP_ERROR, "credited request without a reservation");
+    settle();
+    env.regs.check_record(0, 0, "request record", int'(ERR_REQ_CREDIT), 1, longint'(request.addr),
+                          0, 2);
+    env.mem[2].hold_reads = 0;
+    foreach (flood[index]) expect_response(flood[index], RSP_DATA, "held read");
+    if (env.port[7].grants != 0)
+      fail($sformatf("port 7 got %0d grants for a credit it cancelled", env.port[7].grants));
+  endtask
+
+  // The owed count of one port, slice and class stops at 256
+  task req_owed_saturation();
+    lgn_tb_request flood[$];
+    lgn_tb_request sent [$];
+    lgn_tb_request last;
+    env.port[7].ignore_grants   = 1;
+    env.port[7].hold_while_owed = 0;
+    fill_slice_two(flood);
+    env.regs.clear_record(0, 0);
+    for (int unsigned index = 0; index < 260; index++) begin
+      last = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(2, 300 + index / 4, index % 4)),
+                                       63, 0);
+      last.check = 0;
+      env.port[7].send(last);
+      sent.push_back(last);
+    end
+    foreach (sent[index]) wait_done(sent[index]);
+    settle();
+    if (env.port[7].retried != 260)
+      fail($sformatf("port 7 was retried %0d times, expected 260", env.port[7].retried));
+    env.regs.check_record(0, 0, "request record", int'(ERR_REQ_OWED_SAT), 4, 7, 1, 2);
+
+    // Reset clears every credit and reservation, and the records
+    env.reset_dut(4);
+    env.wait_ready();
+    env.regs.check_record(0, 0, "request record after reset", -1, 0);
+    read_expect(0, env.line_in(2, 200, 0), 1'b0, "read after the reset");
+  endtask
+
+  // A reservation unused for 4096 cycles returns to the pool and is logged once
+  task req_rsv_timeout();
+    lgn_tb_request flood[$];
+    lgn_tb_request request;
+    longint granted;
+    env.port[7].ignore_grants = 1;
+    fill_slice_two(flood);
+    request = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(2, 400, 0)), 63, 0);
+    request.check = 0;
+    env.port[7].send(request);
+    while (env.port[7].retried == 0) env.wait_cycles(1);
+    env.regs.clear_record(0, 0);
+    env.mem[2].hold_reads = 0;
+    while (env.port[7].grants == 0) env.wait_cycles(1);
+    granted = env.cycle;
+    foreach (flood[index]) expect_response(flood[index], RSP_DATA, "held read");
+    while (env.cycle < granted + RSV_TIMEOUT - 100) env.wait_cycles(1);
+    env.regs.check_record(0, 0, "request record before the time-out", -1, 0);
+    while (env.cycle < granted + RSV_TIMEOUT + 40) env.wait_cycles(1);
+    env.regs.check_record(0, 0, "request record after the time-out", int'(ERR_REQ_RSV_TIMEOUT), 1,
+                          7, 0, 2);
+    read_expect(0, env.line_in(2, 401, 0), 1'b0, "read after the time-out");
+  endtask
+
+  // RECORDS
+  // Eight ports send an illegal request each to their own slice in one cycle; slice 0's is
+  // captured. Then a stray B reaches every slice in one cycle.
+  task record_all_slices();
+    lgn_tb_request requests[NUM_SLICES];
+    int unsigned ids[NUM_SLICES];
+    env.regs.irq_enable(32'h7);
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      requests[slice] =
+          lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, 33, 0), 8), 7, 0);
+      requests[slice].opcode = 4'(4 + slice);
+    end
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) env.port[slice].send(requests[slice]);
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++)
+      expect_response(requests[slice], RSP_ERROR, "illegal request");
+    foreach (requests[slice])
+      if (requests[slice].accept_cycle != requests[0].accept_cycle)
+        fail("the eight illegal requests were not accepted in one cycle");
+    settle();
+    env.regs.check_record(0, 0, "request record", int'(ERR_REQ_OPCODE), 8,
+                          longint'(requests[0].addr), 1, 0);
+    expect_irq_status(32'h1, 32'hF, "interrupt status after the request errors");
+    expect_irq_error_line(1'b1, "error interrupt");
+
+    foreach (env.mem[slice]) ids[slice] = env.mem[slice].quiet_id();
+    foreach (env.mem[slice]) env.mem[slice].stray_write_response(ids[slice]);
+    foreach (env.mem[slice]) while (env.mem[slice].stray_b_taken == 0) env.wait_cycles(1);
+    settle();
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      env.regs.check_record(2, slice, $sformatf("uncorrectable record of slice %0d", slice),
+                            int'(ERR_AXI_STRAY_B), 1, longint'(ids[slice]), 0);
+      env.regs.check_record(1, slice, $sformatf("correctable record of slice %0d", slice), -1, 0);
+    end
+    expect_irq_status(32'h5, 32'hF, "interrupt status after the stray B");
+    env.regs.clear_all_records();
+    env.regs.irq_clear(32'hF);
+    expect_irq_status(32'h0, 32'hF, "interrupt status after the clear");
+    expect_irq_error_line(1'b0, "error interrupt after the clear");
   endtask
 endclass

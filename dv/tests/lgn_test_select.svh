@@ -6,6 +6,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_hazard hazard;
   lgn_test_ecc ecc;
   lgn_test_config config_test;
+  lgn_test_maint maint;
   lgn_test_credit credit;
   lgn_test test = null;
   case (name)
@@ -35,13 +36,23 @@ function automatic lgn_test lgn_select_test(string name);
       test   = hazard;
     end
     "ecc_single_bit_race", "ecc_double_bit_partial_write", "ecc_poison_flip",
-        "ecc_tag_double_busy", "ecc_tag_double_occupancy": begin
-      ecc  = new(name, name.substr(4, name.len() - 1));
+        "ecc_tag_double_busy", "ecc_tag_double_occupancy", "ecc_repl_parity", "rand_poison_flips",
+        "axi_rresp_fill", "axi_bresp", "axi_stray_r", "axi_stray_b", "axi_extra_r", "axi_early_r",
+        "axi_early_b", "req_opcode", "req_cross", "req_part", "req_credit", "req_owed_saturation",
+        "req_rsv_timeout", "record_all_slices": begin
+      ecc  = new(name, name);
       test = ecc;
     end
-    "waymask_dirty", "quota_occupancy", "stash_enable": begin
+    "reg_refused": begin
       config_test = new(name, name);
       test = config_test;
+    end
+    "waymask_dirty", "quota_occupancy", "stash_enable", "maint_rand_flush",
+        "maint_flush_under_misses", "maint_invalidate_under_misses", "maint_scope_commands",
+        "maint_reset_mid_walk", "maint_first_cycle", "scrub_single_bit", "scrub_double_bit",
+        "counters_partition": begin
+      maint = new(name, name);
+      test  = maint;
     end
     "credit_other_class", "credit_grant_timeout", "credit_grant_before_retry": begin
       credit = new(name, name.substr(7, name.len() - 1));

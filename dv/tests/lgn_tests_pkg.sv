@@ -10,6 +10,7 @@ package lgn_tests_pkg;
   `include "lgn_test_ecc.svh"
   `include "lgn_test_config.svh"
   `include "lgn_test_credit.svh"
+  `include "lgn_test_maint.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
