@@ -741,7 +741,9 @@ class lgn_test_ecc extends lgn_test_checked;
   endtask
 
   // Keep the read trackers of slice 2 busy behind held fills until some port is retried
-  task fill_slice_two(ref lgn_tb_request flood[$]);
+  lgn_tb_request flood[$];
+
+  task fill_slice_two();
     int unsigned retried = 0;
     longint start = env.cycle;
     env.mem[2].hold_reads = 1;
@@ -765,11 +767,10 @@ class lgn_test_ecc extends lgn_test_checked;
 
   // A credited request without a reservation is refused and cancels one owed credit
   task req_credit();
-    lgn_tb_request flood[$];
     lgn_tb_request request;
     line_addr_t line = env.line_in(2, 400, 0);
     env.port[7].ignore_grants = 1;
-    fill_slice_two(flood);
+    fill_slice_two();
     request = lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0);
     request.check = 0;
     env.port[7].send(request);
@@ -791,12 +792,11 @@ class lgn_test_ecc extends lgn_test_checked;
 
   // The owed count of one port, slice and class stops at 256
   task req_owed_saturation();
-    lgn_tb_request flood[$];
     lgn_tb_request sent [$];
     lgn_tb_request last;
     env.port[7].ignore_grants   = 1;
     env.port[7].hold_while_owed = 0;
-    fill_slice_two(flood);
+    fill_slice_two();
     env.regs.clear_record(0, 0);
     for (int unsigned index = 0; index < 260; index++) begin
       last = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(2, 300 + index / 4, index % 4)),
@@ -820,11 +820,10 @@ class lgn_test_ecc extends lgn_test_checked;
 
   // A reservation unused for 4096 cycles returns to the pool and is logged once
   task req_rsv_timeout();
-    lgn_tb_request flood[$];
     lgn_tb_request request;
     longint granted;
     env.port[7].ignore_grants = 1;
-    fill_slice_two(flood);
+    fill_slice_two();
     request = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(2, 400, 0)), 63, 0);
     request.check = 0;
     env.port[7].send(request);
