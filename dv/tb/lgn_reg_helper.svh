@@ -100,11 +100,12 @@ class lgn_reg_helper;
     return data_t'(op) | (data_t'(scope) << 4) | (data_t'(part[3:0]) << 8);
   endfunction
 
-  // Cycles a command may take: a walk of every way of every slice at one way per step
-  // and two cycles a step, plus a write-back and a fill for each of the 64 trackers
+  // Cycles a command may take. The specification gives no bound, so the bench allows two
+  // cycles per way step and four more for the two W beats of a possible write-back of
+  // every way, plus a write-back and a fill for each of the 64 trackers.
   function longint maint_limit();
     longint latency = (lgn_report::latency_bound < 200) ? 200 : lgn_report::latency_bound;
-    return longint'(model.sets) * lgn_pkg::NUM_WAYS * 2 + 64 * (2 * latency + 128);
+    return longint'(model.sets) * lgn_pkg::NUM_WAYS * 6 + 64 * (2 * latency + 128);
   endfunction
 
   task start_maintenance(lgn_pkg::lgn_mt_op_e op, lgn_pkg::lgn_mt_scope_e scope, int unsigned part,
