@@ -1,5 +1,6 @@
 class lgn_env;
   typedef logic [lgn_pkg::LINE_ADDR_W-1:0] line_addr_t;
+  typedef int unsigned counter_table_t[lgn_pkg::NUM_SLICES][lgn_pkg::NUM_PARTS];
 
   virtual lgn_clock_if clock_vif;
   virtual lgn_apb_if apb_vif;
@@ -21,8 +22,16 @@ class lgn_env;
   longint reset_release_cycle = -1;
 
   // END-OF-TEST OPTIONS
-  bit flush_at_end;  // clean everything and compare memory with the model
+  bit flush_at_end;  // clean and invalidate everything, compare memory and counters
+  bit flush_on_request;  // the same when +FLUSH_CHECK is given
   longint drain_limit = 200_000;
+
+  // MEMORY OBSERVATIONS SINCE RESET
+  bit count_reads_by_line;  // keep reads_by_line, for tests that tell hits by fills
+  int unsigned reads_by_line[line_addr_t];
+  bit written_back[line_addr_t];  // lines that had an AW, so a read of them may be served
+                                  // from the write-back buffer and go uncounted
+  int unsigned reads_at_reset[lgn_pkg::NUM_SLICES];
 
   // Interrupt and port observations
   int unsigned irq_error_cycles;
@@ -79,6 +88,7 @@ class lgn_env;
       foreach (port[index]) port[index].sample();
       foreach (mem[slice]) mem[slice].sample();
       apb.sample();
+      observe_memory();
       if (stall_seen()) lgn_report::stall_cycles++;
       if (cycle % 64 == 0) update_latency_bound();
       check_reset_release();
@@ -92,6 +102,18 @@ class lgn_env;
       end
     end
   endtask
+
+  function void observe_memory();
+    foreach (mem[slice]) begin
+      if (mem[slice].vif.ar_valid && mem[slice].vif.ar_ready && count_reads_by_line) begin
+        line_addr_t line = mem[slice].vif.ar.addr[lgn_pkg::ADDR_W-1:lgn_pkg::OFFSET_W];
+        if (!reads_by_line.exists(line)) reads_by_line[line] = 0;
+        reads_by_line[line]++;
+      end
+      if (mem[slice].vif.aw_valid && mem[slice].vif.aw_ready)
+        written_back[mem[slice].vif.aw.addr[lgn_pkg::ADDR_W-1:lgn_pkg::OFFSET_W]] = 1'b1;
+    end
+  endfunction
 
   function bit stall_seen();
     foreach (port[index]) if (port[index].stalled) return 1'b1;
@@ -137,6 +159,9 @@ class lgn_env;
     apb.reset();
     model.reset();
     regs.reset();
+    reads_by_line.delete();
+    written_back.delete();
+    foreach (mem[slice]) reads_at_reset[slice] = mem[slice].reads;
     resets++;
     while (in_reset) @(posedge clock_vif.clk_i);
   endtask
@@ -214,16 +239,123 @@ class lgn_env;
   task finish();
     drain();
     if (model.exact) model.check_exact_residue();
-    if (flush_at_end) check_flush();
+    if (flush_at_end || (flush_on_request && $test$plusargs("FLUSH_CHECK"))) check_full_flush();
   endtask
 
-  task check_flush();
+  // Clean every line, compare memory with the model, invalidate every line, then check
+  // the counters of every slice and partition
+  task check_full_flush();
     bit exact = model.exact;
+    counter_table_t occupancy;
+    int unsigned mismatches;
+    bit done;
     model.exact = 0;
-    regs.flush_all(1'b0);
-    // Memory must match as soon as the flush reports done, before any further waiting
-    void'(model.compare_memory());
+    read_counters(2, occupancy);
+
+    maintain(lgn_pkg::MT_OP_CLEAN, done);
+    if (!done) return;
+    mismatches = model.compare_memory();  // at once, since memory must match when done is read
+    lgn_report::info($sformatf(
+                     "clean of every line done, %0d lines compared, %0d mismatches",
+                     model.expected.size(),
+                     mismatches
+                     ));
+    check_occupancy("after the clean", 1'b0, occupancy);
+
+    maintain(lgn_pkg::MT_OP_INVAL, done);
+    if (!done) return;
+    mismatches = model.compare_memory();
+    lgn_report::info($sformatf("invalidate of every line done, %0d mismatches", mismatches));
+    check_occupancy("after the invalidate", 1'b1, occupancy);
+    check_lookup_counters();
     model.exact = exact;
+  endtask
+
+  // One maintenance command over every line, waiting for MAINT_STATUS.DONE
+  task maintain(lgn_pkg::lgn_mt_op_e op, output bit done);
+    bit slverr;
+    longint limit = 64 * longint'(sets) + 20_000;  // a walk of every way plus write-backs
+    longint start = cycle;
+    int unsigned failures = lgn_report::failures;
+    regs.maintenance(op, lgn_pkg::MT_SCOPE_ALL, 0, '0, limit, slverr);
+    if (slverr) lgn_report::fail($sformatf("maintenance op %0d over every line refused", op));
+    else if (lgn_report::failures == failures)
+      lgn_report::info($sformatf(
+                       "maintenance op %0d over every line took %0d cycles", op, cycle - start));
+    done = !slverr && lgn_report::failures == failures;
+  endtask
+
+  // kind: 0 hits, 1 misses, 2 occupancy
+  task read_counters(int unsigned kind, output counter_table_t value);
+    logic [lgn_pkg::APB_DATA_W-1:0] data;
+    for (int unsigned slice = 0; slice < lgn_pkg::NUM_SLICES; slice++) begin
+      for (int unsigned part = 0; part < lgn_pkg::NUM_PARTS; part++) begin
+        regs.read_counter(slice, lgn_pkg::lgn_cnt_kind_e'(kind), part, data);
+        value[slice][part] = data;
+      end
+    end
+  endtask
+
+  task check_occupancy(string when, bit empty, counter_table_t earlier);
+    counter_table_t now;
+    read_counters(2, now);
+    foreach (now[slice, part]) begin
+      int unsigned wanted = empty ? 0 : earlier[slice][part];
+      if (now[slice][part] != wanted)
+        lgn_report::fail($sformatf(
+                         "slice %0d partition %0d occupancy %0d %s, expected %0d",
+                         slice,
+                         part,
+                         now[slice][part],
+                         when,
+                         wanted
+                         ));
+    end
+  endtask
+
+  // Every legal request answered since reset made one final lookup, counted as a hit or
+  // a miss, except a read served from the write-back buffer, which only a line that had
+  // an AW can be. Every fill is one miss.
+  task check_lookup_counters();
+    counter_table_t hits;
+    counter_table_t misses;
+    counter_table_t most = '{default: 0};
+    counter_table_t least = '{default: 0};
+    int unsigned checked = 0;
+    read_counters(0, hits);
+    read_counters(1, misses);
+    foreach (port[index]) begin
+      foreach (port[index].lookups[position]) begin
+        lgn_requester::lookup_t entry = port[index].lookups[position];
+        int unsigned slice = lgn_pkg::slice_of_line(entry.line);
+        most[slice][entry.part]++;
+        if (!entry.read || !written_back.exists(entry.line)) least[slice][entry.part]++;
+      end
+    end
+    for (int unsigned slice = 0; slice < lgn_pkg::NUM_SLICES; slice++) begin
+      int unsigned slice_misses = 0;
+      int unsigned fills = mem[slice].reads - reads_at_reset[slice];
+      for (int unsigned part = 0; part < lgn_pkg::NUM_PARTS; part++) begin
+        longint counted = longint'(hits[slice][part]) + misses[slice][part];
+        slice_misses += misses[slice][part];
+        checked += most[slice][part];
+        if (counted > most[slice][part] || counted < least[slice][part])
+          lgn_report::fail($sformatf(
+                           "slice %0d partition %0d: %0d hits and %0d misses, expected %0d to %0d lookups",
+                           slice,
+                           part,
+                           hits[slice][part],
+                           misses[slice][part],
+                           least[slice][part],
+                           most[slice][part]
+                           ));
+      end
+      if (slice_misses < fills)
+        lgn_report::fail(
+            $sformatf("slice %0d: %0d misses counted for %0d fills", slice, slice_misses, fills));
+    end
+    lgn_report::info($sformatf(
+                     "hit and miss counters checked against %0d answered requests", checked));
   endtask
 
   function void flip(int unsigned ram_id, int unsigned row, int unsigned bit_index);
@@ -258,6 +390,7 @@ class lgn_env;
 
   // RANDOM TRAFFIC
   lgn_tb_request writes_in_flight[line_addr_t][$];
+  lgn_tb_request traffic_sent[$];
 
   function bit write_allowed(line_addr_t line, int unsigned port_index, int unsigned cls);
     if (!writes_in_flight.exists(line)) return 1'b1;
@@ -346,6 +479,7 @@ class lgn_env;
       @(posedge clock_vif.clk_i);
       request = random_request(cfg, port_index);
       port[port_index].send(request);
+      traffic_sent.push_back(request);
       @(posedge clock_vif.clk_i);
     end
   endtask

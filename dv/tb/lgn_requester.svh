@@ -9,7 +9,6 @@ class lgn_requester;
   int unsigned max_outstanding = 32;
   bit hold_while_owed = 1'b1;
   bit ignore_grants;  // a faulty port: drops retried requests and never uses its grants
-  longint response_bound_floor = 2000;
 
   // COUNTERS
   int unsigned sent;
@@ -19,13 +18,25 @@ class lgn_requester;
   int unsigned data_beats;
   int unsigned grants;
   int unsigned early_grants;  // grants that came before the RETRY they answer
+  longint last_grant_cycle = -1;
   int unsigned completed;
+  int unsigned beats_by_slice[lgn_pkg::NUM_SLICES];  // DATA beats taken, by the request's slice
+  int unsigned watchdog_fails;
+
+  // Legal requests answered since reset that had a final lookup, for the counter check
+  typedef struct {
+    logic [lgn_pkg::LINE_ADDR_W-1:0] line;
+    int unsigned part;
+    bit read;
+  } lookup_t;
+  lookup_t lookups[$];
 
   // STATE
   lgn_tb_request pending[$];
   lgn_tb_request parked[lgn_pkg::NUM_SLICES][2][$];
   int unsigned credits[lgn_pkg::NUM_SLICES][2];
   lgn_tb_request outstanding[int unsigned];
+  longint rid_freed[256];  // a rid rests a while, so a duplicate response is not taken as new
   lgn_tb_request current;  // request on the request channel
   int unsigned current_beat;
   bit current_credited;
@@ -77,6 +88,7 @@ class lgn_requester;
 
   // Drop everything; the design forgets it too
   function void reset();
+    lookups.delete();
     foreach (outstanding[rid]) begin
       outstanding[rid].dropped = 1'b1;
       outstanding[rid].done = 1'b1;
@@ -102,10 +114,20 @@ class lgn_requester;
   endfunction
 
   // SELECTION
+  function void release_rid(int unsigned rid);
+    outstanding.delete(rid);
+    rid_freed[rid] = cycle;
+  endfunction
+
+  function bit rid_resting(int unsigned candidate);
+    return outstanding.exists(candidate) ||
+        (rid_freed[candidate] != 0 && cycle - rid_freed[candidate] < 64);
+  endfunction
+
   function bit rid_free(output int unsigned rid);
     for (int unsigned attempt = 0; attempt < 256; attempt++) begin
       int unsigned candidate = lgn_random::range(0, 255);
-      if (!outstanding.exists(candidate)) begin
+      if (!rid_resting(candidate)) begin
         rid = candidate;
         return 1'b1;
       end
@@ -154,6 +176,8 @@ class lgn_requester;
   function void start(lgn_tb_request request, int unsigned rid, bit credited);
     request.rid = rid;
     request.credited = credited;
+    request.offer_cycle = cycle;
+    request.accept_cycle = -1;
     current = request;
     current_beat = request.has_data() ? request.first_beat() : 0;
     if (request.send_cycle < 0) begin
@@ -218,12 +242,16 @@ class lgn_requester;
         if (!ignore_grants) credits[bit_index/2][bit_index%2]++;
         if (parked[bit_index/2][bit_index%2].size() == 0) early_grants++;
         grants++;
+        last_grant_cycle = cycle;
       end
     end
 
     // Request beat
     if (vif.req_valid && vif.req_ready) begin
-      if (current_beat == current.first_beat() || !current.has_data()) current.accept_cycle = cycle;
+      if (current.accept_cycle < 0) begin
+        current.accept_cycle = cycle;
+        current.stalls_at_accept = lgn_report::stall_cycles;
+      end
       if (vif.req.last) begin
         current = null;
       end else begin
@@ -234,46 +262,58 @@ class lgn_requester;
     if (vif.rsp_valid && vif.rsp_ready) take_response(vif.rsp);
     if (vif.rsp_valid && !vif.rsp_ready) stalled = 1'b1;
 
-    if (cycle % 256 == 0) check_bound();
+    if (cycle % 32 == 0) check_bound();
   endfunction
 
-  // The specification's bound, 64 (2L + 128) + S, from the first offer of the request
-  function longint bound_for(lgn_tb_request request);
-    longint bound = 64 * (2 * lgn_report::latency_bound + 128) +
-        (lgn_report::stall_cycles - request.stalls_at_send);
-    return (bound < response_bound_floor) ? response_bound_floor : bound;
+  // RESPONSE WATCHDOG
+  // The specification's bound, 64 (2L + 128) + S, counted from the header handshake of
+  // each attempt. The same figure also limits the wait for acceptance and for a grant,
+  // which the specification leaves open, so that a stuck port ends the test.
+  function longint response_bound(longint stalls_since);
+    return 64 * (2 * lgn_report::latency_bound + 128) + (lgn_report::stall_cycles - stalls_since);
+  endfunction
+
+  function void watchdog_fail(lgn_tb_request request, string what, longint bound);
+    lgn_report::fail($sformatf("%s: %s within %0d cycles", request.describe(), what, bound));
+    watchdog_fails++;
+    request.done = 1'b1;
+    request.dropped = 1'b1;
+    request.done_cycle = cycle;
   endfunction
 
   function void check_bound();
     foreach (outstanding[rid]) begin
-      if (cycle - outstanding[rid].send_cycle > bound_for(outstanding[rid])) begin
+      lgn_tb_request request = outstanding[rid];
+      if (request.accept_cycle >= 0) begin
+        longint bound = response_bound(request.stalls_at_accept);
+        if (cycle - request.accept_cycle > bound) begin
+          watchdog_fail(request, "no response", bound);
+          release_rid(rid);
+          break;
+        end
+      end else if (!request.unaccepted_reported && cycle - request.offer_cycle > response_bound(
+              request.stalls_at_send
+          )) begin
+        // The request stays on the channel, since valid must hold until the handshake
         lgn_report::fail($sformatf(
-                         "%s: no response within %0d cycles",
-                         outstanding[rid].describe(),
-                         bound_for(
-                             outstanding[rid]
+                         "%s: not accepted within %0d cycles",
+                         request.describe(),
+                         response_bound(
+                             request.stalls_at_send
                          )
                          ));
-        outstanding[rid].done = 1'b1;
-        outstanding[rid].dropped = 1'b1;
-        outstanding.delete(rid);
-        break;
+        watchdog_fails++;
+        request.unaccepted_reported = 1'b1;
       end
     end
     foreach (parked[slice, cls]) begin
-      if (parked[slice][cls].size() != 0 && cycle - parked[slice][cls][0].send_cycle > bound_for(
-              parked[slice][cls][0]
-          )) begin
-        lgn_report::fail($sformatf(
-                         "%s: retried and never granted within %0d cycles",
-                         parked[slice][cls][0].describe(),
-                         bound_for(
-                             parked[slice][cls][0]
-                         )
-                         ));
-        parked[slice][cls][0].done = 1'b1;
-        parked[slice][cls][0].dropped = 1'b1;
-        void'(parked[slice][cls].pop_front());
+      if (parked[slice][cls].size() != 0) begin
+        lgn_tb_request request = parked[slice][cls][0];
+        longint bound = response_bound(request.stalls_at_send);
+        if (cycle - request.retry_cycle > bound) begin
+          watchdog_fail(request, "retried and not granted", bound);
+          void'(parked[slice][cls].pop_front());
+        end
       end
     end
   endfunction
@@ -312,8 +352,9 @@ class lgn_requester;
           lgn_report::fail($sformatf("%s: credited request was retried", request.describe()));
         retried++;
         request.retries++;
+        request.retry_cycle = cycle;
         request.first_beat_cycle = -1;
-        outstanding.delete(rid);
+        release_rid(rid);
         if (request.expect_error) begin
           request.rtype = rsp.rtype;
           finish(request);
@@ -330,7 +371,7 @@ class lgn_requester;
         int unsigned beat = request.first_beat() + request.beats_received;
         if (request.is_write() || request.expect_error || beat > request.last_beat()) begin
           lgn_report::fail($sformatf("%s: unexpected DATA beat", request.describe()));
-          outstanding.delete(rid);
+          release_rid(rid);
           return;
         end
         for (int index = 0; index < 32; index++)
@@ -338,6 +379,7 @@ class lgn_requester;
         request.rpoison[beat] = rsp.poison;
         request.beats_received++;
         data_beats++;
+        beats_by_slice[request.slice()]++;
         if (rsp.last != (beat == request.last_beat()))
           lgn_report::fail($sformatf(
                            "%s: last flag %0b on beat %0d", request.describe(), rsp.last, beat));
@@ -367,11 +409,18 @@ class lgn_requester;
   endfunction
 
   function void finish(lgn_tb_request request);
-    outstanding.delete(request.rid);
+    release_rid(request.rid);
     request.done_cycle = cycle;
     request.done = 1'b1;
     if (request.rtype != lgn_pkg::RSP_RETRY) accepted++;
     completed++;
+    if (request.rtype != lgn_pkg::RSP_RETRY && !request.expect_error) begin
+      lookup_t entry;
+      entry.line = request.line();
+      entry.part = request.part;
+      entry.read = !request.is_write();
+      lookups.push_back(entry);
+    end
     model.complete(request);
   endfunction
 endclass

@@ -35,7 +35,11 @@ class lgn_tb_request;
   bit credited;
   longint send_cycle = -1;
   longint stalls_at_send;
-  longint accept_cycle = -1;
+  longint offer_cycle = -1;  // this attempt first offered
+  longint accept_cycle = -1;  // this attempt's header handshake
+  longint stalls_at_accept;
+  longint retry_cycle = -1;
+  bit unaccepted_reported;
   longint first_beat_cycle = -1;
   longint done_cycle = -1;
 

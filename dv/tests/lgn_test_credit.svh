@@ -42,10 +42,21 @@ class lgn_test_credit extends lgn_test;
     endcase
   endtask
 
-  // A stream of READs from another port must not take the tracker owed to a WRITE
+  // Let one held fill of slice 0 complete, which frees its tracker
+  task release_one_fill(int unsigned settle);
+    longint start = env.cycle;
+    env.mem[0].release_reads = 1;
+    while (env.mem[0].release_reads != 0 && env.cycle - start < 1000) env.wait_cycles(1);
+    if (env.mem[0].release_reads != 0) fail("a released fill did not complete");
+    env.wait_cycles(settle);
+  endtask
+
+  // A stream of READs from another port must not take every tracker owed to a WRITE. The
+  // class pointer starts at READ and alternates while both classes are owed, so the first
+  // freed tracker can go to a READ and the second must go to the WRITE.
   task other_class();
     lgn_tb_request write;
-    longint release_cycle;
+    int unsigned   released = 0;
     fill_slice_zero(58, 4);
     write = lgn_tb_request::make_write(lgn_env::addr_of(env.line_in(0, 200, 0)), 63, 0);
     env.port[0].send(write);
@@ -57,15 +68,17 @@ class lgn_test_credit extends lgn_test;
       env.port[1].send(lgn_tb_request::make_read(
                        lgn_env::addr_of(env.line_in(0, 220 + index, 0)), 63, 1));
     env.wait_cycles(50);
-    release_cycle = env.cycle;
-    env.mem[0].release_reads = 1;
-    while (!write.done && env.cycle - release_cycle < 2000) env.wait_cycles(1);
-    if (!write.done) fail("the retried WRITE got no tracker after a read fill freed one");
-    else
-      lgn_report::info(
-          $sformatf(
-          "WRITE answered %0d cycles after one fill was released", write.done_cycle - release_cycle
-          ));
+    if (env.port[1].retried == 0) fail("READs to a full slice were not retried");
+    while (!write.done && released < 6) begin
+      release_one_fill(200);
+      released++;
+    end
+    if (!write.done) fail($sformatf("the retried WRITE got no tracker after %0d freed", released));
+    else if (released > 2)
+      fail($sformatf(
+           "the retried WRITE was answered after %0d freed trackers, expected 2 at most", released
+           ));
+    else lgn_report::info($sformatf("WRITE answered after %0d freed trackers", released));
     release_all();
   endtask
 
@@ -73,7 +86,9 @@ class lgn_test_credit extends lgn_test;
   task grant_timeout();
     lgn_tb_request ignored;
     lgn_tb_request waiting;
-    longint release_cycle;
+    longint first_grant;
+    longint second_grant;
+    longint start;
     bit valid;
     lgn_err_code_e code;
     int unsigned count;
@@ -88,46 +103,81 @@ class lgn_test_credit extends lgn_test;
     waiting = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(0, 301, 0)), 63, 0);
     env.port[1].send(waiting);
     env.wait_cycles(100);
-    release_cycle = env.cycle;
+    if (ignored.retries == 0 || waiting.retries == 0)
+      fail("READs to a full slice were not retried");
+
+    // The freed tracker goes to port 0, the first port owed
+    start = env.cycle;
     env.mem[0].release_reads = 1;
-    while (!waiting.done && env.cycle - release_cycle < 6000) env.wait_cycles(1);
-    if (!waiting.done) fail("port 1 got no grant after port 0's reservation timed out");
-    else if (waiting.done_cycle - release_cycle < RSV_TIMEOUT)
+    while (env.port[0].grants == 0 && env.cycle - start < 1000) env.wait_cycles(1);
+    if (env.port[0].grants == 0) begin
+      fail("no grant to port 0 after a fill freed a tracker");
+      env.port[0].ignore_grants = 0;
+      release_all();
+      return;
+    end
+    first_grant = env.port[0].last_grant_cycle;
+    if (env.port[1].grants != 0) fail("port 1 was granted before port 0");
+
+    // Port 0 never uses it, so it times out and port 1 is granted
+    while (env.port[1].grants == 0 && env.cycle - first_grant < RSV_TIMEOUT + 1000)
+      env.wait_cycles(1);
+    if (env.port[1].grants == 0) begin
+      fail($sformatf("port 1 got no grant within %0d cycles of port 0's grant", RSV_TIMEOUT + 1000
+           ));
+    end else begin
+      second_grant = env.port[1].last_grant_cycle;
       lgn_report::info($sformatf(
-                       "port 1 answered %0d cycles after the release, before the time-out",
-                       waiting.done_cycle - release_cycle
-                       ));
+                       "port 1 granted %0d cycles after port 0", second_grant - first_grant));
+      if (second_grant - first_grant < RSV_TIMEOUT || second_grant - first_grant > RSV_TIMEOUT + 64)
+        fail($sformatf(
+             "port 1 granted %0d cycles after port 0, expected %0d to %0d",
+             second_grant - first_grant,
+             RSV_TIMEOUT,
+             RSV_TIMEOUT + 64
+             ));
+    end
+
     env.regs.read_record(0, 0, valid, code, count, info);
-    if (!valid || code != ERR_REQ_RSV_TIMEOUT || info[2:0] != 0)
+    if (!valid || code != ERR_REQ_RSV_TIMEOUT || info[2:0] != 0 || info[3] != 0)
       fail($sformatf(
-           "request record valid %0b code %s info %h, expected a time-out of port 0",
+           "request record valid %0b code %s info %h, expected a READ time-out of port 0",
            valid,
            code.name(),
            info
            ));
     env.port[0].ignore_grants = 0;
     release_all();
+    if (waiting.rtype != RSP_DATA) fail("port 1's retried READ did not end in DATA");
   endtask
 
-  // A grant that overtakes its RETRY on a busy response path must be kept
+  // A grant that overtakes its RETRY must be kept. Port 0 takes no response while its
+  // RETRY is due, so the grant can only come first.
   task grant_before_retry();
     lgn_tb_request probe;
     lgn_tb_request request;
     line_addr_t hot = env.line_in(1, 5, 0);
+    longint start;
     read(0, hot, 0, request);
     fill_slice_zero(58, 0);
-    env.port[0].response_ready_percent = 30;
-    for (int unsigned index = 0; index < 60; index++)
+    env.port[0].max_outstanding = 64;
+    env.port[0].response_ready_percent = 0;
+    for (int unsigned index = 0; index < 8; index++)
       env.port[0].send(lgn_tb_request::make_read(lgn_env::addr_of(hot), 63, 0));
-    env.wait_cycles(20);
     probe = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(0, 400, 0)), 63, 0);
     env.port[0].send(probe);
-    env.wait_cycles(2);
+    start = env.cycle;
+    while (probe.accept_cycle < 0 && env.cycle - start < 200) env.wait_cycles(1);
+    if (probe.accept_cycle < 0) fail("the probe READ was not accepted");
+    env.wait_cycles(20);
+
+    start = env.cycle;
     env.mem[0].release_reads = 1;
-    env.wait_cycles(400);
+    while (env.port[0].grants == 0 && env.cycle - start < 300) env.wait_cycles(1);
     env.port[0].response_ready_percent = 100;
     release_all();
     if (probe.rtype != RSP_DATA) fail("retried request did not end in DATA");
+    if (probe.retries == 0) fail("case not reached: the probe READ was not retried");
     if (env.port[0].early_grants == 0) fail("case not reached: no grant came before its RETRY");
   endtask
 endclass

@@ -28,6 +28,7 @@ class lgn_test_random extends lgn_test;
     cfg.conflict_sets = 4;
     cfg.conflict_tags = 24;
     cfg.parts = '{0, 1, 2, 3};
+    env.flush_on_request = 1'b1;
     env.wait_ready();
 
     case (variant)
@@ -94,7 +95,6 @@ class lgn_test_random extends lgn_test;
         cfg.requests_per_port = 1500;
         cfg.conflict_sets = 16;
         backpressure_everywhere();
-        env.flush_at_end = 1;
       end
       default: fail($sformatf("unknown random variant %s", variant));
     endcase
@@ -116,6 +116,7 @@ class lgn_test_random extends lgn_test;
     int unsigned completed = 0;
     int unsigned reads = 0;
     int unsigned writes = 0;
+    longint slowest = 0;
     foreach (env.port[index]) begin
       retried += env.port[index].retried;
       completed += env.port[index].completed;
@@ -124,6 +125,18 @@ class lgn_test_random extends lgn_test;
       reads += env.mem[slice].reads;
       writes += env.mem[slice].writes;
     end
+    foreach (env.traffic_sent[index]) begin
+      lgn_tb_request request = env.traffic_sent[index];
+      if (!request.done) fail($sformatf("%s: never answered", request.describe()));
+      else if (!request.dropped && request.accept_cycle >= 0 &&
+               request.done_cycle - request.accept_cycle > slowest)
+        slowest = request.done_cycle - request.accept_cycle;
+    end
+    lgn_report::info($sformatf(
+                     "%0d requests sent, slowest response %0d cycles after its handshake",
+                     env.traffic_sent.size(),
+                     slowest
+                     ));
     lgn_report::info($sformatf(
                      "%0d responses, %0d retries, %0d memory reads, %0d memory writes, %0d reads checked, %0d during a write-back, %0d resets",
                      completed,

@@ -11,6 +11,7 @@ class lgn_perf_hit_latency extends lgn_perf_test;
     longint total = 0;
     int unsigned samples = 0;
     int unsigned reads_before;
+    set_budget(3 * longint'(env.sets) + 20_000);
     env.wait_ready();
 
     // Resident lines, one per slice
@@ -31,11 +32,11 @@ class lgn_perf_hit_latency extends lgn_perf_test;
           request = lgn_tb_request::make_read(lgn_env::addr_of(lines[slice], offset), len, 0);
           env.port[port].execute(request);
           env.wait_cycles(20);
-          latency = request.first_beat_cycle - request.accept_cycle;
           if (request.rtype != lgn_pkg::RSP_DATA || request.first_beat_cycle < 0) begin
             fail($sformatf("%s: no DATA response", request.describe()));
             continue;
           end
+          latency = request.first_beat_cycle - request.accept_cycle;
           if (latency > worst) worst = latency;
           total += latency;
           samples++;
@@ -44,6 +45,10 @@ class lgn_perf_hit_latency extends lgn_perf_test;
     end
     if (memory_reads() != reads_before) begin
       fail($sformatf("%0d memory reads during the hit measurement", memory_reads() - reads_before));
+    end
+    if (samples == 0) begin
+      fail("no hit was measured");
+      return;
     end
 
     $display("PERF %s: %0d hits, mean %0.2f cycles", name, samples, real'(total) / samples);

@@ -1,6 +1,7 @@
 // Fills per cycle under random misses with the specification's 160-cycle memory latency
 class lgn_perf_miss_throughput extends lgn_perf_test;
-  localparam int unsigned SETS_USED = 128;
+  localparam int unsigned SETS_USED = 32;
+  localparam int unsigned WARM_UP = 600;  // three memory latencies, so trackers turn over
   bit dirty;  // partial-write misses that leave dirty victims, else read misses
 
   function new(string name, bit dirty);
@@ -13,15 +14,23 @@ class lgn_perf_miss_throughput extends lgn_perf_test;
     return lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0);
   endfunction
 
+  // Fills completed so far, by slice
+  function int unsigned fills(int unsigned slice);
+    return env.mem[slice].read_beats / 2;
+  endfunction
+
   virtual task run();
-    int unsigned reads_at_start[lgn_pkg::NUM_SLICES];
+    int unsigned fills_at_start[lgn_pkg::NUM_SLICES];
     int unsigned writes_at_start[lgn_pkg::NUM_SLICES];
+    int unsigned fills_at_end[lgn_pkg::NUM_SLICES];
+    int unsigned writes_at_end[lgn_pkg::NUM_SLICES];
+    int unsigned retries_before;
     real lowest = 1.0e9;
     real sum = 0.0;
     longint start;
+    set_budget(longint'(env.sets) + 3 * WINDOW);
     env.wait_ready();
     set_memory_latency(MEMORY_LATENCY);
-    foreach (env.port[index]) env.port[index].max_outstanding = 128;
 
     // Fill every way of the sets in use, so that each measured miss evicts a valid line
     for (int unsigned set = 0; set < SETS_USED; set++) begin
@@ -32,13 +41,20 @@ class lgn_perf_miss_throughput extends lgn_perf_test;
       end
     end
     wait_all_idle();
+    $display("PERF %s: %0d ways filled by cycle %0d", name,
+             SETS_USED * lgn_pkg::NUM_SLICES * lgn_pkg::NUM_WAYS, env.cycle);
+
+    // Enough misses in flight to cover the memory latency at the target rate, spread over
+    // the slices at random
+    foreach (env.port[index]) env.port[index].max_outstanding = 56;
+    retries_before = retries();
 
     // Random new lines over all slices, kept queued on every port
-    start = env.cycle + 2000;
+    start = env.cycle + WARM_UP;
     while (env.cycle < start + WINDOW) begin
       if (env.cycle == start) begin
         foreach (env.mem[slice]) begin
-          reads_at_start[slice]  = env.mem[slice].reads;
+          fills_at_start[slice]  = fills(slice);
           writes_at_start[slice] = env.mem[slice].writes;
         end
       end
@@ -51,21 +67,29 @@ class lgn_perf_miss_throughput extends lgn_perf_test;
       end
       env.wait_cycles(1);
     end
-
     foreach (env.mem[slice]) begin
-      real fills = real'(env.mem[slice].reads - reads_at_start[slice]) / WINDOW;
-      real write_backs = real'(env.mem[slice].writes - writes_at_start[slice]) / WINDOW;
-      $display("PERF %s: slice %0d %0.3f fills and %0.3f write-backs per cycle", name, slice,
-               fills, write_backs);
-      if (dirty && write_backs < 0.9 * fills) begin
-        fail($sformatf(
-             "slice %0d: %0.3f write-backs per cycle against %0.3f fills", slice, write_backs, fills
-             ));
-      end
-      if (fills < lowest) lowest = fills;
-      sum += fills;
+      fills_at_end[slice]  = fills(slice);
+      writes_at_end[slice] = env.mem[slice].writes;
     end
     wait_all_idle();
+
+    $display("PERF %s: %0d retries during the measurement", name, retries() - retries_before);
+    foreach (env.mem[slice]) begin
+      real fill_rate = real'(fills_at_end[slice] - fills_at_start[slice]) / WINDOW;
+      real write_rate = real'(writes_at_end[slice] - writes_at_start[slice]) / WINDOW;
+      $display("PERF %s: slice %0d %0.3f fills and %0.3f write-backs per cycle over %0d cycles",
+               name, slice, fill_rate, write_rate, WINDOW);
+      if (dirty && write_rate < 0.9 * fill_rate) begin
+        fail($sformatf(
+             "slice %0d: %0.3f write-backs per cycle against %0.3f fills",
+             slice,
+             write_rate,
+             fill_rate
+             ));
+      end
+      if (fill_rate < lowest) lowest = fill_rate;
+      sum += fill_rate;
+    end
     $display("PERF %s: mean %0.3f fills per cycle per slice", name, sum / lgn_pkg::NUM_SLICES);
     report("lowest slice fill rate", lowest, "fills per cycle", ">=", 0.25);
   endtask
