@@ -22,7 +22,8 @@ class lgn_env;
   longint reset_release_cycle = -1;
 
   // END-OF-TEST OPTIONS
-  bit flush_at_end;  // clean and invalidate everything, compare memory and counters
+  bit flush_at_end;  // clean everything and compare memory with the model
+  bit full_flush_at_end;  // clean and invalidate everything, compare memory and counters
   bit flush_on_request;  // the same when +FLUSH_CHECK is given
   longint drain_limit = 200_000;
 
@@ -239,7 +240,18 @@ class lgn_env;
   task finish();
     drain();
     if (model.exact) model.check_exact_residue();
-    if (flush_at_end || (flush_on_request && $test$plusargs("FLUSH_CHECK"))) check_full_flush();
+    if (full_flush_at_end || (flush_on_request && $test$plusargs("FLUSH_CHECK")))
+      check_full_flush();
+    else if (flush_at_end) check_flush();
+  endtask
+
+  task check_flush();
+    bit exact = model.exact;
+    model.exact = 0;
+    regs.flush_all(1'b0);
+    // Memory must match as soon as the flush reports done, before any further waiting
+    void'(model.compare_memory());
+    model.exact = exact;
   endtask
 
   // Clean every line, compare memory with the model, invalidate every line, then check

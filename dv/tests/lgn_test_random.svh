@@ -35,16 +35,16 @@ class lgn_test_random extends lgn_test;
       "mix": ;
       "backpressure": backpressure_everywhere();
       "dirty_evict": begin
-        cfg.read_percent  = 25;
+        cfg.read_percent = 25;
         cfg.write_percent = 55;
         cfg.conflict_sets = 2;
         cfg.conflict_tags = 40;
-        env.flush_at_end  = 1;
+        env.full_flush_at_end = 1;
       end
       "flush": begin
-        cfg.read_percent  = 40;
+        cfg.read_percent = 40;
         cfg.write_percent = 40;
-        env.flush_at_end  = 1;
+        env.full_flush_at_end = 1;
       end
       "hot_lines": begin
         cfg.hot_lines   = 3;
@@ -52,7 +52,7 @@ class lgn_test_random extends lgn_test;
       end
       "poison": begin
         cfg.poison_percent = 10;
-        env.flush_at_end   = 1;
+        env.full_flush_at_end = 1;
       end
       "malformed": cfg.malformed_percent = 10;
       "axi_reorder": begin

@@ -11,6 +11,7 @@ class lgn_perf_isolation extends lgn_perf_test;
   int unsigned cursor;
   bit streaming;
   bit reusing;
+  longint reuse_left;  // reuse reads still to send
   longint interval_misses;
 
   function new(string name, bit pause);
@@ -52,10 +53,11 @@ class lgn_perf_isolation extends lgn_perf_test;
   function void feed();
     if (reusing) begin
       for (int unsigned port = 0; port < 4; port++) begin
-        while (env.port[port].pending.size() < 2) begin
+        while (env.port[port].pending.size() < 2 && reuse_left > 0) begin
           env.port[port].send(lgn_tb_request::make_read(
                               lgn_env::addr_of(loop[cursor]), 63, REUSE_PART));
           cursor = (cursor + 1) % loop.size();
+          reuse_left--;
         end
       end
     end
@@ -99,6 +101,7 @@ class lgn_perf_isolation extends lgn_perf_test;
   // Keep the traffic running until every slice has passed the given boundary
   task run_until(longint boundary[lgn_pkg::NUM_SLICES]);
     bit short;
+    reuse_left = 64'h7FFF_FFFF_FFFF;
     do begin
       feed();
       env.wait_cycles(1);
@@ -110,13 +113,20 @@ class lgn_perf_isolation extends lgn_perf_test;
   // Send one pass over the loop and wait for its answers; the hit rate of the pass is
   // one minus its fills over its reads
   task run_pass(output real rate);
-    int unsigned issued = 0;
-    int unsigned fills_before = loop_reads();
+    int unsigned issued = loop.size();
+    int unsigned fills_before;
     int unsigned fills;
-    while (issued < loop.size()) begin
-      int unsigned last_cursor = cursor;
+    reuse_left = 0;
+    for (int unsigned port = 0; port < 4; port++) begin
+      while (env.port[port].busy()) begin
+        feed();
+        env.wait_cycles(1);
+      end
+    end
+    fills_before = loop_reads();
+    reuse_left   = issued;
+    while (reuse_left > 0) begin
       feed();
-      issued += (cursor + loop.size() - last_cursor) % loop.size();
       env.wait_cycles(1);
     end
     for (int unsigned port = 0; port < 4; port++) begin
@@ -147,7 +157,6 @@ class lgn_perf_isolation extends lgn_perf_test;
 
     // Alone: one pass to load, one measured
     reusing = 1'b1;
-    feed();
     run_pass(settle);
     run_pass(solo);
 
@@ -161,6 +170,12 @@ class lgn_perf_isolation extends lgn_perf_test;
       // Stop at a boundary in every slice and resume after the next one, so that every
       // slice ends one whole interval with no access by the reuse partition
       reusing = 1'b0;
+      for (int unsigned port = 0; port < 4; port++) begin
+        while (env.port[port].busy()) begin
+          feed();
+          env.wait_cycles(1);
+        end
+      end
       next_boundaries(boundary);
       foreach (boundary[slice]) boundary[slice]++;
       run_until(boundary);
