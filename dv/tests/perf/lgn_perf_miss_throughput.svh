@@ -44,9 +44,9 @@ class lgn_perf_miss_throughput extends lgn_perf_test;
     $display("PERF %s: %0d ways filled by cycle %0d", name,
              SETS_USED * lgn_pkg::NUM_SLICES * lgn_pkg::NUM_WAYS, env.cycle);
 
-    // Enough misses in flight to cover the memory latency at the target rate, spread over
-    // the slices at random
-    foreach (env.port[index]) env.port[index].max_outstanding = 56;
+    // Twice the trackers of the block in flight, so that no slice runs dry. The surplus is
+    // retried and resent with the credit it is granted.
+    foreach (env.port[index]) env.port[index].max_outstanding = 128;
     retries_before = retries();
 
     // Random new lines over all slices, kept queued on every port
