@@ -166,9 +166,11 @@ class lgn_perf_isolation extends lgn_perf_test;
     next_boundaries(boundary);
     foreach (boundary[slice]) boundary[slice]++;
     run_until(boundary);
+    run_pass(settle);
     if (pause) begin
-      // Stop at a boundary in every slice and resume after the next one, so that every
-      // slice ends one whole interval with no access by the reuse partition
+      // Stop and resume after the next boundary but one, so that every slice has one whole
+      // interval with no access by the reuse partition. The pass right after the pause
+      // is the one measured.
       reusing = 1'b0;
       for (int unsigned port = 0; port < 4; port++) begin
         while (env.port[port].busy()) begin
@@ -182,7 +184,6 @@ class lgn_perf_isolation extends lgn_perf_test;
       reusing = 1'b1;
       $display("PERF %s: reuse partition paused until cycle %0d", name, env.cycle);
     end
-    run_pass(settle);
     run_pass(shared);
     streaming = 1'b0;
     reusing   = 1'b0;
