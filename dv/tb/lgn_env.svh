@@ -34,6 +34,14 @@ class lgn_env;
                                   // from the write-back buffer and go uncounted
   int unsigned reads_at_reset[lgn_pkg::NUM_SLICES];
 
+  // The specification asks that every R beat and B be taken within a bounded time and
+  // gives no figure, so the bench takes the smallest response bound, 64 * 128 cycles.
+  // Without this limit a beat that is never taken would grow L, and with it the response
+  // bound, for ever.
+  localparam longint MEMORY_STALL_LIMIT = 64 * 128;
+  longint r_stalled[lgn_pkg::NUM_SLICES];
+  longint b_stalled[lgn_pkg::NUM_SLICES];
+
   // Interrupt and port observations
   int unsigned irq_error_cycles;
   int unsigned irq_maint_cycles;
@@ -113,6 +121,16 @@ class lgn_env;
       end
       if (mem[slice].vif.aw_valid && mem[slice].vif.aw_ready)
         written_back[mem[slice].vif.aw.addr[lgn_pkg::ADDR_W-1:lgn_pkg::OFFSET_W]] = 1'b1;
+      r_stalled[slice] = (mem[slice].vif.r_valid && !mem[slice].vif.r_ready) ?
+          r_stalled[slice] + 1 : 0;
+      b_stalled[slice] = (mem[slice].vif.b_valid && !mem[slice].vif.b_ready) ?
+          b_stalled[slice] + 1 : 0;
+      if (r_stalled[slice] == MEMORY_STALL_LIMIT)
+        lgn_report::fail($sformatf(
+                         "slice %0d: R beat not taken in %0d cycles", slice, MEMORY_STALL_LIMIT));
+      if (b_stalled[slice] == MEMORY_STALL_LIMIT)
+        lgn_report::fail($sformatf("slice %0d: B not taken in %0d cycles", slice, MEMORY_STALL_LIMIT
+                         ));
     end
   endfunction
 
