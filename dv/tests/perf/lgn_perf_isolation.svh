@@ -5,7 +5,7 @@ class lgn_perf_isolation extends lgn_perf_test;
   localparam int unsigned REUSE_PART = 1;
   localparam int unsigned STREAM_PART = 2;
 
-  bit pause;  // the reuse partition stops for a whole interval before its measurement
+  bit pause;  // the reuse partition stops for two whole intervals before its measurement
   int unsigned sets_used[SETS_USED];
   line_addr_t loop[$];  // reuse footprint in access order
   int unsigned cursor;
@@ -146,7 +146,7 @@ class lgn_perf_isolation extends lgn_perf_test;
     real shared;
     real settle;
     longint boundary[lgn_pkg::NUM_SLICES];
-    set_budget(longint'(env.sets) + (pause ? 180_000 : 120_000));
+    set_budget(longint'(env.sets) + (pause ? 200_000 : 120_000));
     env.wait_ready();
     set_memory_latency(MEMORY_LATENCY);
     env.count_reads_by_line = 1'b1;
@@ -168,9 +168,9 @@ class lgn_perf_isolation extends lgn_perf_test;
     run_until(boundary);
     run_pass(settle);
     if (pause) begin
-      // Stop and resume after the next boundary but one, so that every slice has one whole
-      // interval with no access by the reuse partition. The pass right after the pause
-      // is the one measured.
+      // Stop, and resume two boundaries after the next one, so that every slice has two
+      // whole intervals with no access by the reuse partition. The pass right after the
+      // pause is the one measured.
       reusing = 1'b0;
       for (int unsigned port = 0; port < 4; port++) begin
         while (env.port[port].busy()) begin
@@ -179,7 +179,7 @@ class lgn_perf_isolation extends lgn_perf_test;
         end
       end
       next_boundaries(boundary);
-      foreach (boundary[slice]) boundary[slice]++;
+      foreach (boundary[slice]) boundary[slice] += 2;
       run_until(boundary);
       reusing = 1'b1;
       $display("PERF %s: reuse partition paused until cycle %0d", name, env.cycle);
