@@ -3,7 +3,6 @@ module lgn_data_array
   import lgn_pkg::*;
 #(
     parameter int unsigned SETS = DEFAULT_SETS,
-    parameter int unsigned SLICE_ID = 0,
     localparam int unsigned SET_BITS = $clog2(SETS),
     localparam int unsigned ROW_W = SET_BITS - 1 + WAY_W
 ) (
@@ -213,7 +212,6 @@ module lgn_data_array
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     lgn_data_bank #(
         .SETS       (SETS),
-        .SLICE_ID   (SLICE_ID),
         .BANK       (bank),
         .QUEUE_DEPTH(QUEUE_DEPTH),
         .WDATA_DEPTH(WDATA_DEPTH)

@@ -3,7 +3,6 @@ module lgn_data_bank
   import lgn_pkg::*;
 #(
     parameter int unsigned SETS = DEFAULT_SETS,
-    parameter int unsigned SLICE_ID = 0,
     parameter int unsigned BANK = 0,
     parameter int unsigned QUEUE_DEPTH = 16,
     parameter int unsigned WDATA_DEPTH = 2,
@@ -49,7 +48,7 @@ module lgn_data_bank
     output logic         bank_array_scrub_done_o
 );
   localparam int unsigned DEPTH = (SETS / 2) * NUM_WAYS;
-  localparam int unsigned RAM_ID = SLICE_ID * 256 + 2 * 16 + BANK;  // fault-injection numbering
+  localparam int unsigned RAM_ID = 2 * 16 + BANK;  // fault-injection numbering
   localparam logic [BEAT_W-1:0] BEAT = BEAT_W'(BANK / 2);
   localparam logic SET_LOW = 1'(BANK % 2);
   localparam int unsigned HIT_DEPTH = 3;

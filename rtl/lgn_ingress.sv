@@ -1,9 +1,7 @@
 // Slice ingress: legality checks, tracker admission, retry and credit, class queues.
 module lgn_ingress
   import lgn_pkg::*;
-#(
-    parameter int unsigned SLICE_ID = 0
-) (
+(
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni, // the bound checker also samples it in disable iff
@@ -372,7 +370,7 @@ module lgn_ingress
     rsp_entry.rsp.rtype = (outcome == OUT_ERROR) ? RSP_ERROR : RSP_RETRY;
     rsp_entry.rsp.rid = header.req.rid;
     rsp_entry.rsp.last = 1'b1;
-    rsp_entry.rsp.slice = SLICE_W'(SLICE_ID);
+    rsp_entry.rsp.slice = '0;  // stamped at the top level
     rsp_entry.rsp.cls = cls;
   end
 

@@ -1,9 +1,7 @@
 // Line buffer: request and victim lines per tracker in banked one-read-one-write RAMs.
 module lgn_line_buffer
   import lgn_pkg::*;
-#(
-    parameter int unsigned SLICE_ID = 0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -261,7 +259,7 @@ module lgn_line_buffer
     lgn_ram_1r1w #(
         .DEPTH (NUM_TRK),
         .WIDTH (ROW_CODE_W),
-        .RAM_ID(SLICE_ID * 256 + 3 * 16 + bank)  // fault-injection numbering
+        .RAM_ID(3 * 16 + bank)  // fault-injection numbering
     ) u_ram (
         .clk_i  (clk_i),
         .re_i   (ram_re[bank]),

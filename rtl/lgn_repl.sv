@@ -2,9 +2,8 @@
 module lgn_repl
   import lgn_pkg::*;
 #(
-    parameter  int unsigned SETS     = DEFAULT_SETS,
-    parameter  int unsigned SLICE_ID = 0,
-    localparam int unsigned SET_W    = $clog2(SETS)
+    parameter  int unsigned SETS  = DEFAULT_SETS,
+    localparam int unsigned SET_W = $clog2(SETS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -49,7 +48,7 @@ module lgn_repl
   localparam int unsigned RECENCY_PAR_W = RECENCY_W / RECENCY_CHUNK_W;
   localparam int unsigned RECENCY_PAR_BASE = RECENCY_BASE + RECENCY_W;
   localparam int unsigned ROW_W = RECENCY_PAR_BASE + RECENCY_PAR_W;
-  localparam int unsigned RAM_ID = SLICE_ID * 256 + 16;
+  localparam int unsigned RAM_ID = 16;  // fault-injection numbering
 
   typedef struct packed {
     logic [NUM_PARTS-1:0][PART_W-1:0] recency;  // position 0 is the most recent

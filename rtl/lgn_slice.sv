@@ -2,8 +2,7 @@
 module lgn_slice
   import lgn_pkg::*;
 #(
-    parameter int unsigned SETS = DEFAULT_SETS,
-    parameter int unsigned SLICE_ID = 0
+    parameter int unsigned SETS = DEFAULT_SETS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -168,9 +167,7 @@ module lgn_slice
 
   assign slice_regs_sweep_done_o = mt_sweep_done;
 
-  lgn_ingress #(
-      .SLICE_ID(SLICE_ID)
-  ) u_ingress (
+  lgn_ingress u_ingress (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .dist_ing_req_valid_i  (dist_slice_req_valid_i),
@@ -203,8 +200,7 @@ module lgn_slice
   );
 
   lgn_tag_pipe #(
-      .SETS    (SETS),
-      .SLICE_ID(SLICE_ID)
+      .SETS(SETS)
   ) u_tag_pipe (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -305,8 +301,7 @@ module lgn_slice
   );
 
   lgn_data_array #(
-      .SETS    (SETS),
-      .SLICE_ID(SLICE_ID)
+      .SETS(SETS)
   ) u_data_array (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -334,9 +329,7 @@ module lgn_slice
       .da_err_o           (slice_regs_err_o[ERR_SRC_DA])
   );
 
-  lgn_line_buffer #(
-      .SLICE_ID(SLICE_ID)
-  ) u_line_buffer (
+  lgn_line_buffer u_line_buffer (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .ing_lbuf_alloc_valid_i    (ing_lbuf_alloc_valid),

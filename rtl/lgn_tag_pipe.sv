@@ -2,8 +2,7 @@
 module lgn_tag_pipe
   import lgn_pkg::*;
 #(
-    parameter int unsigned SETS     = DEFAULT_SETS,
-    parameter int unsigned SLICE_ID = 0
+    parameter int unsigned SETS = DEFAULT_SETS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -62,7 +61,7 @@ module lgn_tag_pipe
   localparam int unsigned TAG_W = LINE_ADDR_W - SET_W;
   localparam int unsigned TAG_DATA_W = TAG_W + 2 + PART_W;
   localparam int unsigned TAG_CODE_W = TAG_DATA_W + TAG_CHECK_W;
-  localparam int unsigned RAM_ID = SLICE_ID * 256;
+  localparam int unsigned RAM_ID = 0;  // fault-injection numbering
 
   typedef struct packed {
     logic              valid;
@@ -500,8 +499,7 @@ module lgn_tag_pipe
   end
 
   lgn_repl #(
-      .SETS    (SETS),
-      .SLICE_ID(SLICE_ID)
+      .SETS(SETS)
   ) u_repl (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
