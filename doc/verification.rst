@@ -157,6 +157,83 @@ DR-10 ``rand_axi_stray``, DR-11 ``rand_reset`` and ``reset_first_cycle``, DR-12
 ``waymask_dirty``. DR-14, DR-15 and DR-20 are measured by the performance tests,
 DR-17 and DR-19 by synthesis.
 
+Builds, budgets and run time
+----------------------------
+
+``make test`` builds each bench once for each set count that its tests use and shares
+it across every list: the top-level bench at 512 sets, and at 2048 sets for
+``rand_long`` and ``dv/tests/perf``, and each unit bench in ``dv/unit/<name>`` from its
+``files.f`` and ``top`` at the set counts of its ``list.txt``. The builds run side by
+side, then the tests run in parallel, one process each. A list line is ``name bench
+sets seed``, followed by ``known`` for a test that is expected to fail and ``cycles=N``
+for a fixed cycle budget. A known test still runs and prints its verdict, but it does
+not fail the run.
+
+The eight slices of the top-level bench share one compiled model. ``lgn_slice`` is a
+hierarchical block (``dv/lgn_sim.vlt``), verilated and compiled once and instanced eight
+times. Each hierarchical block has its own copy of every package, so the RAM models'
+bit-flip queue and the watchdog's dump request are kept in a small C file
+(``rtl/lib/lgn_sim_dpi.cpp``) that the RAM models, the checkers and the bench reach
+through DPI. A RAM model takes its slice number from its instance path
+(``g_slice[N]``). The bound checkers of the slice's units are compiled into the block.
+The block is verilated from the design files alone (``dv/verilate_block.sh``), because
+the bench packages hold delays, which Verilator does not allow in a block that is built
+as a library. The generated C++ goes through ccache when it is installed, so a slice
+that has not changed is not compiled again when only the bench or the tests change.
+
+A cycle watchdog in ``lgn_tb_top`` gives every test its own verdict. By default the
+budget ends 2T cycles after the last accepted response or completed memory
+transaction, where T is the response bound of the specification with the L and S seen
+so far. A test that keeps making progress runs on, and a hang ends within 2T cycles.
+RETRY responses do not count as progress. A list line with ``cycles=N`` sets a fixed
+budget instead (``+CYCLES=N``). When the budget runs out, the test prints ``TEST FAILED:
+cycle budget``, each port's sent, accepted, retried and outstanding counts, and, from the
+bound checkers inside every slice, the trackers that are not free (state, line, way,
+link, victim and memory flags) and the ingress class queue heads, reservations and
+owed credits. These lines start with ``DUMP``. The runner's wall-clock limit (300 s
+under ``make test``) is a backstop only, and a test that it ends is reported as ``FAIL
+<name>: wall-clock limit``.
+
+The figures below were measured on the 8-core build machine while other jobs were
+running, so the times are upper bounds. They are for the flat build that compiled a copy
+of the slice for each of the eight slices. The same figures for the hierarchical build
+have not been measured yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Flat build
+     - Measured with
+   * - Top-level bench at 512 sets: verilation, whole build
+     - 222 s, 1,283 s (8 jobs)
+     - ``dv/run_tests.sh``, build log
+   * - Generated C++ of that bench
+     - 285 MB in 319 files
+     - ``dv/run_tests.sh``, build log
+   * - Verilator memory for that bench
+     - 3.2 GB
+     - ``dv/run_tests.sh``, build log
+   * - ``rand_mix`` (seed 11), about 1,800 cycles on one core
+     - 5.4 s, about 330 cycles/s
+     - ``/usr/bin/time -v`` on the bench binary
+   * - Lint of ``lgn_llc`` at 2048 sets
+     - 388 s, 3.1 GB
+     - ``make lint-llc`` without ``-fno-dfg``
+   * - Elaboration check
+     - 309 s, 6.0 GB
+     - ``make elab``
+
+A profile of ``rand_mix`` (``perf record``) puts 26% of the time in the pair scan of
+``lgn_tracker_chk``, which compares every pair of the 64 trackers in every cycle, and
+most of the rest in the trackers' own logic, once for each slice. The lint of
+``lgn_llc`` runs Verilator's whole optimizer over the eight inlined slices, and its
+data-flow stages take about 140 s of the 388 s, so ``make lint`` leaves them out
+(``-fno-dfg``). The elaboration check flattens the eight slices, and ``read_slang``
+already lowers the processes that the script's ``proc`` then scans again for about
+40 s.
+
 Cover points
 ------------
 
