@@ -40,8 +40,7 @@ module tb_data_array
   lgn_err_evt_t                   da_err_o;
 
   lgn_data_array #(
-      .SETS    (SETS),
-      .SLICE_ID(0)
+      .SETS    (SETS)
   ) u_dut (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),

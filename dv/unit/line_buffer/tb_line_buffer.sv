@@ -60,7 +60,6 @@ module tb_line_buffer
   lgn_err_evt_t                  lbuf_err_o;
 
   lgn_line_buffer #(
-      .SLICE_ID(0)
   ) u_dut (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),

@@ -80,8 +80,7 @@ module lgn_repl_tb;
   always #5 clk = !clk;
 
   lgn_repl #(
-      .SETS    (SETS),
-      .SLICE_ID(0)
+      .SETS    (SETS)
   ) dut (
       .clk_i                   (clk),
       .rst_ni                  (rst_n),
