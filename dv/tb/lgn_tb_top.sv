@@ -207,7 +207,11 @@ module lgn_tb_top;
       env.run_clock();
       run_watchdog(env, budget);
     join_none
-    test.run();
+    // The test runs in a process of its own, so that a wait fork in a test waits only for
+    // the test's own threads and not for the clock and the watchdog.
+    fork
+      test.run();
+    join
     env.finish();
     if (lgn_report::failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s", lgn_report::first_reason);
