@@ -737,7 +737,8 @@ Errors
      - corrected data is used and the word is corrected in place
      - ``ERR_DATA_CE``
    * - double-bit data error
-     - the beat is returned with ``poison`` set, or written back with WUSER set
+     - the beat is returned with ``poison`` set, or written back with WUSER set. The
+       word is rewritten with the sticky pattern, so it stays uncorrectable.
      - ``ERR_DATA_UE`` at every read that finds it
    * - partial write into a beat with an uncorrectable word
      - the word becomes clean only if all eight of its bytes are written, and is stored
@@ -1356,4 +1357,8 @@ The code on every array is a Hsiao-style SECDED code. Data bit i has check colum
 weight-5 patterns. Check bit j is the XOR of the data bits whose column has bit j set. A
 poisoned word has its check bits XORed with 0x7F, which has weight 7, matches no
 column, and is never the syndrome of a double flip. A single further flip of a poisoned
-word therefore decodes as uncorrectable, never as correctable.
+word therefore decodes as uncorrectable, never as correctable. A data word that a read
+finds uncorrectable is rewritten with its check bits XORed with the sticky pattern 0xBF
+(``SECDED_STICKY``), which is also of weight 7 but is not the poison pattern. It
+therefore keeps decoding as uncorrectable, and is logged by every read, also after one
+further flip.

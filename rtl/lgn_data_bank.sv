@@ -57,6 +57,7 @@ module lgn_data_bank
   localparam int unsigned ERR_DEPTH = 3;
   localparam int unsigned HIT_W = DATA_W + 1;
   localparam int unsigned WORD_SEL_W = $clog2(WORDS_PER_BEAT);
+  localparam logic [DATA_CHECK_W-1:0] STICKY = DATA_CHECK_W'(lgn_ecc_pkg::SECDED_STICKY);
 
   typedef struct packed {
     lgn_da_op_e op;
@@ -112,7 +113,6 @@ module lgn_data_bank
   logic [WORDS_PER_BEAT-1:0][WORD_W-1:0] c_data_q;
   logic [WORDS_PER_BEAT-1:0] c_bad_q;  // uncorrectable or poisoned word
   logic [WORDS_PER_BEAT-1:0] c_ue_q;
-  logic [WORDS_PER_BEAT-1:0][DATA_CHECK_W-1:0] c_check_q;  // stored check bits
   logic [BEAT_CODE_W-1:0] merge_code;
   logic c_fix_q;
   logic c_write_q;
@@ -258,9 +258,9 @@ module lgn_data_bank
     );
   end
 
-  // A read of the row that C is correcting saw the same correctable error before the
-  // correction landed, so it neither logs nor corrects it again. An uncorrectable word is
-  // logged by every read.
+  // A read of the row that C is correcting saw the same errors before the correction
+  // landed. It does not log or correct a correctable word again, but it logs an
+  // uncorrectable word, as every read does.
   assign b_suppress = c_valid_q && c_fix_q && c_q.row == b_q.row;
 
   // Lowest uncorrectable word, else lowest correctable word
@@ -337,8 +337,8 @@ module lgn_data_bank
       c_log_ce_q <= 1'b0;
       c_log_ue_q <= 1'b0;
     end else if (b_valid_q || c_valid_q) begin
-      c_fix_q    <= b_read && b_q.op != DA_WR_HIT && |b_ce && !b_suppress;
-      c_write_q  <= b_read && (b_q.op == DA_WR_HIT || (|b_ce && !b_suppress));
+      c_fix_q    <= b_read && b_q.op != DA_WR_HIT && |(b_ce | b_ue) && !b_suppress;
+      c_write_q  <= b_read && (b_q.op == DA_WR_HIT || (|(b_ce | b_ue) && !b_suppress));
       c_log_ce_q <= b_read && |b_ce && !(|b_ue) && !b_suppress;
       c_log_ue_q <= b_read && |b_ue;
     end
@@ -351,9 +351,6 @@ module lgn_data_bank
       c_bad_q      <= b_ue | b_poison;
       c_ue_q       <= b_ue;
       c_err_word_q <= b_err_word;
-      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-        c_check_q[word] <= ram_rdata[word*DATA_CODE_W+WORD_W+:DATA_CHECK_W];
-      end
     end
   end
 
@@ -363,7 +360,7 @@ module lgn_data_bank
       logic [7:0] strobes;
       strobes = wdata_head.strb[word*8+:8];
       c_word[word] = c_data_q[word];
-      c_word_poison[word] = c_bad_q[word];
+      c_word_poison[word] = c_bad_q[word] && !c_ue_q[word];
       if (c_q.op == DA_WR_HIT) begin
         for (int byte_index = 0; byte_index < 8; byte_index++) begin
           if (strobes[byte_index]) begin
@@ -385,9 +382,10 @@ module lgn_data_bank
         .code_o  (merge_code[word*DATA_CODE_W+:DATA_CODE_W])
     );
 
-    // A correction leaves an uncorrectable word as it was stored, so that every read logs it
-    assign write_code[word*DATA_CODE_W+:DATA_CODE_W] = (c_q.op != DA_WR_HIT && c_ue_q[word]) ?
-        {c_check_q[word], c_data_q[word]} : merge_code[word*DATA_CODE_W+:DATA_CODE_W];
+    // A correction rewrites an uncorrectable word with the sticky check pattern. Every later
+    // read still logs it, and one more flip cannot turn it into a correctable word.
+    assign write_code[word*DATA_CODE_W+:DATA_CODE_W] = merge_code[word*DATA_CODE_W+:DATA_CODE_W] ^
+        {(c_q.op != DA_WR_HIT && c_ue_q[word]) ? STICKY : DATA_CHECK_W'(0), {WORD_W{1'b0}}};
   end
 
   assign wdata_pop = (issue && head.op == DA_WR_FILL) || (c_valid_q && c_q.op == DA_WR_HIT);

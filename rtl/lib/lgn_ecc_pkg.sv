@@ -4,6 +4,8 @@ package lgn_ecc_pkg;
   localparam int unsigned SECDED_MAX_DATA_W = 64;
   localparam int unsigned SECDED_MAX_CHECK_W = 8;
   localparam logic [SECDED_MAX_CHECK_W-1:0] SECDED_POISON = 8'h7F;
+  // Weight 7 like the poison pattern, so one more flip never decodes as correctable
+  localparam logic [SECDED_MAX_CHECK_W-1:0] SECDED_STICKY = 8'hBF;
 
   typedef logic [SECDED_MAX_DATA_W-1:0][SECDED_MAX_CHECK_W-1:0] column_table_t;
 

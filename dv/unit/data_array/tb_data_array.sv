@@ -75,6 +75,7 @@ module tb_data_array
   typedef struct {
     beat_data_t data;
     logic [WORDS_PER_BEAT-1:0] poisoned;
+    logic [WORDS_PER_BEAT-1:0] sticky;  // rewritten after an uncorrectable read
     int unsigned flips[WORDS_PER_BEAT];  // injected and not yet seen by a read
   } entry_t;
 
@@ -195,8 +196,8 @@ module tb_data_array
 
   // A read of one beat as the array performs it. It gives one event, for the lowest
   // uncorrectable word, else the lowest correctable word. A correctable word is corrected in
-  // place. An uncorrectable word is left as stored, so every read logs it again. The
-  // returned mask holds the words that read as poisoned.
+  // place. An uncorrectable word is rewritten sticky, so every later read logs it again,
+  // with or without one more flip. The returned mask holds the words that read as poisoned.
   function automatic logic [WORDS_PER_BEAT-1:0] read_beat(
       input int unsigned set, input int unsigned way, input int unsigned beat);
     int ce_word;
@@ -207,16 +208,20 @@ module tb_data_array
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
       int unsigned flips;
       logic poisoned;
+      logic sticky;
       flips = array_model[set][way][beat].flips[word];
       poisoned = array_model[set][way][beat].poisoned[word];
+      sticky = array_model[set][way][beat].sticky[word];
       bad[word] = poisoned;
-      if (flips == 1 && !poisoned) begin
+      if (flips == 1 && !poisoned && !sticky) begin
         if (ce_word < 0) ce_word = word;
-        array_model[set][way][beat].flips[word] = 0;
-      end else if (flips != 0) begin
+      end else if (flips != 0 || sticky) begin
         if (ue_word < 0) ue_word = word;
         bad[word] = 1'b1;
+        array_model[set][way][beat].sticky[word] = 1'b1;
+        array_model[set][way][beat].poisoned[word] = 1'b0;
       end
+      array_model[set][way][beat].flips[word] = 0;
     end
     if (ue_word >= 0) expect_err(ERR_DATA_UE, set, way, beat, ue_word);
     else if (ce_word >= 0) expect_err(ERR_DATA_CE, set, way, beat, ce_word);
@@ -227,6 +232,7 @@ module tb_data_array
                                     input int unsigned beat, input int unsigned trk);
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
       array_model[set][way][beat].flips[word] = 0;
+      array_model[set][way][beat].sticky[word] = 1'b0;
       array_model[set][way][beat].poisoned[word] = line_poison[trk][beat];
     end
     array_model[set][way][beat].data = line_data[trk][beat];
@@ -248,6 +254,7 @@ module tb_data_array
       end
       array_model[set][way][beat].poisoned[word] = (bad[word] && !(&strobes)) ||
           (line_poison[trk][beat] && |strobes);
+      array_model[set][way][beat].sticky[word] = 1'b0;
       array_model[set][way][beat].flips[word] = 0;
     end
   endfunction
@@ -747,7 +754,9 @@ module tb_data_array
         beat = rand_below(NUM_BEATS);
         word = rand_below(WORDS_PER_BEAT);
         if (array_model[set][way][beat].flips[word] == 0) begin
-          if (array_model[set][way][beat].poisoned[word]) inject(set, way, beat, word, 1);
+          // A poisoned or sticky word takes one flip, which must keep it uncorrectable
+          if (array_model[set][way][beat].poisoned[word] || array_model[set][way][beat].sticky[word])
+            inject(set, way, beat, word, 1);
           else inject(set, way, beat, word, 1 + rand_below(2));
         end
       end
