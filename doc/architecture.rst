@@ -29,8 +29,8 @@ Units
      - Job
    * - Distributor
      - ``lgn_dist``, ``lgn_dist_rsp``
-     - port registers, slice hash, per-slice round-robin over port heads, response
-       matching from slices to ports, grant fan-out
+     - port registers, slice hash, per-slice round-robin over port heads, per-port
+       round-robin over the slices for responses, grant fan-out
    * - Ingress
      - ``lgn_ingress``, ``lgn_ingress_credit``
      - legality checks, tracker admission, retry and credit, class queues, write beats
@@ -265,9 +265,12 @@ Bandwidth and miss throughput
 - Hits. The tag pipeline takes one operation per cycle, and a 2-beat read needs one
   lookup every two cycles. The data array and the slice response path move one beat a
   cycle. A read hit holds its tracker for about 14 cycles, so full-rate hits need about
-  seven trackers. Per-port response queues with request, grant and accept matching in
-  the distributor keep one slow port from blocking the others, which a single queue
-  per slice would cap near 62% of a beat per port.
+  seven trackers. Each slice keeps one response queue per port, and every port of the
+  distributor picks its own slice round-robin and stays with it to the last beat of a
+  response. A slice can therefore hand beats to several ports in one cycle. A single
+  queue per slice would cap the return side near 62% of a beat per port, and a
+  one-to-one matching of slices to ports, which we built first, near 83% (measured by
+  ``perf_hit_bandwidth_uniform``, ``make test``).
 - Misses. With 160-cycle memory latency a fill holds one of 48 read slots for about
   165 cycles, which gives 0.29 fills a cycle against the 0.25 needed. A miss holds its
   tracker for about 190 cycles, and reads can use 58 trackers (64 less the write and

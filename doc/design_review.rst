@@ -123,8 +123,8 @@ Its result comes from that run and is not recorded here.
        slice waits on one busy port and caps the return side near 62% of a beat per
        port.
      - target missed
-     - One response queue per port in each slice, with request, grant and accept
-       matching in the distributor.
+     - One response queue per port in each slice. Each distributor port picks its own
+       slice, so a slice can serve several ports in one cycle.
      - no test yet
    * - DR-15
      - In a miss flood each admitted request costs RETRY, grant and resend, four
@@ -216,3 +216,46 @@ Its result comes from that run and is not recorded here.
      - A hit on another partition's line leaves its HG alone and sets the owner's hit
        flag and sPHG. Aging and recency follow the requesting partition.
      - repl_victim_rules (replacement unit); no stash test yet
+
+Review of the maintenance engine and the response return
+---------------------------------------------------------
+
+The maintenance engine and the distributor's response return (each port picks its own
+slice, so a slice can serve several ports in one cycle) changed the architecture after
+the plan, so they were reviewed the same way, by reading the RTL and the specification
+without simulation. The reviewer traced a victim chosen one cycle ahead of the walker, a
+clean racing a write hit in both orders, a write waiting for a fill, back-to-back drain
+steps, revisit queue occupancy, commands during the reset sweep and during a drain, and
+on the response side double pops, interleaved beats and starvation, and found no data
+corruption, hang or lost response. The findings below are the ones it could show.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - MR-1
+     - With ``SCRUB.PERIOD`` = P and no contention, the scrub counter is held at zero in
+       the cycle its step is staged, so steps come every P + 1 cycles.
+     - minor
+     - Not fixed yet. It is listed in the README's known issues.
+     - no test yet
+   * - MR-2
+     - A drain meets a line of its partition whose fill is still outstanding. The walk
+       revisits the way once the fill installs and evicts it, while the partitioning
+       section said busy ways are skipped and the partition logged as still over its
+       quota.
+     - minor
+     - The specification now says that a drain revisits busy ways, as the RTL does.
+     - quota_occupancy (line not busy there)
+   * - MR-3
+     - A walk step that finds its way busy only through the allocation made two
+       outcomes earlier links its revisit to its own, free tracker, so the revisit
+       runs at once and costs one more lookup.
+     - performance
+     - None yet. The lookup is repeated at most until the tracker state catches up.
+     - no test yet

@@ -643,8 +643,9 @@ Way masks, quotas and stashing
 - When a slice activates a quota below a partition's occupancy, its maintenance engine
   drains that partition. It walks the sets from 0 upward and the ways from 0 upward and
   evicts the partition's lines (writing back dirty ones) until the occupancy equals the
-  quota. Busy ways are skipped. A drain ends after one pass over the sets, and a
-  partition still over its quota then is logged as ``ERR_DRAIN_OVER_QUOTA``. Meanwhile
+  quota. A busy way is revisited once its allocation ends, as in a walk. A drain ends
+  after one pass over the sets, and a partition still over its quota then is logged as
+  ``ERR_DRAIN_OVER_QUOTA``. Meanwhile
   its lines are preferred victims by rule b. A drain step evicts a line only if the
   partition is still over its quota at that step, so a drain never takes the occupancy
   below the quota, and the drain ends early once the occupancy equals the quota.
