@@ -95,10 +95,15 @@ run() {
     rm -rf "$copy"
     mkdir -p "$copy"
     git ls-files -z | xargs -0 cp --parents -t "$copy"
-    local line
-    line=$(sed -n "${number}p" "$copy/$file" | sed 's/^\s*//')
-    if [ "$line" != "$old" ]; then
-      echo "$id GONE line $file:$number no longer holds its old text"
+    # A row whose line has moved is applied to the copy of its old text nearest to the
+    # drawn line number. It is gone only when the text is nowhere in its file.
+    number=$(awk -v old="$old" -v drawn="$number" '
+      { text = $0; sub(/^[ \t]+/, "", text) }
+      text == old { distance = NR > drawn ? NR - drawn : drawn - NR
+                    if (best == "" || distance < best) { best = distance; found = NR } }
+      END { print found }' "$copy/$file")
+    if [ -z "$number" ]; then
+      echo "$id GONE $file no longer holds its old text"
       gone=$((gone + 1))
       continue
     fi
