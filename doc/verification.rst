@@ -98,36 +98,56 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        fill, partial with one), sparse strobes, one- and two-beat reads.
    * - Random traffic
      - ``rand_mix``, ``rand_backpressure``, ``rand_dirty_evict``, ``rand_flush``,
-       ``rand_hot_lines``, ``rand_poison``, ``rand_malformed``, ``rand_long``
-       (2048 sets): eight ports over conflict sets with evictions, backpressure
-       on every channel, flush and compare.
+       ``rand_hot_lines``, ``rand_poison``, ``rand_poison_flips``, ``rand_malformed``,
+       ``rand_long`` (2048 sets): eight ports over conflict sets with evictions,
+       backpressure on every channel, flips in every array, flush and compare.
    * - Memory interface
      - ``rand_axi_reorder``, ``rand_axi_interleave``, ``rand_axi_in_order``,
-       ``rand_axi_errors``, ``rand_axi_stray``.
+       ``rand_axi_errors``, ``rand_axi_stray``, and one directed test a case:
+       ``axi_rresp_fill``, ``axi_bresp``, ``axi_stray_r``, ``axi_stray_b``,
+       ``axi_extra_r``, ``axi_early_r``, ``axi_early_b``.
    * - Replacement
      - ``exact_access``, ``exact_miss``, ``exact_masks``, ``exact_quota``,
        ``exact_pause``: every hit, miss and dirty victim predicted, in both aging
        modes, with masks, quotas, stash enables and a paused partition.
+       ``exact_gap_zero`` (reuse at gap 0 in miss mode), ``exact_rollover`` (a hit
+       that raises sPHG around the boundary), ``exact_pause_reuse`` (a reuse
+       partition paused for two boundaries), ``ecc_repl_parity`` (safe victim).
    * - Retry and credit
      - ``retry_credit``, ``retry_one_set``, ``faulty_port``, ``credit_other_class``,
        ``credit_grant_timeout``, ``credit_grant_before_retry``.
    * - Hazards
      - ``writeback_hit``, ``chains``, ``chains_evict``, ``same_cycle_miss``,
-       ``hot_line``, ``one_way_wait``.
+       ``hot_line``, ``one_way_wait``, ``read_write_one_port``, and the tag
+       pipeline model's cases ``tp_read_twice``, ``tp_write_reads``,
+       ``tp_victim_writes``.
    * - Maintenance
-     - ``flush_under_misses``, ``invalidate_under_misses``, ``maint_scopes``.
+     - ``flush_under_misses``, ``invalidate_under_misses``, ``maint_scopes``,
+       ``maint_rand_flush``, ``maint_flush_under_misses``,
+       ``maint_invalidate_under_misses``, ``maint_scope_commands``,
+       ``maint_reset_mid_walk``, ``maint_first_cycle``, ``scrub_single_bit``,
+       ``scrub_double_bit``.
    * - Errors and ECC
      - ``malformed``, ``ecc_single_bit_race``, ``ecc_double_bit_partial_write``,
-       ``ecc_poison_flip``, ``ecc_tag_double_busy``, ``ecc_tag_double_occupancy``.
-   * - Configuration
-     - ``waymask_dirty``, ``quota_occupancy``, ``stash_enable``, ``apb_registers``.
+       ``ecc_poison_flip``, ``ecc_tag_double_busy``, ``ecc_tag_double_occupancy``,
+       one test a request error (``req_opcode``, ``req_cross``, ``req_part``,
+       ``req_credit``, ``req_owed_saturation``, ``req_rsv_timeout``),
+       ``record_all_slices``, ``reg_refused``.
+   * - Configuration and counters
+     - ``waymask_dirty``, ``quota_occupancy``, ``stash_enable``, ``apb_registers``,
+       ``counters_partition``.
    * - Reset
      - ``rand_reset``, ``reset_first_cycle``.
+   * - Performance (``dv/tests/perf``)
+     - ``perf_hit_latency``, ``perf_hit_bandwidth_uniform``,
+       ``perf_hit_bandwidth_one_slice``, ``perf_miss_throughput_clean``,
+       ``perf_miss_throughput_dirty``, ``perf_isolation``, ``perf_isolation_512``,
+       ``perf_isolation_pause``.
 
-No result of these tests on the design is recorded here yet. The bench and every test
-have been built, and their checks have run only against a loopback stand-in for the
-design. The stand-in has no cache, so the hit, miss and victim checks have not yet
-met a real hit.
+Unit benches (``dv/unit``) check the replacement unit, the data array, the line
+buffer, SECDED and the registers against models of their own. The results of the last
+run on the design are in the README, with every test that does not pass yet listed as a
+known issue.
 
 Corner cases of the requirements:
 
@@ -146,7 +166,8 @@ Corner cases of the requirements:
    * - All trackers on one set with retries pending
      - ``retry_one_set``
    * - Interval rollover in the same cycle as a hit that raises sPHG
-     - not at the top level (see below)
+     - ``exact_rollover`` sweeps the hit over 16 cycles around the boundary command,
+       and ``repl_rollover`` in the replacement unit bench covers the same cycle
 
 Design review findings with a top-level test: DR-1 ``same_cycle_miss``, DR-2
 ``chains``, DR-3 ``hot_line``, DR-4 ``one_way_wait``, DR-5 ``ecc_single_bit_race``,
@@ -247,15 +268,15 @@ Functional coverage through covergroups is not collected yet.
 Not tested yet
 --------------
 
-- The interval rollover in the same cycle as a hit that raises sPHG. The exact tests
-  keep one request per slice in flight, so two operations of one slice never share a
-  cycle. The replacement unit bench covers the same-cycle case.
+- The interval rollover in the same cycle as a hit that raises sPHG, at the top level.
+  The exact tests keep one request per slice in flight, and from the ports the cycle of
+  the boundary cannot be seen, so ``exact_rollover`` sweeps the hit around it. The
+  replacement unit bench covers the same-cycle case.
 - The overtaking bound between ports in the retry protocol (CR-3 of the protocol
   model).
-- Bit flips in the replacement RAM and the line buffer, and the patrol scrubber, at
-  the top level.
-- Hit and miss counters against the replacement model, and the error records after
-  stray and failed memory responses.
+- Counter wrap at 2^32 and error-record count saturation at 0xFFFF at the top level,
+  which take too long to reach in simulation. The register unit bench covers the
+  request record's saturation.
 - Reset alone of a clock domain other than the block's own, since the block has one.
 
 Known weaknesses of the bench

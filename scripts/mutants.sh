@@ -114,7 +114,7 @@ run() {
     mv "$copy/$file.mutated" "$copy/$file"
     # The copies share one compiler cache, so only the blocks a row changes are compiled
     (cd "$copy" && CCACHE_DIR="$work/ccache" bash dv/run_tests.sh "$copy/build" "^$test\$" \
-      >"$copy/run.log" 2>&1)
+      >"$copy/run.log" 2>&1) || true
     local verdict
     verdict=$(grep -E "^(PASS|FAIL|KNOWN-FAIL) $test(:|\$)" "$copy/run.log" || true)
     case "$verdict" in
