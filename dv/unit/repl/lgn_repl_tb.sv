@@ -70,6 +70,7 @@ module lgn_repl_tb;
   lgn_tp_out_e repl_tp_res_t4;
   logic [WAY_W-1:0] repl_tp_way_t4;
   lgn_err_evt_t repl_tp_err_t4;
+  logic [NUM_PARTS-1:0] repl_tp_over_quota;
   lgn_part_cfg_t regs_repl_cfg;
   logic regs_repl_end_interval;
   logic regs_repl_cnt_valid;
@@ -101,6 +102,7 @@ module lgn_repl_tb;
       .repl_tp_res_t4_o        (repl_tp_res_t4),
       .repl_tp_way_t4_o        (repl_tp_way_t4),
       .repl_tp_err_t4_o        (repl_tp_err_t4),
+      .repl_tp_over_quota_o    (repl_tp_over_quota),
       .regs_repl_cfg_i         (regs_repl_cfg),
       .regs_repl_end_interval_i(regs_repl_end_interval),
       .regs_repl_cnt_valid_i   (regs_repl_cnt_valid),
