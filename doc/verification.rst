@@ -190,9 +190,12 @@ sets seed``, followed by ``known`` for a test that is expected to fail and ``cyc
 for a fixed cycle budget. A known test still runs and prints its verdict, but it does
 not fail the run.
 
-The eight slices of the top-level bench share one compiled model. ``lgn_slice`` is a
-hierarchical block (``dv/lgn_sim.vlt``), verilated and compiled once and instanced eight
-times. Each hierarchical block has its own copy of every package, so the RAM models'
+The eight slices of the top-level bench are meant to share one compiled model.
+``lgn_slice`` is a hierarchical block (``dv/lgn_sim.vlt``), verilated and compiled once.
+The generated top-level model still holds a flat copy of the slice as well (835 files,
+316 MB of C++ at 512 sets), so the sharing does not work yet, and the build of the
+512-set bench took 13 minutes on eight mostly idle cores (``dv/run_tests.sh``, build
+log). Each hierarchical block has its own copy of every package, so the RAM models'
 bit-flip queue and the watchdog's dump request are kept in a small C file
 (``rtl/lib/lgn_sim_dpi.cpp``) that the RAM models, the checkers and the bench reach
 through DPI. A RAM model takes its slice number from its instance path
@@ -211,14 +214,16 @@ budget instead (``+CYCLES=N``). When the budget runs out, the test prints ``TEST
 cycle budget``, each port's sent, accepted, retried and outstanding counts, and, from the
 bound checkers inside every slice, the trackers that are not free (state, line, way,
 link, victim and memory flags) and the ingress class queue heads, reservations and
-owed credits. These lines start with ``DUMP``. The runner's wall-clock limit (300 s
+owed credits. These lines start with ``DUMP``. The runner's wall-clock limit (600 s
 under ``make test``) is a backstop only, and a test that it ends is reported as ``FAIL
 <name>: wall-clock limit``.
 
 The figures below were measured on the 8-core build machine while other jobs were
 running, so the times are upper bounds. They are for the flat build that compiled a copy
 of the slice for each of the eight slices. The same figures for the hierarchical build
-have not been measured yet.
+have not been measured yet, apart from the build time above and about 560 simulated
+cycles per second on one core (``req_owed_saturation``, 45,968 cycles in 82 s of CPU,
+with seven other tests running).
 
 .. list-table::
    :header-rows: 1

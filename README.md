@@ -2,26 +2,26 @@
 
 Logone-LLC is a 16 MiB shared last-level cache in SystemVerilog: eight slices of 2048 sets
 by 16 ways of 64-byte lines, 16 partitions with application-aware replacement (hit-gap
-counters), SECDED on every array, eight requester ports, one AXI4 256-bit master per
-slice and APB4 registers, on one 450 MHz clock. The specification is
+counters), I/O stashing, SECDED on every array, eight requester ports, one AXI4 256-bit
+master per slice and APB4 registers, on one 450 MHz clock. The specification is
 `doc/interface.rst`, the microarchitecture is `doc/architecture.rst`, and the test plan is
 `doc/verification.rst`.
 
-This is a bring-up snapshot. Every unit is written in its final microarchitecture and
-the whole design lints and elaborates, but the top-level regression does not pass yet.
-The known-issues list below says exactly what runs and what does not.
+Every unit is built in its final microarchitecture, and the top-level regression passes
+apart from the tests listed under known issues. The design does not yet meet timing at
+450 MHz, and the layout flow has not been run.
 
 ## Block diagram
 
 ```
  port 0..7 ──> lgn_dist ──> lgn_ingress ──> class queues ──> lgn_tag_pipe <── lgn_maint
-   (req/rsp,     │ hash,       │ legality, retry,             │ tag RAM, lgn_repl
-    grants)      │ matching    │ credit, admission            │ (replacement RAM)
-                 │             v                              v
+   (req/rsp,     │ hash,       │ legality, retry,             │ tag RAM, lgn_repl    (walks, drain,
+    grants)      │ per-port    │ credit, admission            │ (replacement RAM)     scrubber)
+                 │ slice pick  v                              v
  port 0..7 <── lgn_dist <── lgn_slice_resp <── lgn_data_array <── hit
                                    ^                           miss ──> lgn_tracker ──> lgn_axi_master ──> AXI4
                                    └──────── lgn_line_buffer <────────────┘      <─────────┘
- APB4 ──> lgn_regs (configuration, error records, interrupts, counters)    x8 slices
+ APB4 ──> lgn_regs (configuration, maintenance, error records, interrupts, counters)    x8 slices
 ```
 
 ## Repository
@@ -29,12 +29,12 @@ The known-issues list below says exactly what runs and what does not.
 | Path | Contents |
 |---|---|
 | `rtl/` | RTL, one module per file. `lgn_llc.f` is the full top (2048 sets), `lgn_slice.f` the layout slice (512 sets), `lgn_sim.f` adds the bound checkers in `rtl/chk/` |
-| `rtl/lib/` | SECDED, FIFO, arbiter, reset synchronizer, RAM wrappers (ASAP7 macro tiling in synthesis, behavioural models with bit-flip injection in simulation) |
+| `rtl/lib/` | SECDED, FIFO, arbiter, reset synchronizer, RAM wrappers (ASAP7 macro tiling in synthesis, behavioural models with bit-flip injection in simulation, with the flip store in `lgn_sim_dpi.cpp`) |
 | `dv/` | top-level testbench (`dv/tb`), tests (`dv/tests`), unit benches (`dv/unit`), mutant table (`dv/mutants.tsv`), runner `dv/run_tests.sh` |
 | `doc/` | specification, architecture, design review, protocol models, verification plan |
 | `sw/include/lgn_regs.h` | register header |
 | `model/` | rumur models of retry and credit and of the tag pipeline |
-| `syn/` | elaboration script and ASAP7 macro black boxes |
+| `syn/` | elaboration script, ASAP7 macro black boxes, synthesis configuration and SDC, timing script and report reader |
 
 ## Running
 
@@ -43,120 +43,130 @@ The known-issues list below says exactly what runs and what does not.
 | `make lint` | Verilator `-Wall` and slang on the full top, the layout slice and the simulation build (waivers in `rtl/lint/verilator.vlt`, each with its reason) |
 | `make test` | every test in `dv/tests/list.txt`, `dv/tests/perf/list.txt` and `dv/unit/*/list.txt`, ending with `N passed, N failed` |
 | `make elab` | Yosys (`read_slang`) elaborates the full top and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make mutants` | applies each row of `dv/mutants.tsv` that names a test to a copy of the design and runs that test |
+| `make synth-slice`, `make synth-sta-slice` | ASAP7 synthesis of one slice at 2048 sets with the stock OpenROAD flow, and its timing at the slow (setup) and fast (hold) corners (outside CI) |
+| `make synth` | the above plus the top level timed against a model of the slice, and `syn/report.py` (outside CI) |
 | `make model` | the rumur models (outside CI, installs the Debian package `rumur`) |
-| `make mutants` | runs the rows of `dv/mutants.tsv` that name a test |
 
-The test command is `.ci/run`, which runs `make lint`, `make elab` and `make test`. The
-benches are built first, then the tests run in parallel with a limit of 300 seconds each.
-Tests marked `known` in a list are counted as failed in the closing line but do not fail
-the run. They are the known issues below.
+The test command is `.ci/run`, which runs `make lint` and `make elab` side by side, then
+`make test`. Every top-level test ends with its own verdict: a cycle watchdog in the bench
+fails a test that stops making progress and prints the busy trackers, queue heads,
+reservations and owed credits of every slice. The runner's wall-clock limit of 600
+seconds is a backstop only. Tests marked `known` in a list still run and are counted in
+the closing line, but do not fail the run. They are the known issues below.
 
 ## Features
 
-What is built, with what has been run on it:
+What is built, with what has been run on it (all at the top level unless said):
 
-- Distributor with XOR slice hash, per-slice round-robin, and request, grant and accept
-  matching of per-port response queues. Ingress with legality checks, class reserves,
-  and retry and credit built to the protocol model's rules (grants decided before
-  admission, level-triggered, one round-robin per class). Retry with all trackers busy
-  passes at the top level, and the three tests of the model's cases do not yet.
+- Distributor with XOR slice hash and per-slice round-robin over the port heads. On the
+  return side every slice keeps one response queue per port, and every port picks its
+  own slice round-robin, so a slice can serve several ports in one cycle.
+- Ingress with legality checks, class reserves, and retry and credit built to the
+  protocol model's rules (grants decided before admission, level-triggered, one
+  round-robin per class, a time-out per reservation from its own grant). The credit
+  tests of the model's cases CR-1, CR-2 and CR-4 pass.
 - Tag pipeline with SECDED tags, same-set forwarding and replay, CAM lookups, set wait,
-  no allocation, parked and write-back-buffer outcomes.
+  no allocation, parked and write-back-buffer outcomes. Same-line order per port and
+  class is kept through reissues (the tag pipeline model's cases TP-2 and TP-3 pass as
+  `tp_write_reads` and `tp_victim_writes`).
 - Replacement and partitioning: hit-gap counters in both aging modes, per-set partition
   recency, PHG and sPHG learning with thrash alternation, monitor sets, intervals with
   pending and active configuration, way masks, quotas, occupancy, parity with safe
-  victim, hit, miss and occupancy counters. The unit bench (`dv/unit/repl`, 18 tests
-  against an independent model) passes.
+  victim. Every hit, miss and victim is predicted exactly by the reference model in the
+  `exact_*` tests, and the unit bench (`dv/unit/repl`, 18 tests) passes.
 - 64 trackers with address CAM, chains, oldest-first set waiters, write-back buffer
-  hits, memory ordering, and an AXI master with stray R and B detection.
+  hits and memory ordering, and an AXI master that drops and logs stray R beats (one
+  event a beat) and stray B responses.
 - Data array of four banks with SECDED per 64 bits, read-modify-write, atomic
-  correction and poison. Line buffer in one-read-one-write RAMs with SECDED on data and
-  strobes.
-- Registers with pending configuration, refused writes, error records and interrupts.
-- Maintenance engine: the reset sweep, clean and invalidate walks (by address, by
-  partition and of every line) that revisit busy ways and report done only after the B
-  of every memory write chosen or outstanding at the end of the walk, quota drains that
-  stop at the quota, and the patrol scrubber.
+  correction and poison, where an uncorrectable word is kept uncorrectable after one
+  more flip. Line buffer in one-read-one-write RAMs with SECDED on data and strobes.
+- Registers with pending configuration, refused writes, error records, interrupts, and
+  per-partition hit, miss and occupancy counters.
+- Maintenance engine: reset sweep, clean and invalidate by address, by partition and of
+  every line under traffic, revisiting busy ways and reporting done only after the B of
+  every memory write pending at the end of the walk, quota drains that stop at the quota,
+  and the patrol scrubber.
+- I/O stashing with per-partition stash enable (`stash_enable`).
 
 ## Measured results
 
-No performance target has been measured yet. The measurement tests exist
-(`dv/tests/perf`, run by `make test`) and are listed as known issues.
+Figures from one run of `make test` on the design (eight cores, with other jobs
+running). The targets are the specification's, per slice.
 
 | Target (per slice) | Requirement | Measured | Make target |
 |---|---|---|---|
-| Unloaded hit latency | at most 16 cycles | not measured | `make test` (perf_hit_latency) |
-| Hit bandwidth | at least 90% of a beat per cycle | not measured | `make test` (perf_hit_bandwidth_*) |
-| Miss throughput, 160-cycle memory | one fill every 4 cycles | not measured | `make test` (perf_miss_throughput_*) |
-| Isolation | at least 90% of solo hit rate | not measured | `make test` (perf_isolation*) |
+| Unloaded hit latency | at most 16 cycles | 12 cycles worst, 192 hits (2048 sets) | `make test` (perf_hit_latency) |
+| Hit bandwidth, uniform full-line reads from eight ports | at least 0.90 beats per cycle | 0.958 on the lowest slice, 0.972 mean (2048 sets) | `make test` (perf_hit_bandwidth_uniform) |
+| Hit bandwidth, one-beat reads into one slice | at least 0.90 beats per cycle | 1.000 (2048 sets) | `make test` (perf_hit_bandwidth_one_slice) |
+| Miss throughput, 160-cycle memory, clean victims | one fill every 4 cycles (0.25) | 0.277 fills per cycle on the lowest slice (2048 sets) | `make test` (perf_miss_throughput_clean) |
+| Miss throughput, dirty victims | one fill every 4 cycles (0.25) | 0.272 fills and 0.272 write-backs per cycle on the lowest slice (2048 sets) | `make test` (perf_miss_throughput_dirty) |
+| Isolation beside a full-rate streamer, no way masks | at least 90% of solo hit rate | 100% at 2048 sets, 90.6% at 512 sets | `make test` (perf_isolation, perf_isolation_512) |
+| Isolation with a pause in the reuse partition | at least 90% of solo hit rate | not measured (see known issues) | `make test` (perf_isolation_pause) |
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint, three builds | clean with the listed waivers | `make lint` |
-| Elaboration of the full top at 2048 sets | no latch, loop, undriven or multiply driven net | `make elab` |
-| Top-level tests at 512 sets | 25 pass, the rest are known issues | `make test` |
-| Replacement unit bench | 18 of 18 pass | `make test` |
+| Top-level tests | 81 of 84 pass (83 tests at 512 sets, `rand_long` at 2048); the other three are known issues | `make test` |
+| Performance tests | 7 of 8 pass | `make test` |
+| Unit benches | replacement 18, data array 3, line buffer 3, SECDED 1, registers 5, all pass | `make test` |
+| Mutants with a test (data array and line buffer rows) | see known issues | `make mutants` |
+| One slice at 2048 sets, ASAP7 | 599,607 cells, 364 macros, 1.024e6 µm² | `make synth-slice` |
+| Its timing at 450 MHz | setup WNS -1,821.7 ps, TNS -7,120,344.5 ps over 12,087 endpoints; hold WNS -1.0 ps | `make synth-sta-slice` |
 | Retry and credit model, two trackers | no error, 2,906,124 states | `make model` |
 | Tag pipeline model | no error, 6,312,644 states | `make model` |
+
+Cells of one slice by unit (`make synth-slice`): trackers with their CAM 220,758, slice
+response 132,923, data array 98,172, tag pipeline 80,753 (of which replacement 47,920),
+line buffer 37,707, ingress 20,257, AXI master 8,918.
 
 ## Known issues
 
 Each line is a failing test, a missed or unmeasured target, or a feature not built, with
 its reason. Tests named here are marked `known` in their list.
 
-- Top-level tests that have not passed. Passing on the design, measured with the top-level
-  bench at 512 sets: the six smoke tests, `rand_mix`, `rand_backpressure`, `rand_malformed`,
-  `rand_axi_reorder`, `rand_axi_interleave`, `rand_axi_in_order`, `rand_axi_errors`,
-  `rand_axi_stray`, `rand_hot_lines`, `rand_reset`, `exact_pause`, `retry_credit`,
-  `retry_one_set`, `faulty_port`, `malformed`, `reset_first_cycle`, `apb_registers`,
-  `hot_line` and `one_way_wait`. Every other top-level test is marked `known`:
-  - flush, invalidate and drain tests (`rand_flush`, `rand_dirty_evict`, `rand_poison`,
-    `flush_under_misses`, `invalidate_under_misses`, `maint_scopes`, `quota_occupancy`,
-    `ecc_tag_double_occupancy`) have not been run at the top level since the maintenance
-    engine was built, so they stay `known`;
-  - `credit_other_class`, `credit_grant_timeout` and `credit_grant_before_retry` fail their
-    checks of the protocol-model cases CR-1, CR-2 and CR-4 (cause not yet found);
-  - `exact_access`, `exact_miss`, `exact_masks` and `exact_quota` did not finish within
-    900 seconds (`exact_pause` finishes in about 75), so a hang is likely;
-  - `writeback_hit`, `chains`, `chains_evict`, `same_cycle_miss`, the `ecc_*` tests,
-    `waymask_dirty` and `stash_enable` did not finish within a 240-second run on a loaded
-    machine, so their result is unknown;
-  - `rand_long` and the 2048-set performance tests have not been run to completion.
-- Performance targets are not measured. The tests exist in `dv/tests/perf` and are
-  marked `known` until they have run.
-- Maintenance engine: it has no bench of its own in `make test`, and the top-level tests
-  that use it have not been run on it yet (see above). The walk time of a flush has not
-  been measured by a make target.
-- I/O stashing is built as the allocation rule (stash enable), but no top-level stash test
-  has passed.
-- `make synth` and `make pnr` are not written, so there is no cell count, timing or layout
-  figure. Paths that are likely long at 450 MHz: the T4 victim choice into the outcome and
-  the tracker update, the response matching in the distributor, and the 64-input
-  round-robin arbiters.
+- `rand_poison` and `rand_poison_flips` fail: a read returns a beat poisoned where the
+  model expects it clean. The likely cause, not yet confirmed, is that the line buffer
+  carries one poison bit per beat towards the data array, so a word that a partial-write
+  miss writes whole over a poisoned fill beat is stored poisoned.
+- `req_owed_saturation` ends at its cycle budget before the owed-credit count saturates.
+  Whether the design or the test's budget is at fault is not yet known.
+- `perf_isolation_pause` had no verdict within 900 seconds of wall clock in the last run,
+  so the isolation target with a pause is not measured.
+- Timing: one slice misses 450 MHz by 1.8 ns. Most failing paths are single gates
+  driving 65 to 299 loads that synthesis left unbuffered (AXI write completion into all
+  64 tracker entries, the occupancy count into the tracker tail flags, a bank queue
+  pointer into the macro select, the replacement write register). The paths are listed
+  in `syn/known_issues.txt`. They have not been pipelined yet. The top level and the
+  eight slices together have not been synthesized or timed, and `make pnr` is not
+  written.
+- Mutants: 15 of the 30 rows (data array and line buffer) name their unit bench and are
+  run by `make mutants`. The other 15 lie in units that only the top-level bench
+  exercises and name no test yet. `make mutants` is not part of `.ci/run`.
 - The coverage and formal targets are not built.
-- Mutants: 30 rows are drawn in `dv/mutants.tsv` and none has a test yet, because no drawn
-  line lies in a unit whose own tests pass. `make mutants` is therefore not part of CI.
+- The top-level bench build takes about 13 minutes on eight idle cores. The slice is
+  verilated as a hierarchical block, but the top-level model still contains a flat
+  copy of the slice, so the build is not shorter than before. Simulation of the whole
+  top level runs at about 560 cycles per second (`req_owed_saturation`, 45,968 cycles in
+  82 s of CPU), against an aim of 1,500.
+- Two error events of the same AXI kind that meet while the first is still waiting to
+  be logged are counted once (found by reading `lgn_tracker.sv`, not run).
+- A busy tag entry that turns uncorrectable is rebuilt only when a lookup of its set
+  reads it before the allocation ends.
+- The tag pipeline model's case TP-1: a chain successor is woken at the install, so its
+  DATA can leave before the chain head's. The specification lets responses of one port
+  and class return in any order, so this is allowed at the ports, but it is stricter in
+  the model.
+- The scrubber reads one line every `SCRUB.PERIOD` + 1 cycles (MR-1 in the design
+  review), and a walk step that meets an allocation two outcomes old can cost one extra
+  lookup (MR-3).
+- A clean that meets a BRESP error leaves the line clean, so memory can hold stale data
+  (stated in the specification).
+- The distributor ends a request at `last` or at its second transfer. This only differs
+  from the specification for a port that sends three or more transfers.
+- Counter wrap at 2^32 and error-record saturation at 0xFFFF are not reached at the top
+  level in simulation. The register unit bench covers saturation of the request record.
 - Protocol models: the retry-and-credit run with three trackers and a class reserve took
   1,146 s on four threads, over the five-minute limit, and has not been cut down, so
   `make model` fails on it. The tag-pipeline model is cut to one request on its second
-  port. Its cases TP-1 to TP-3 are not yet folded into the specification, and TP-1 (the
-  chain head keeps its entry until its response is handed over) has not been checked
-  against the RTL.
-- The AXI master logs a stray R once per burst, on its RLAST beat, where the specification
-  asks for one event per beat.
-- The tag pipeline reports one error event per cycle, and rebuilds one uncorrectable busy
-  tag entry per row write. A failed fill whose own tag entry is uncorrectable leaves its
-  partition's occupancy one too high until the way is evicted.
-- The line buffer carries one poison bit per beat at its interfaces, does not write back a
-  corrected word (a correctable error is logged at every read), and reports errors with
-  `{bank, tracker}` as info.
-- A clean that meets a BRESP error leaves the line clean, so memory can hold stale data
-  (stated in the specification).
-- The reservation time-out runs per port and class and restarts at every grant or use, so
-  an older unused reservation can outlive 4,096 cycles while its pair stays active.
-- The distributor ends a request at `last` or at its second transfer. This only differs
-  from the specification for a port that sends three or more transfers.
+  port.
 - The response bound in the specification is reasoned, not proved.
-- Unit benches for the data array (fails, cause open), the line buffer and SECDED (both
-  pass when run by hand) are not yet wired into `make test`.
-- The top-level bench takes about eleven minutes to build on eight cores.
