@@ -125,7 +125,7 @@ Its result comes from that run and is not recorded here.
      - target missed
      - One response queue per port in each slice. Each distributor port picks its own
        slice, so a slice can serve several ports in one cycle.
-     - no test yet
+     - perf_hit_bandwidth_uniform
    * - DR-15
      - In a miss flood each admitted request costs RETRY, grant and resend, four
        response transfers per fill at 0.25 fills a cycle, and reads can use only 54
@@ -147,7 +147,7 @@ Its result comes from that run and is not recorded here.
        the set count.
      - layout size
      - One-read-one-write RAMs banked by line kind and beat.
-     - no test yet
+     - make synth-slice (line buffer 37,707 cells with its RAMs), perf_miss_throughput_dirty
    * - DR-18
      - A partition at its quota whose lines in a set all sit outside its new mask gets
        no allocation in that set.
@@ -160,14 +160,14 @@ Its result comes from that run and is not recorded here.
        over the 2.22 ns cycle.
      - timing
      - Per-way keys at T3, all-pairs comparison at T4.
-     - no test yet
+     - make synth-sta-slice
    * - DR-20
      - At 512 sets each partition's 32 monitor sets are 6.25% of the slice, and a
        streamer at PHG 15 can hold up to 15 ways there.
      - minor
      - None. It is inherent to monitor sets at the maximum hit-gap. Isolation is
        measured at 2048 sets.
-     - no test yet
+     - perf_isolation, perf_isolation_512
    * - SR-1
      - A write waits for its set. A younger write to the same line from the same port
        and class arrives, finds no CAM entry, allocates and completes, and the older
@@ -206,7 +206,7 @@ Its result comes from that run and is not recorded here.
      - data corruption
      - Line buffer data and strobes carry SECDED. Uncorrectable words are poisoned and
        logged.
-     - no test yet
+     - line_buffer_random_1 to 3 (line buffer unit bench)
    * - SR-6
      - A core reads lines stashed by an I/O partition. The hits are credited to the
        reader, so the I/O partition sees only misses, is judged thrashing, and its
