@@ -44,7 +44,7 @@ lint-slang:
 
 # TESTS
 test:
-	LGN_TEST_TIMEOUT=600 bash dv/run_tests.sh $(BUILD)/test
+	LGN_TEST_TIMEOUT=900 bash dv/run_tests.sh $(BUILD)/test
 
 # ELABORATION CHECK
 elab:

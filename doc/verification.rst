@@ -214,7 +214,7 @@ budget instead (``+CYCLES=N``). When the budget runs out, the test prints ``TEST
 cycle budget``, each port's sent, accepted, retried and outstanding counts, and, from the
 bound checkers inside every slice, the trackers that are not free (state, line, way,
 link, victim and memory flags) and the ingress class queue heads, reservations and
-owed credits. These lines start with ``DUMP``. The runner's wall-clock limit (600 s
+owed credits. These lines start with ``DUMP``. The runner's wall-clock limit (900 s
 under ``make test``) is a backstop only, and a test that it ends is reported as ``FAIL
 <name>: wall-clock limit``.
 

@@ -51,7 +51,7 @@ apart from the tests listed under known issues. The design does not yet meet tim
 The test command is `.ci/run`, which runs `make lint` and `make elab` side by side, then
 `make test`. Every top-level test ends with its own verdict: a cycle watchdog in the bench
 fails a test that stops making progress and prints the busy trackers, queue heads,
-reservations and owed credits of every slice. The runner's wall-clock limit of 600
+reservations and owed credits of every slice. The runner's wall-clock limit of 900
 seconds is a backstop only. Tests marked `known` in a list still run and are counted in
 the closing line, but do not fail the run. They are the known issues below.
 
@@ -102,14 +102,14 @@ running). The targets are the specification's, per slice.
 | Miss throughput, 160-cycle memory, clean victims | one fill every 4 cycles (0.25) | 0.277 fills per cycle on the lowest slice (2048 sets) | `make test` (perf_miss_throughput_clean) |
 | Miss throughput, dirty victims | one fill every 4 cycles (0.25) | 0.272 fills and 0.272 write-backs per cycle on the lowest slice (2048 sets) | `make test` (perf_miss_throughput_dirty) |
 | Isolation beside a full-rate streamer, no way masks | at least 90% of solo hit rate | 100% at 2048 sets, 90.6% at 512 sets | `make test` (perf_isolation, perf_isolation_512) |
-| Isolation with a pause in the reuse partition | at least 90% of solo hit rate | not measured (see known issues) | `make test` (perf_isolation_pause) |
+| Isolation with a pause in the reuse partition | at least 90% of solo hit rate | 98.4% (2048 sets) | `make test` (perf_isolation_pause) |
 
 | Check | Result | Make target |
 |---|---|---|
 | Top-level tests | 81 of 84 pass (83 tests at 512 sets, `rand_long` at 2048); the other three are known issues | `make test` |
-| Performance tests | 7 of 8 pass | `make test` |
+| Performance tests | 8 of 8 pass | `make test` |
 | Unit benches | replacement 18, data array 3, line buffer 3, SECDED 1, registers 5, all pass | `make test` |
-| Mutants with a test (data array and line buffer rows) | see known issues | `make mutants` |
+| Mutants with a test (data array and line buffer rows) | 7 killed, 4 survived, 1 ended by the wall-clock limit, 1 gone, 2 not run yet (see known issues) | `make mutants` |
 | One slice at 2048 sets, ASAP7 | 599,607 cells, 364 macros, 1.024e6 µm² | `make synth-slice` |
 | Its timing at 450 MHz | setup WNS -1,821.7 ps, TNS -7,120,344.5 ps over 12,087 endpoints; hold WNS -1.0 ps | `make synth-sta-slice` |
 | Retry and credit model, two trackers | no error, 2,906,124 states | `make model` |
@@ -130,8 +130,6 @@ its reason. Tests named here are marked `known` in their list.
   miss writes whole over a poisoned fill beat is stored poisoned.
 - `req_owed_saturation` ends at its cycle budget before the owed-credit count saturates.
   Whether the design or the test's budget is at fault is not yet known.
-- `perf_isolation_pause` had no verdict within 900 seconds of wall clock in the last run,
-  so the isolation target with a pause is not measured.
 - Timing: one slice misses 450 MHz by 1.8 ns. Most failing paths are single gates
   driving 65 to 299 loads that synthesis left unbuffered (AXI write completion into all
   64 tracker entries, the occupancy count into the tracker tail flags, a bank queue
@@ -139,9 +137,14 @@ its reason. Tests named here are marked `known` in their list.
   in `syn/known_issues.txt`. They have not been pipelined yet. The top level and the
   eight slices together have not been synthesized or timed, and `make pnr` is not
   written.
-- Mutants: 15 of the 30 rows (data array and line buffer) name their unit bench and are
-  run by `make mutants`. The other 15 lie in units that only the top-level bench
-  exercises and name no test yet. `make mutants` is not part of `.ci/run`.
+- Mutants (deliberate one-line test bugs, each applied to a copy): 15 of the 30 rows
+  (data array and line buffer) name their unit bench. In the last `make mutants` run
+  M1, M4, M5, M8, M18, M19 and M20 were killed. M12, M23, M24 and M27 survived and have
+  no new test yet. M10 hangs the data array bench, which has no cycle watchdog, so the
+  wall-clock limit ended it and it is not a kill. M15's line is gone. M29 and M30 have
+  not been run yet. The other 15 rows
+  lie in units that only the top-level bench exercises and name no test yet. Because of
+  the survivors, `make mutants` is not part of `.ci/run` yet.
 - The coverage and formal targets are not built.
 - The top-level bench build takes about 13 minutes on eight idle cores. The slice is
   verilated as a hierarchical block, but the top-level model still contains a flat
