@@ -142,9 +142,9 @@ its reason. Tests named here are marked `known` in their list.
   M1, M4, M5, M8, M18, M19 and M20 were killed. M12, M23, M24 and M27 survived and have
   no new test yet. M10 hangs the data array bench, which has no cycle watchdog, so the
   wall-clock limit ended it and it is not a kill. M15's line is gone. M29 and M30 have
-  not been run yet. The other 15 rows
-  lie in units that only the top-level bench exercises and name no test yet. Because of
-  the survivors, `make mutants` is not part of `.ci/run` yet.
+  not been run yet. The other 15 rows lie in units that only the top-level bench
+  exercises and name no test yet. Because of the survivors, `make mutants` is not part
+  of `.ci/run` yet.
 - The coverage and formal targets are not built.
 - The top-level bench build takes about 13 minutes on eight idle cores. The slice is
   verilated as a hierarchical block, but the top-level model still contains a flat
