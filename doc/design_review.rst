@@ -133,14 +133,14 @@ Its result comes from that run and is not recorded here.
      - target missed
      - Grants go on a sideband vector without ready. Class reserves drop to 4, leaving
        58 trackers for reads. Ports hold requests while a grant is owed.
-     - retry_credit (function only); no throughput test yet
+     - retry_credit, perf_miss_throughput_clean and perf_miss_throughput_dirty (both run with the retry path active)
    * - DR-16
      - A reuse partition pauses for two intervals while a streamer causes the misses.
        It is judged thrashing at PHG 0 or 1 and its lines are evicted as expired.
      - target missed
      - An interval without access leaves a partition's state unchanged. Thrashing
        needs misses without hits.
-     - exact_pause_reuse, exact_pause, repl_pause; no isolation test yet
+     - exact_pause_reuse, exact_pause, repl_pause, perf_isolation_pause
    * - DR-17
      - The line buffer needs about one write and one and a half reads a cycle under
        dirty misses, and in flops it costs about 70,000 cells that do not shrink with
@@ -215,7 +215,7 @@ Its result comes from that run and is not recorded here.
      - wrong result, target missed
      - A hit on another partition's line leaves its HG alone and sets the owner's hit
        flag and sPHG. Aging and recency follow the requesting partition.
-     - repl_victim_rules (replacement unit); no stash test yet
+     - repl_victim_rules (replacement unit), stash_enable
 
 Review of the maintenance engine and the response return
 ---------------------------------------------------------
