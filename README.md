@@ -109,7 +109,7 @@ running). The targets are the specification's, per slice.
 | Top-level tests | 81 of 84 pass (83 tests at 512 sets, `rand_long` at 2048); the other three are known issues | `make test` |
 | Performance tests | 8 of 8 pass | `make test` |
 | Unit benches | replacement 18, data array 3, line buffer 3, SECDED 1, registers 5, all pass | `make test` |
-| Mutants with a test (data array and line buffer rows) | 7 killed, 4 survived, 1 ended by the wall-clock limit, 1 gone, 2 not run yet (see known issues) | `make mutants` |
+| Mutants with a test (data array and line buffer rows) | 9 killed, 4 survived, 1 ended by the wall-clock limit, 1 gone (see known issues) | `make mutants` |
 | One slice at 2048 sets, ASAP7 | 599,607 cells, 364 macros, 1.024e6 µm² | `make synth-slice` |
 | Its timing at 450 MHz | setup WNS -1,821.7 ps, TNS -7,120,344.5 ps over 12,087 endpoints; hold WNS -1.0 ps | `make synth-sta-slice` |
 | Retry and credit model, two trackers | no error, 2,906,124 states | `make model` |
@@ -139,12 +139,11 @@ its reason. Tests named here are marked `known` in their list.
   written.
 - Mutants (deliberate one-line test bugs, each applied to a copy): 15 of the 30 rows
   (data array and line buffer) name their unit bench. In the last `make mutants` run
-  M1, M4, M5, M8, M18, M19 and M20 were killed. M12, M23, M24 and M27 survived and have
-  no new test yet. M10 hangs the data array bench, which has no cycle watchdog, so the
-  wall-clock limit ended it and it is not a kill. M15's line is gone. M29 and M30 have
-  not been run yet. The other 15 rows lie in units that only the top-level bench
-  exercises and name no test yet. Because of the survivors, `make mutants` is not part
-  of `.ci/run` yet.
+  M1, M4, M5, M8, M18, M19, M20, M29 and M30 were killed. M12, M23, M24 and M27
+  survived and have no new test yet. M10 hangs the data array bench, which has no cycle
+  watchdog, so the wall-clock limit ended it and it is not a kill. M15's line is gone.
+  The other 15 rows lie in units that only the top-level bench exercises and name no
+  test yet. Because of the survivors, `make mutants` is not part of `.ci/run` yet.
 - The coverage and formal targets are not built.
 - The top-level bench build takes about 13 minutes on eight idle cores. The slice is
   verilated as a hierarchical block, but the top-level model still contains a flat
