@@ -192,7 +192,7 @@ not fail the run.
 
 The eight slices of the top-level bench are meant to share one compiled model.
 ``lgn_slice`` is a hierarchical block (``dv/lgn_sim.vlt``), verilated and compiled once.
-The generated top-level model still holds a flat copy of the slice as well (835 files,
+The generated top-level model still holds its own copy of the slice as well (835 files,
 316 MB of C++ at 512 sets), so the sharing does not work yet, and the build of the
 512-set bench took 13 minutes on eight mostly idle cores (``dv/run_tests.sh``, build
 log). Each hierarchical block has its own copy of every package, so the RAM models'

@@ -146,7 +146,7 @@ its reason. Tests named here are marked `known` in their list.
   test yet. Because of the survivors, `make mutants` is not part of `.ci/run` yet.
 - The coverage and formal targets are not built.
 - The top-level bench build takes about 13 minutes on eight idle cores. The slice is
-  verilated as a hierarchical block, but the top-level model still contains a flat
+  verilated as a hierarchical block, but the top-level model still contains its own
   copy of the slice, so the build is not shorter than before. Simulation of the whole
   top level runs at about 560 cycles per second (`req_owed_saturation`, 45,968 cycles in
   82 s of CPU), against an aim of 1,500.
