@@ -32,7 +32,12 @@ cd "$root" || exit 2
 #     simulates the same.
 #   CMPCONST: a checker compares a counter with its own maximum; the lint target reports
 #     it, and it does not change what the simulation checks.
+#   UNOPTFLAT: the wrapper of the hierarchical slice block makes every output depend on
+#     every input, so the slice's responses and the distributor's pops look like a loop.
+#     Verilator settles it by evaluating the loop again, and the lint targets, which see
+#     the whole design, check for real loops.
 waivers="-Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-CASEINCOMPLETE -Wno-CMPCONST -Wno-SYMRSVDWORD"
+waivers="$waivers -Wno-UNOPTFLAT"
 
 # Verilator's generated code goes through ccache when it is installed, so that a block
 # whose C++ has not changed is not compiled again.

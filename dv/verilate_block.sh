@@ -7,13 +7,27 @@
 # built as a library cannot have, so the files listed in LGN_BENCH_FILES are taken out of
 # its argument file. The generated makefile also starts the same block twice under -j, so
 # the second call waits for the first and then finds the block already done.
+#
+# Verilator 5.052 puts the block's library in place of lgn_slice only in a run that was
+# given a hierarchical parameters file, and it writes such a file only for type
+# parameters. Without one the top-level run quietly specializes lgn_slice again and
+# compiles a full copy of it, so the top-level run is given an empty file.
 set -u
 
-if [ "$#" -ne 2 ] || [ "$1" != -f ] || ! grep -q -- "--hierarchical-child" "$2"; then
+if [ "$#" -ne 2 ] || [ "$1" != -f ]; then
   exec verilator "$@"
 fi
 
 args=$2
+if ! grep -q -- "--hierarchical-child" "$args"; then
+  if grep -q -- "--hierarchical-block" "$args" && ! grep -q -- "--hierarchical-params-file" "$args"; then
+    params="$args.params.v"
+    : >"$params"
+    exec verilator -f "$args" --hierarchical-params-file "$params"
+  fi
+  exec verilator "$@"
+fi
+
 exec 9>"$args.lock"
 flock 9
 if [ -f "$args.done" ] && [ "$args.done" -nt "$args" ]; then
