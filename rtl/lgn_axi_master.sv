@@ -276,7 +276,7 @@ module lgn_axi_master
     wbeat_in.w.data = lbuf_axi_rd_i.data;
     wbeat_in.w.strb = (desc_head.src == LB_VIC) ? '1 : lbuf_axi_rd_i.strb;
     wbeat_in.w.last = desc_head.beat == 1'b1;
-    wbeat_in.w.user = lbuf_axi_rd_i.poison;
+    wbeat_in.w.user = |lbuf_axi_rd_i.poison;
   end
 
   lgn_fifo #(

@@ -205,7 +205,7 @@ module lgn_data_bank
         .CHECK_W(DATA_CHECK_W)
     ) u_enc (
         .data_i  (wdata_head.data[word*WORD_W+:WORD_W]),
-        .poison_i(wdata_head.poison),
+        .poison_i(wdata_head.poison[word]),
         .code_o  (fill_code[word*DATA_CODE_W+:DATA_CODE_W])
     );
   end
@@ -284,7 +284,7 @@ module lgn_data_bank
     vic_in.trk    = b_q.trk;
     vic_in.beat   = BEAT;
     vic_in.data   = b_data;
-    vic_in.poison = |(b_ue | b_poison);
+    vic_in.poison = b_ue | b_poison;
   end
 
   lgn_fifo #(
@@ -366,7 +366,8 @@ module lgn_data_bank
             c_word[word][byte_index*8+:8] = wdata_head.data[word*WORD_W+byte_index*8+:8];
           end
         end
-        c_word_poison[word] = (c_bad_q[word] && !(&strobes)) || (wdata_head.poison && |strobes);
+        c_word_poison[word] = (c_bad_q[word] && !(&strobes)) ||
+            (wdata_head.poison[word] && |strobes);
       end
     end
   end

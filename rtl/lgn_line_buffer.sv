@@ -208,7 +208,7 @@ module lgn_line_buffer
         .CHECK_W(DATA_CHECK_W)
     ) u_vic_enc (
         .data_i  (da_lbuf_vic_i.data[word*WORD_W+:WORD_W]),
-        .poison_i(da_lbuf_vic_i.poison),
+        .poison_i(da_lbuf_vic_i.poison[word]),
         .code_o  (vic_code[word*DATA_CODE_W+:DATA_CODE_W])
     );
   end
@@ -401,10 +401,16 @@ module lgn_line_buffer
       d_ue[reader] = 1'b0;
       d_err_word[reader] = '0;
       if (d_row_valid_q[reader]) begin
-        d_beat[reader].data = dec_data[bank];
-        d_beat[reader].strb = dec_strb[bank];
-        d_beat[reader].poison = |(dec_word_ue[bank] | dec_word_poison[bank]) ||
-            dec_strb_ue[bank] || dec_strb_poison[bank];
+        d_beat[reader].data   = dec_data[bank];
+        d_beat[reader].strb   = dec_strb[bank];
+        d_beat[reader].poison = dec_word_ue[bank] | dec_word_poison[bank];
+
+        // Strobes that cannot be trusted are read as all set, with every word poisoned, so
+        // no byte of the beat can pass as clean data.
+        if (dec_strb_ue[bank] || dec_strb_poison[bank]) begin
+          d_beat[reader].strb   = '1;
+          d_beat[reader].poison = '1;
+        end
         d_ce[reader] = |dec_word_ce[bank] || dec_strb_ce[bank];
         d_ue[reader] = |dec_word_ue[bank] || dec_strb_ue[bank];
 
@@ -490,7 +496,7 @@ module lgn_line_buffer
     rsp_in.rsp.rsp.rtype  = RSP_DATA;
     rsp_in.rsp.rsp.rid    = rsp_d_rid_q;
     rsp_in.rsp.rsp.data   = d_beat[READER_RSP].data;
-    rsp_in.rsp.rsp.poison = d_beat[READER_RSP].poison;
+    rsp_in.rsp.rsp.poison = |d_beat[READER_RSP].poison;
     rsp_in.rsp.rsp.last   = rsp_d_last_q;
   end
 
@@ -583,7 +589,7 @@ module lgn_line_buffer
     end
     fill_merged = merged;
     fill_merged_poison = merged_poison;
-    fill_strobes = strobes;
+    fill_strobes = strobes_bad ? '1 : strobes;
   end
 
 

@@ -271,7 +271,7 @@ package lgn_pkg;
     logic [BEAT_W-1:0] beat;
     logic [DATA_W-1:0] data;
     logic [STRB_W-1:0] strb;
-    logic poison;
+    logic poison;  // every word with a strobed byte
   } lgn_lbuf_wr_t;
 
   // TAG PIPELINE
@@ -373,7 +373,7 @@ package lgn_pkg;
   typedef struct packed {
     logic [DATA_W-1:0] data;
     logic [STRB_W-1:0] strb;
-    logic poison;
+    logic [WORDS_PER_BEAT-1:0] poison;  // per 64-bit word
   } lgn_lbuf_beat_t;
 
   // Response served from a line in the buffer
@@ -391,7 +391,7 @@ package lgn_pkg;
     logic [TRK_W-1:0] trk;
     logic [BEAT_W-1:0] beat;
     logic [DATA_W-1:0] data;
-    logic poison;
+    logic poison;  // RUSER, every word of the beat
     logic err;
   } lgn_fill_beat_t;
 
@@ -400,7 +400,7 @@ package lgn_pkg;
     logic [TRK_W-1:0] trk;
     logic [BEAT_W-1:0] beat;
     logic [DATA_W-1:0] data;
-    logic poison;
+    logic [WORDS_PER_BEAT-1:0] poison;  // per 64-bit word
   } lgn_vic_beat_t;
 
   // MEMORY REQUESTS FROM TRACKERS

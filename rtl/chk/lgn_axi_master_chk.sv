@@ -56,7 +56,7 @@ module lgn_axi_master_chk
         count  = count - 1'b1;
       end
       if (lbuf_data_fire && 32'(count) < W_TRACK) begin
-        poison[$clog2(W_TRACK)'(count)] = lbuf_axi_rd_i.poison;
+        poison[$clog2(W_TRACK)'(count)] = |lbuf_axi_rd_i.poison;
         count = count + 1'b1;
       end
       w_poison_q <= poison;

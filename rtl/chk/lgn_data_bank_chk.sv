@@ -27,14 +27,14 @@ module lgn_data_bank_chk
     input logic       [   BEAT_CODE_W-1:0] ram_wdata,
     input logic       [WORDS_PER_BEAT-1:0] b_bad,
     input logic                            hit_in_poison,
-    input logic                            vic_in_poison,
+    input logic       [WORDS_PER_BEAT-1:0] vic_in_poison,
     input logic                            fill_write,
-    input logic                            fill_poison,
+    input logic       [WORDS_PER_BEAT-1:0] fill_poison,
     input logic                            merge_write,
     input logic                            merge_is_write,
     input logic       [WORDS_PER_BEAT-1:0] merge_bad,
     input logic       [        STRB_W-1:0] merge_strb,
-    input logic                            merge_poison,
+    input logic       [WORDS_PER_BEAT-1:0] merge_poison,
     input logic       [WORDS_PER_BEAT-1:0] merge_ue
 );
   // POISON
@@ -69,7 +69,7 @@ module lgn_data_bank_chk
       logic [7:0] strobes;
       strobes = merge_is_write ? merge_strb[word*8+:8] : '0;
       merge_keep_poison[word] = merge_is_write ? (merge_bad[word] && strobes != 8'hFF) ||
-          (merge_poison && strobes != '0) : merge_bad[word] && !merge_ue[word];
+          (merge_poison[word] && strobes != '0) : merge_bad[word] && !merge_ue[word];
     end
   end
 
@@ -78,16 +78,16 @@ module lgn_data_bank_chk
       hit_push && b_bad != '0 |-> hit_in_poison);
 
   a_vic_poison :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      vic_push && b_bad != '0 |-> vic_in_poison);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vic_push |-> vic_in_poison == b_bad);
 
+  // A fill stores exactly the words that the line buffer returned poisoned.
   a_fill_poison :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_write && fill_poison |-> write_poison == '1);
+      fill_write |-> write_poison == fill_poison && write_ue == '0);
 
   a_merge_poison :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_write |-> (write_poison & merge_keep_poison) == merge_keep_poison);
+      merge_write |-> write_poison == merge_keep_poison);
 
   a_correction_keeps_ue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
