@@ -51,9 +51,9 @@ module lgn_data_bank
   localparam int unsigned RAM_ID = 2 * 16 + BANK;  // fault-injection numbering
   localparam logic [BEAT_W-1:0] BEAT = BEAT_W'(BANK / 2);
   localparam logic SET_LOW = 1'(BANK % 2);
-  localparam int unsigned HIT_DEPTH = 3;
-  localparam int unsigned VIC_DEPTH = 2;
-  localparam int unsigned ERR_DEPTH = 3;
+  localparam int unsigned HIT_DEPTH = 4;
+  localparam int unsigned VIC_DEPTH = 3;
+  localparam int unsigned ERR_DEPTH = 4;
   localparam int unsigned HIT_W = DATA_W + 1;
   localparam int unsigned WORD_SEL_W = $clog2(WORDS_PER_BEAT);
   localparam logic [DATA_CHECK_W-1:0] STICKY = DATA_CHECK_W'(lgn_ecc_pkg::SECDED_STICKY);
@@ -91,9 +91,19 @@ module lgn_data_bank
   logic ram_we;
   logic [ROW_W-1:0] ram_addr;
   logic [BEAT_CODE_W-1:0] ram_wdata;
+  logic ram_req_q;
+  logic ram_we_q;
+  logic [ROW_W-1:0] ram_addr_q;
+  logic [BEAT_CODE_W-1:0] ram_wdata_q;
   logic [BEAT_CODE_W-1:0] ram_rdata;
   logic [BEAT_CODE_W-1:0] fill_code;
   logic [BEAT_CODE_W-1:0] write_code;
+
+  // STAGE R
+  logic r_valid_q;
+  entry_t r_q;
+  logic r_read;
+  logic w_fix_q;  // correction of ram_addr_q is being written
 
   // STAGE B
   logic b_valid_q;
@@ -173,26 +183,35 @@ module lgn_data_bank
   );
 
   // ISSUE
-  // A correction or merge write in C owns the port. A merge read in B holds issue for a
-  // cycle so that nothing younger reads the row before the merged beat is written. A fill
-  // waits while a read of its row is in B, because that read may still rewrite the row.
+  // The macro pins are driven from the R registers, so an op issued in one cycle reads or
+  // writes the array in the next. A correction or merge write leaving C takes the R
+  // registers in place of an issue. A merge read in R or B holds issue so that nothing
+  // younger reads the row before the merged beat is written. A fill waits while a read of
+  // its row is in R or B, because that read may still rewrite the row.
   assign c_port = c_valid_q && c_write_q;
+  assign r_read = r_valid_q && r_q.op != DA_WR_FILL;
   assign b_read = b_valid_q && b_q.op != DA_WR_FILL;
   assign c_read = c_valid_q && c_q.op != DA_WR_FILL;
 
   always_comb begin
     logic err_room;
-    err_room = 32'(err_count) + 32'(b_read) + 32'(c_read) < ERR_DEPTH;
+    logic merge_ahead;
+    logic [1:0] hits_ahead;
+    logic [1:0] victims_ahead;
+    err_room = 32'(err_count) + 32'(r_read) + 32'(b_read) + 32'(c_read) < ERR_DEPTH;
+    merge_ahead = (r_valid_q && r_q.op == DA_WR_HIT) || (b_valid_q && b_q.op == DA_WR_HIT);
+    hits_ahead = 2'(r_valid_q && r_q.op == DA_RD_HIT) + 2'(b_valid_q && b_q.op == DA_RD_HIT);
+    victims_ahead = 2'(r_valid_q && r_q.op == DA_RD_VICTIM) +
+        2'(b_valid_q && b_q.op == DA_RD_VICTIM);
     issue = 1'b0;
-    if (head_valid && !c_port && !(b_valid_q && b_q.op == DA_WR_HIT)) begin
+    if (head_valid && !c_port && !merge_ahead) begin
       unique case (head.op)
-        DA_RD_HIT:
-        issue = err_room && 32'(hit_count) + 32'(b_valid_q && b_q.op == DA_RD_HIT) < HIT_DEPTH;
-        DA_RD_VICTIM:
-        issue = err_room && 32'(vic_count) + 32'(b_valid_q && b_q.op == DA_RD_VICTIM) < VIC_DEPTH;
+        DA_RD_HIT: issue = err_room && 32'(hit_count) + 32'(hits_ahead) < HIT_DEPTH;
+        DA_RD_VICTIM: issue = err_room && 32'(vic_count) + 32'(victims_ahead) < VIC_DEPTH;
         DA_RD_SCRUB: issue = err_room;
         DA_WR_HIT: issue = err_room && wdata_valid;
-        DA_WR_FILL: issue = wdata_valid && !(b_read && b_q.row == head.row);
+        DA_WR_FILL:
+        issue = wdata_valid && !(r_read && r_q.row == head.row) && !(b_read && b_q.row == head.row);
         default: issue = 1'b0;
       endcase
     end
@@ -216,31 +235,67 @@ module lgn_data_bank
   assign ram_addr  = c_port ? c_q.row : head.row;
   assign ram_wdata = c_port ? write_code : fill_code;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_req_q <= 1'b0;
+      ram_we_q  <= 1'b0;
+      w_fix_q   <= 1'b0;
+    end else if (ram_req || ram_req_q) begin
+      ram_req_q <= ram_req;
+      ram_we_q  <= ram_we;
+      w_fix_q   <= c_port && c_fix_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_req) begin
+      ram_addr_q <= ram_addr;
+    end
+    if (ram_we) begin
+      ram_wdata_q <= ram_wdata;
+    end
+  end
+
   lgn_ram_sp #(
       .DEPTH (DEPTH),
       .WIDTH (BEAT_CODE_W),
       .RAM_ID(RAM_ID)
   ) u_ram (
       .clk_i  (clk_i),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
+      .req_i  (ram_req_q),
+      .we_i   (ram_we_q),
+      .addr_i (ram_addr_q),
+      .wdata_i(ram_wdata_q),
       .rdata_o(ram_rdata)
   );
 
-  // STAGE B
+  // STAGE R
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-    end else begin
-      b_valid_q <= issue;
+      r_valid_q <= 1'b0;
+    end else if (issue || r_valid_q) begin
+      r_valid_q <= issue;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      b_q <= head;
+      r_q <= head;
+    end
+  end
+
+  // STAGE B
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else if (r_valid_q || b_valid_q) begin
+      b_valid_q <= r_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_q) begin
+      b_q <= r_q;
     end
   end
 
@@ -257,10 +312,11 @@ module lgn_data_bank
     );
   end
 
-  // A read of the row that C is correcting saw the same errors before the correction
-  // landed. It does not log or correct a correctable word again, but it logs an
-  // uncorrectable word, as every read does.
-  assign b_suppress = c_valid_q && c_fix_q && c_q.row == b_q.row;
+  // A read of the row that C is correcting, or that the R registers are writing back, saw
+  // the same errors before the correction landed. It does not log or correct a
+  // correctable word again, but it logs an uncorrectable word, as every read does.
+  assign b_suppress = (c_valid_q && c_fix_q && c_q.row == b_q.row) ||
+      (w_fix_q && ram_addr_q == b_q.row);
 
   // Lowest uncorrectable word, else lowest correctable word
   always_comb begin

@@ -20,6 +20,8 @@ module lgn_data_bank_chk
     input logic                            c_port,
     input lgn_da_op_e                      head_op,
     input logic       [         ROW_W-1:0] head_row,
+    input logic                            r_read,
+    input logic       [         ROW_W-1:0] r_row,
     input logic                            b_read,
     input logic       [         ROW_W-1:0] b_row,
     input logic                            ram_req,
@@ -115,7 +117,8 @@ module lgn_data_bank_chk
 
   a_fill_after_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue && head_op == DA_WR_FILL |-> !(b_read && b_row == head_row));
+      issue && head_op == DA_WR_FILL |->
+      !(r_read && r_row == head_row) && !(b_read && b_row == head_row));
 
   a_write_needs_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_we |-> ram_req);
@@ -144,6 +147,8 @@ bind lgn_data_bank lgn_data_bank_chk #(
     .c_port                  (c_port),
     .head_op                 (head.op),
     .head_row                (head.row),
+    .r_read                  (r_read),
+    .r_row                   (r_q.row),
     .b_read                  (b_read),
     .b_row                   (b_q.row),
     .ram_req                 (ram_req),
