@@ -44,6 +44,8 @@ module lgn_slice_resp
   localparam int unsigned SLACK = RSV_SIZE;  // kept free for a reservation in the same cycle
   localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
   localparam int unsigned CALC_W = COUNT_W + 2;
+  localparam int unsigned NUM_DELTAS = 6;  // next-cycle change of used entries, -1 to +4
+  localparam int unsigned DELTA_W = $clog2(NUM_DELTAS);
 
   // QUEUE STATE
   lgn_rsp_t [NUM_PORTS-1:0][DEPTH-1:0] entry_q;
@@ -53,6 +55,11 @@ module lgn_slice_resp
   logic [NUM_PORTS-1:0][COUNT_W-1:0] reserved_q;
   logic [NUM_PORTS-1:0] da_open_q;
   logic [NUM_PORTS-1:0] can_rsv_q;
+
+  // DELAYED RELEASE
+  logic rel_valid_q;
+  logic [PORT_W-1:0] rel_port_q;
+  logic [1:0] rel_count_q;
 
   // LINE BUFFER PAIR HOLD
   logic hold_valid_q;
@@ -74,6 +81,24 @@ module lgn_slice_resp
   logic [NUM_PORTS-1:0] write_two;
   lgn_rsp_t [NUM_PORTS-1:0] write_first;
   logic [NUM_PORTS-1:0] pop;
+
+  // DELAYED RELEASE
+  // A release is applied one cycle after the tag pipeline sends it, which keeps the replacement
+  // write-back out of the reservation path. Entries stay reserved one cycle longer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_valid_q <= 1'b0;
+    end else if (tp_rsp_rel_valid_i || rel_valid_q) begin
+      rel_valid_q <= tp_rsp_rel_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tp_rsp_rel_valid_i) begin
+      rel_port_q  <= tp_rsp_rel_port_i;
+      rel_count_q <= tp_rsp_rel_count_i;
+    end
+  end
 
   // ROOM
   // Every source other than the data array leaves SLACK entries free, so a reservation
@@ -139,13 +164,16 @@ module lgn_slice_resp
 
   // QUEUES
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue
-    logic [  PTR_W-1:0] wr_ptr_next;
-    logic [  PTR_W-1:0] rd_ptr_next;
-    logic [COUNT_W-1:0] count_next;
-    logic [ CALC_W-1:0] reserved_calc;
-    logic [ CALC_W-1:0] reserved_sub;
-    logic [COUNT_W-1:0] reserved_next;
-    logic [ CALC_W-1:0] used_next;
+    logic [     PTR_W-1:0] wr_ptr_next;
+    logic [     PTR_W-1:0] rd_ptr_next;
+    logic [   COUNT_W-1:0] count_next;
+    logic [    CALC_W-1:0] reserved_calc;
+    logic [    CALC_W-1:0] reserved_sub;
+    logic [   COUNT_W-1:0] reserved_next;
+    logic                  rel_here;
+    logic [    CALC_W-1:0] used_base;
+    logic [NUM_DELTAS-1:0] fits;
+    logic [   DELTA_W-1:0] delta;
 
     assign write_two[port] = lbuf_sel[port] && lbuf_pair;
     assign write_one[port] = da_sel[port] || (lbuf_sel[port] && !lbuf_pair) || trk_sel[port] ||
@@ -200,12 +228,26 @@ module lgn_slice_resp
         reserved_calc = reserved_calc + CALC_W'(RSV_SIZE);
       end
       reserved_sub = CALC_W'(da_sel[port]);
-      if (tp_rsp_rel_valid_i && tp_rsp_rel_port_i == PORT_W'(port)) begin
-        reserved_sub = reserved_sub + CALC_W'(tp_rsp_rel_count_i);
+      if (rel_here) begin
+        reserved_sub = reserved_sub + CALC_W'(rel_count_q);
       end
       reserved_next = (reserved_calc > reserved_sub) ? COUNT_W'(reserved_calc - reserved_sub) : '0;
-      used_next = CALC_W'(count_next) + CALC_W'(reserved_next);
     end
+
+    // Room for a reservation next cycle. Every case of this cycle's change is compared from
+    // registers, and the change itself only picks a case. A data array beat moves one entry
+    // from reserved to stored and does not change the sum.
+    assign rel_here = rel_valid_q && rel_port_q == PORT_W'(port);
+    assign used_base = CALC_W'(count_q[port]) + CALC_W'(reserved_q[port]) -
+        (rel_here ? CALC_W'(rel_count_q) : '0);
+
+    for (genvar index = 0; index < NUM_DELTAS; index++) begin : g_fits
+      assign fits[index] = used_base + CALC_W'(RSV_SIZE + index) <= CALC_W'(DEPTH + 1);
+    end
+
+    assign delta = DELTA_W'(!pop[port]) + (write_two[port] ? DELTA_W'(2) : '0) +
+        DELTA_W'(write_one[port] && !da_sel[port]) +
+        ((tp_rsp_rsv_valid_i && tp_rsp_rsv_port_i == PORT_W'(port)) ? DELTA_W'(RSV_SIZE) : '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -231,7 +273,7 @@ module lgn_slice_resp
       end else begin
         count_q[port] <= count_next;
         reserved_q[port] <= reserved_next;
-        can_rsv_q[port] <= used_next + CALC_W'(RSV_SIZE) <= CALC_W'(DEPTH);
+        can_rsv_q[port] <= fits[delta];
       end
     end
 

@@ -38,7 +38,10 @@ module lgn_slice_resp_chk
     input logic [NUM_PORTS-1:0] write_one,
     input logic [NUM_PORTS-1:0] write_two,
     input logic hold_valid_q,
-    input lgn_slice_rsp_t hold_q
+    input lgn_slice_rsp_t hold_q,
+    input logic rel_valid_q,
+    input logic [PORT_W-1:0] rel_port_q,
+    input logic [1:0] rel_count_q
 );
 
   localparam int unsigned CALC_W = COUNT_W + 3;
@@ -103,14 +106,20 @@ module lgn_slice_resp_chk
     logic [CALC_W-1:0] take;
 
     assign rsv_here = tp_rsp_rsv_valid_i && tp_rsp_rsv_port_i == PORT_W'(port);
-    assign rel_here = tp_rsp_rel_valid_i && tp_rsp_rel_port_i == PORT_W'(port);
+    assign rel_here = rel_valid_q && rel_port_q == PORT_W'(port);
     assign da_here = da_rsp_valid_i && da_rsp_i.port == PORT_W'(port);
     assign have = CALC_W'(reserved_q[port]) + (rsv_here ? CALC_W'(2) : '0);
-    assign take = CALC_W'(da_here) + (rel_here ? CALC_W'(tp_rsp_rel_count_i) : '0);
+    assign take = CALC_W'(da_here) + (rel_here ? CALC_W'(rel_count_q) : '0);
 
     // Every data array beat and every release is covered by a reservation.
     a_rsv_covered :
     assert property (@(posedge clk_i) disable iff (!rst_ni) take <= have);
+
+    // A port offered for a reservation has room for it on top of what it holds.
+    a_can_rsv_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rsp_tp_can_rsv_o[port] |->
+        CALC_W'(count_q[port]) + CALC_W'(reserved_q[port]) + CALC_W'(2) <= CALC_W'(DEPTH));
 
     a_occupancy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -173,5 +182,8 @@ bind lgn_slice_resp lgn_slice_resp_chk #(
     .write_one         (write_one),
     .write_two         (write_two),
     .hold_valid_q      (hold_valid_q),
-    .hold_q            (hold_q)
+    .hold_q            (hold_q),
+    .rel_valid_q       (rel_valid_q),
+    .rel_port_q        (rel_port_q),
+    .rel_count_q       (rel_count_q)
 );
