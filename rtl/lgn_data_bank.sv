@@ -188,7 +188,7 @@ module lgn_data_bank
   // registers in place of an issue. A merge read in R or B holds issue so that nothing
   // younger reads the row before the merged beat is written. A fill waits while a read of
   // its row is in R or B, because that read may still rewrite the row.
-  assign c_port = c_valid_q && c_write_q;
+  assign c_port = c_write_q;  // cleared whenever C empties
   assign r_read = r_valid_q && r_q.op != DA_WR_FILL;
   assign b_read = b_valid_q && b_q.op != DA_WR_FILL;
   assign c_read = c_valid_q && c_q.op != DA_WR_FILL;
@@ -247,11 +247,13 @@ module lgn_data_bank
     end
   end
 
+  // Address and data load on their sources' valid flags rather than on issue, which keeps
+  // the wide issue fan-out off these registers. ram_req_q and ram_we_q qualify them.
   always_ff @(posedge clk_i) begin
-    if (ram_req) begin
+    if (c_port || head_valid) begin
       ram_addr_q <= ram_addr;
     end
-    if (ram_we) begin
+    if (c_port || wdata_valid) begin
       ram_wdata_q <= ram_wdata;
     end
   end
@@ -279,7 +281,7 @@ module lgn_data_bank
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue) begin
+    if (head_valid) begin
       r_q <= head;
     end
   end

@@ -18,6 +18,7 @@ module lgn_data_bank_chk
     input logic                            err_ready,
     input logic                            issue,
     input logic                            c_port,
+    input logic                            c_valid,
     input lgn_da_op_e                      head_op,
     input logic       [         ROW_W-1:0] head_row,
     input logic                            r_read,
@@ -120,6 +121,9 @@ module lgn_data_bank_chk
       issue && head_op == DA_WR_FILL |->
       !(r_read && r_row == head_row) && !(b_read && b_row == head_row));
 
+  a_merge_in_c :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c_port |-> c_valid);
+
   a_write_needs_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_we |-> ram_req);
 
@@ -145,6 +149,7 @@ bind lgn_data_bank lgn_data_bank_chk #(
     .err_ready               (err_ready),
     .issue                   (issue),
     .c_port                  (c_port),
+    .c_valid                 (c_valid_q),
     .head_op                 (head.op),
     .head_row                (head.row),
     .r_read                  (r_read),
