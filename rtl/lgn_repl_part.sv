@@ -249,31 +249,42 @@ module lgn_repl_part
   end
 
   // QUOTA STATUS
-  logic [NUM_PARTS-1:0] at_quota;
-  logic [NUM_PARTS-1:0] over_quota;
-  logic [NUM_PARTS-1:0] at_quota_q;
-  logic [NUM_PARTS-1:0] over_quota_q;
+  // The flags are computed from the next occupancy and quota, so the victim choice, the
+  // drain and the replay check read flops that always agree with occ_q.
+  logic [NUM_PARTS-1:0][QUOTA_W-1:0] quota_next;
+  logic [NUM_PARTS-1:0]              at_quota_next;
+  logic [NUM_PARTS-1:0]              over_quota_next;
+  logic [NUM_PARTS-1:0][  OCC_W-1:0] occ_after;
+  logic [NUM_PARTS-1:0]              at_quota_q;
+  logic [NUM_PARTS-1:0]              over_quota_q;
+  logic                              quota_changed_q;
+
+  assign quota_next = cfg_load ? regs_repl_cfg_i.quota : quota_q;
 
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-      at_quota[part]   = occ_q[part] >= quota_q[part];
-      over_quota[part] = occ_q[part] > quota_q[part];
+      occ_after[part]       = occ_change[part] ? occ_next[part] : occ_q[part];
+      at_quota_next[part]   = occ_after[part] >= quota_next[part];
+      over_quota_next[part] = occ_after[part] > quota_next[part];
     end
   end
 
+  // Out of reset every occupancy and quota is zero, which is at quota and not over it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      at_quota_q   <= '0;
-      over_quota_q <= '0;
+      at_quota_q      <= '1;
+      over_quota_q    <= '0;
+      quota_changed_q <= 1'b0;
     end else begin
-      at_quota_q   <= at_quota;
-      over_quota_q <= over_quota;
+      at_quota_q      <= at_quota_next;
+      over_quota_q    <= over_quota_next;
+      quota_changed_q <= (at_quota_next != at_quota_q) || (over_quota_next != over_quota_q);
     end
   end
 
-  assign part_at_quota_o      = at_quota;
-  assign part_over_quota_o    = over_quota;
-  assign part_quota_changed_o = (at_quota != at_quota_q) || (over_quota != over_quota_q);
+  assign part_at_quota_o      = at_quota_q;
+  assign part_over_quota_o    = over_quota_q;
+  assign part_quota_changed_o = quota_changed_q;
 
   // HIT AND MISS COUNTERS
   logic [NUM_PARTS-1:0][CNT_W-1:0] hit_count_q;

@@ -20,7 +20,9 @@ module lgn_repl_part_chk
     input logic [INTERVAL_LOG2_MAX-1:0]              interval_limit_q,
     input logic                                      boundary,
     input logic [        NUM_PARTS-1:0][   HG_W-1:0] phg_q,
-    input logic [        NUM_PARTS-1:0]              thrashing_q
+    input logic [        NUM_PARTS-1:0]              thrashing_q,
+    input logic [        NUM_PARTS-1:0]              at_quota_q,
+    input logic [        NUM_PARTS-1:0]              over_quota_q
 );
 
   logic own_victim;
@@ -56,6 +58,17 @@ module lgn_repl_part_chk
 
   a_alloc_is_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni) occ_inc_valid_i |-> miss_valid_i);
+
+  // Registered quota flags follow the occupancy and quota of the same cycle
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_quota
+    a_at_quota_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        at_quota_q[part] == (32'(occ_q[part]) >= 32'(quota_q[part])));
+
+    a_over_quota_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        over_quota_q[part] == (32'(occ_q[part]) > 32'(quota_q[part])));
+  end
 
   // INTERVAL
   a_one_event :
@@ -97,5 +110,7 @@ bind lgn_repl_part lgn_repl_part_chk u_lgn_repl_part_chk (
     .interval_limit_q(interval_limit_q),
     .boundary        (boundary),
     .phg_q           (phg_q),
-    .thrashing_q     (thrashing_q)
+    .thrashing_q     (thrashing_q),
+    .at_quota_q      (at_quota_q),
+    .over_quota_q    (over_quota_q)
 );
