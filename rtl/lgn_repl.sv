@@ -23,13 +23,13 @@ module lgn_repl
     input logic [NUM_WAYS-1:0]             tp_repl_tag_ue_t3_i,
 
     // RESOLUTION AT T4
-    input  logic         [NUM_WAYS-1:0] tp_repl_busy_t4_i,
-    input  logic         [NUM_WAYS-1:0] tp_repl_ue_t4_i,
-    input  logic                        tp_repl_cancel_t4_i,
-    output logic                        repl_tp_res_valid_t4_o,
-    output lgn_tp_out_e                 repl_tp_res_t4_o,
-    output logic         [   WAY_W-1:0] repl_tp_way_t4_o,
-    output lgn_err_evt_t                repl_tp_err_t4_o,
+    input  logic         [ NUM_WAYS-1:0] tp_repl_busy_t4_i,
+    input  logic         [ NUM_WAYS-1:0] tp_repl_ue_t4_i,
+    input  logic                         tp_repl_cancel_t4_i,
+    output logic                         repl_tp_res_valid_t4_o,
+    output lgn_tp_out_e                  repl_tp_res_t4_o,
+    output logic         [    WAY_W-1:0] repl_tp_way_t4_o,
+    output lgn_err_evt_t                 repl_tp_err_t4_o,
     output logic         [NUM_PARTS-1:0] repl_tp_over_quota_o,
 
     // CONFIGURATION AND COUNTERS
@@ -118,7 +118,14 @@ module lgn_repl
   logic   [   WAY_W-1:0]             s4_way_q;
 
   write_t                            write1_q;
-  write_t                            write2_q;
+  row_t                              write2_row_q;
+
+  // Bypass selects, decided one cycle ahead: stage N meets the row written this cycle
+  logic                              s1_write1_q;
+  logic                              s1_write2_q;
+  logic                              s2_write1_q;
+  logic                              s3_write1_q;
+  logic                              s4_write1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,8 +208,8 @@ module lgn_repl
     end
   end
 
-  assign t1_hit_write1 = write1_q.valid && write1_q.set == s1_q.set;
-  assign t1_hit_write2 = write2_q.valid && write2_q.set == s1_q.set;
+  assign t1_hit_write1 = s1_write1_q;
+  assign t1_hit_write2 = s1_write2_q;
 
   always_comb begin
     t1_row        = ram_row;
@@ -213,7 +220,7 @@ module lgn_repl
       t1_way_ok     = '1;
       t1_recency_ok = 1'b1;
     end else if (t1_hit_write2) begin
-      t1_row        = write2_q.row;
+      t1_row        = write2_row_q;
       t1_way_ok     = '1;
       t1_recency_ok = 1'b1;
     end
@@ -225,7 +232,7 @@ module lgn_repl
   logic                t2_recency_ok;
   logic                t2_hit_write1;
 
-  assign t2_hit_write1 = write1_q.valid && write1_q.set == s2_q.set;
+  assign t2_hit_write1 = s2_write1_q;
   assign t2_row        = t2_hit_write1 ? write1_q.row : s2_row_q;
   assign t2_way_ok     = t2_hit_write1 ? '1 : s2_way_ok_q;
   assign t2_recency_ok = t2_hit_write1 || s2_recency_ok_q;
@@ -238,7 +245,7 @@ module lgn_repl
   row_t                t3_rebuilt;
   row_t                t3_key_row;
 
-  assign t3_hit_write1 = write1_q.valid && write1_q.set == s3_q.set;
+  assign t3_hit_write1 = s3_write1_q;
   assign t3_row = t3_hit_write1 ? write1_q.row : s3_row_q;
   assign t3_way_ok = t3_hit_write1 ? '1 : s3_way_ok_q;
   assign t3_parity_err = !t3_hit_write1 && (!(&s3_way_ok_q) || !s3_recency_ok_q)
@@ -377,7 +384,7 @@ module lgn_repl
   logic [NUM_WAYS-1:0]             t4_raw_valid;
   logic [NUM_WAYS-1:0][PART_W-1:0] t4_raw_part;
 
-  assign t4_hit_write1 = write1_q.valid && write1_q.set == s4_q.set;
+  assign t4_hit_write1 = s4_write1_q;
   assign base          = t4_hit_write1 ? write1_q.row : s4_row_q;
   assign t4_parity_err = s4_q.valid && s4_parity_err_q && !t4_hit_write1;
   assign t4_way_ok     = t4_hit_write1 ? '1 : s4_way_ok_q;
@@ -532,18 +539,33 @@ module lgn_repl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write1_q <= '0;
-      write2_q <= '0;
+      write2_row_q <= '0;
     end else begin
       write1_q.valid <= write_enable;
-      write2_q.valid <= write1_q.valid;
       if (write_enable) begin
         write1_q.set <= s4_q.set;
         write1_q.row <= next_row;
       end
       if (write1_q.valid) begin
-        write2_q.set <= write1_q.set;
-        write2_q.row <= write1_q.row;
+        write2_row_q <= write1_q.row;
       end
+    end
+  end
+
+  // BYPASS SELECTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_write1_q <= 1'b0;
+      s1_write2_q <= 1'b0;
+      s2_write1_q <= 1'b0;
+      s3_write1_q <= 1'b0;
+      s4_write1_q <= 1'b0;
+    end else begin
+      s1_write1_q <= tp_repl_valid_i && write_enable && tp_repl_set_i == s4_q.set;
+      s1_write2_q <= tp_repl_valid_i && write1_q.valid && tp_repl_set_i == write1_q.set;
+      s2_write1_q <= s1_q.valid && write_enable && s1_q.set == s4_q.set;
+      s3_write1_q <= s2_q.valid && write_enable && s2_q.set == s4_q.set;
+      s4_write1_q <= s3_q.valid && write_enable && s3_q.set == s4_q.set;
     end
   end
 

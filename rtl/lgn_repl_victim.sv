@@ -1,4 +1,4 @@
-// Victim choice: per-way keys at T3 and an all-pairs comparison at T4.
+// Victim choice: per-way keys and their pairwise order at T3, the idle winner at T4.
 module lgn_repl_victim
   import lgn_pkg::*;
 #(
@@ -99,24 +99,43 @@ module lgn_repl_victim
     end
   end
 
+  // PAIRWISE ORDER
+  // The key comparisons are made at T3, so that T4 only masks the busy ways. A way
+  // precedes another with a smaller key, and the lower way wins a tie.
+  logic [NUM_WAYS-1:0][NUM_WAYS-1:0] precedes;
+
+  always_comb begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      for (int unsigned other = 0; other < NUM_WAYS; other++) begin
+        if (other == way) begin
+          precedes[way][other] = 1'b1;
+        end else if (way < other) begin
+          precedes[way][other] = KEY_W'(key[way]) <= KEY_W'(key[other]);
+        end else begin
+          precedes[way][other] = KEY_W'(key[way]) < KEY_W'(key[other]);
+        end
+      end
+    end
+  end
+
   // T4 REGISTERS
-  key_t [NUM_WAYS-1:0] key_q;
-  logic [NUM_WAYS-1:0] eligible_q;
-  logic [NUM_WAYS-1:0] candidate_q;
+  logic [NUM_WAYS-1:0][NUM_WAYS-1:0] precedes_q;
+  logic [NUM_WAYS-1:0]               eligible_q;
+  logic [NUM_WAYS-1:0]               candidate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      key_q       <= '0;
+      precedes_q  <= '0;
       eligible_q  <= '0;
       candidate_q <= '0;
     end else if (t3_valid_i) begin
-      key_q       <= key;
+      precedes_q  <= precedes;
       eligible_q  <= eligible;
       candidate_q <= candidate;
     end
   end
 
-  // ALL-PAIRS COMPARISON
+  // CHOICE AMONG IDLE CANDIDATES
   logic [NUM_WAYS-1:0] avail;
   logic [NUM_WAYS-1:0][NUM_WAYS-1:0] wins;
 
@@ -125,13 +144,7 @@ module lgn_repl_victim
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
       for (int unsigned other = 0; other < NUM_WAYS; other++) begin
-        if (other == way) begin
-          wins[way][other] = 1'b1;
-        end else if (way < other) begin
-          wins[way][other] = !avail[other] || (KEY_W'(key_q[way]) <= KEY_W'(key_q[other]));
-        end else begin
-          wins[way][other] = !avail[other] || (KEY_W'(key_q[way]) < KEY_W'(key_q[other]));
-        end
+        wins[way][other] = !avail[other] || precedes_q[way][other];
       end
     end
   end

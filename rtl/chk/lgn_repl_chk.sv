@@ -22,7 +22,10 @@ module lgn_repl_chk
     input logic                                    write_enable,
     input logic                                    t4_parity_err,
     input logic        [NUM_SLOTS-1:0][PART_W-1:0] base_recency,
-    input logic        [NUM_SLOTS-1:0][PART_W-1:0] next_recency
+    input logic        [NUM_SLOTS-1:0][PART_W-1:0] next_recency,
+    input logic        [          3:0]             bypass_stage_valid,
+    input logic        [          3:0]             bypass_q,
+    input logic        [          3:0]             bypass_compare
 );
 
   function automatic logic is_permutation(input logic [NUM_SLOTS-1:0][PART_W-1:0] list);
@@ -62,6 +65,12 @@ module lgn_repl_chk
       repl_tp_res_valid_t4_o && repl_tp_res_t4_o == TP_OUT_SET_WAIT |->
       avail_t4 == '0 && (eligible_t4 & tp_repl_busy_t4_i) != '0);
 
+  // BYPASS
+  // The bypass selects are registered a cycle early and must match the set compare
+  a_bypass_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (bypass_stage_valid & (bypass_q ^ bypass_compare)) == '0);
+
   // COMMITS AND ROW WRITES
   a_alloc_is_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_commit |-> miss_commit);
@@ -83,20 +92,28 @@ module lgn_repl_chk
 endmodule
 
 bind lgn_repl lgn_repl_chk u_lgn_repl_chk (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_ni),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
     .repl_tp_res_valid_t4_o(repl_tp_res_valid_t4_o),
-    .repl_tp_res_t4_o      (repl_tp_res_t4_o),
-    .repl_tp_way_t4_o      (repl_tp_way_t4_o),
-    .tp_repl_busy_t4_i     (tp_repl_busy_t4_i),
-    .victim_t4             (victim_t4),
-    .eligible_t4           (eligible_t4),
-    .avail_t4              (avail_t4),
-    .alloc_commit          (alloc_commit),
-    .hit_commit            (hit_commit),
-    .miss_commit           (miss_commit),
-    .write_enable          (write_enable),
-    .t4_parity_err         (t4_parity_err),
-    .base_recency          (base.recency),
-    .next_recency          (next_row.recency)
+    .repl_tp_res_t4_o(repl_tp_res_t4_o),
+    .repl_tp_way_t4_o(repl_tp_way_t4_o),
+    .tp_repl_busy_t4_i(tp_repl_busy_t4_i),
+    .victim_t4(victim_t4),
+    .eligible_t4(eligible_t4),
+    .avail_t4(avail_t4),
+    .alloc_commit(alloc_commit),
+    .hit_commit(hit_commit),
+    .miss_commit(miss_commit),
+    .write_enable(write_enable),
+    .t4_parity_err(t4_parity_err),
+    .base_recency(base.recency),
+    .next_recency(next_row.recency),
+    .bypass_stage_valid({s1_q.valid, s2_q.valid, s3_q.valid, s4_q.valid}),
+    .bypass_q({s1_write1_q, s2_write1_q, s3_write1_q, s4_write1_q}),
+    .bypass_compare({
+      write1_q.valid && write1_q.set == s1_q.set,
+      write1_q.valid && write1_q.set == s2_q.set,
+      write1_q.valid && write1_q.set == s3_q.set,
+      write1_q.valid && write1_q.set == s4_q.set
+    })
 );
