@@ -240,8 +240,7 @@ module lgn_maint
 
   assign walk_active = phase_q == PHASE_WALK;
   assign cursor_left = walk_active && !cur_done_q && !(job_q.drain && !over_quota_q[job_q.part]);
-  assign room = steps_q < STEP_W'(MAX_STEPS) &&
-      (32'(revisit_count) + 32'(steps_q) < REVISIT_DEPTH);
+  assign room = steps_q < STEP_W'(MAX_STEPS) && (32'(revisit_count) + 32'(steps_q) < REVISIT_DEPTH);
   assign head_ready = revisit_valid && !trk_mt_alloc_busy_i[revisit_head.link];
   assign scrub_want = scrub_due_q && !scrub_step_q && !scrub_da_q && !scrub_wait_q;
 
@@ -483,19 +482,26 @@ module lgn_maint
 
   // PATROL SCRUB
   // The period counter runs from the end of the sweep. An expiry is kept until its lookup
-  // is staged, so a tracker granted for it always has a step to carry.
+  // is staged, so a tracker granted for it always has a step to carry. The cycle that
+  // stages a step is the first cycle of the next period, so the counter restarts at one
+  // there and an uncontended scrubber steps every SCRUB.PERIOD cycles.
   logic scrub_expire;
   logic scrub_stage;
+  logic scrub_sweeping;
 
   assign scrub_stage = stage && source == SRC_SCRUB;
-  assign scrub_expire = regs_mt_scrub_period_i != '0 && !scrub_due_q &&
-      32'(scrub_count_q) + 1 >= 32'(regs_mt_scrub_period_i);
+  assign scrub_sweeping = phase_q inside {PHASE_SWEEP, PHASE_SETTLE};
+  assign scrub_expire = regs_mt_scrub_period_i != '0 && !scrub_sweeping &&
+      (!scrub_due_q || scrub_stage) && 32'(scrub_count_q) + 1 >= 32'(regs_mt_scrub_period_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_count_q <= '0;
-    end else if (phase_q inside {PHASE_SWEEP, PHASE_SETTLE} || scrub_due_q ||
-                 regs_mt_scrub_period_i == '0 || scrub_expire) begin
+    end else if (scrub_sweeping || regs_mt_scrub_period_i == '0) begin
+      scrub_count_q <= '0;
+    end else if (scrub_stage) begin
+      scrub_count_q <= PERIOD_W'(1);
+    end else if (scrub_due_q || scrub_expire) begin
       scrub_count_q <= '0;
     end else begin
       scrub_count_q <= scrub_count_q + 1'b1;
@@ -505,9 +511,8 @@ module lgn_maint
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_due_q <= 1'b0;
-    end else if (scrub_stage || (scrub_expire && !(phase_q inside {PHASE_SWEEP, PHASE_SETTLE})))
-    begin
-      scrub_due_q <= !scrub_stage;
+    end else if (scrub_stage || scrub_expire) begin
+      scrub_due_q <= scrub_expire;
     end
   end
 

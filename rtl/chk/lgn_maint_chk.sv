@@ -26,15 +26,19 @@ module lgn_maint_chk
     input lgn_err_evt_t               mt_err_o,
 
     // INTERNAL STATE
-    input logic       walk_active,
-    input logic       walk_end,
-    input logic       out_walk,
-    input logic       step_staged,
-    input logic       revisit_push,
-    input logic       revisit_valid,
-    input logic [4:0] revisit_count,
-    input logic [2:0] steps_q,
-    input logic       scrub_step_q
+    input logic        walk_active,
+    input logic        walk_end,
+    input logic        out_walk,
+    input logic        step_staged,
+    input logic        revisit_push,
+    input logic        revisit_valid,
+    input logic [ 4:0] revisit_count,
+    input logic [ 2:0] steps_q,
+    input logic        scrub_step_q,
+    input logic        scrub_stage,
+    input logic        scrub_due_q,
+    input logic        scrub_sweeping,
+    input logic [15:0] scrub_period
 );
   localparam int unsigned MAX_STEPS = 4;
   localparam int unsigned REVISIT_DEPTH = 16;
@@ -99,7 +103,9 @@ module lgn_maint_chk
 
   a_da_scrub_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mt_da_req_valid_o |-> mt_da_req_o.op == DA_RD_SCRUB && $onehot(mt_da_req_o.beats));
+      mt_da_req_valid_o |-> mt_da_req_o.op == DA_RD_SCRUB && $onehot(
+      mt_da_req_o.beats
+  ));
 
   a_alloc_after_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mt_ing_alloc_req_o |-> mt_sweep_done_o);
@@ -158,6 +164,47 @@ module lgn_maint_chk
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mt_regs_done_o |=> !mt_regs_done_o);
 
+  // SCRUB PERIOD
+  // A scrub becomes due exactly SCRUB.PERIOD cycles after the previous step was staged,
+  // while the period is unchanged and no sweep runs.
+  logic [16:0] scrub_since_q;
+  logic        scrub_timed_q;
+  logic [15:0] scrub_period_q;
+  logic        scrub_due_prev_q;
+  logic        scrub_stage_prev_q;
+  logic        scrub_due_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_since_q <= '0;
+      scrub_timed_q <= 1'b0;
+      scrub_period_q <= '0;
+      scrub_due_prev_q <= 1'b0;
+      scrub_stage_prev_q <= 1'b0;
+    end else begin
+      scrub_period_q <= scrub_period;
+      scrub_due_prev_q <= scrub_due_q;
+      scrub_stage_prev_q <= scrub_stage;
+      if (scrub_stage) begin
+        scrub_since_q <= 17'd1;
+      end else if (scrub_since_q != '1) begin
+        scrub_since_q <= scrub_since_q + 17'd1;
+      end
+      if (scrub_sweeping || scrub_period != scrub_period_q || scrub_period == '0) begin
+        scrub_timed_q <= 1'b0;
+      end else if (scrub_stage) begin
+        scrub_timed_q <= 1'b1;
+      end
+    end
+  end
+
+  assign scrub_due_start = scrub_due_q && (!scrub_due_prev_q || scrub_stage_prev_q);
+
+  a_scrub_period :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_timed_q && scrub_period == scrub_period_q && scrub_due_start |->
+      scrub_since_q == 17'(scrub_period));
+
   a_err_drain_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mt_err_o.valid |-> mt_err_o.code == ERR_DRAIN_OVER_QUOTA);
@@ -191,5 +238,9 @@ bind lgn_maint lgn_maint_chk #(
     .revisit_valid      (revisit_valid),
     .revisit_count      (revisit_count),
     .steps_q            (steps_q),
-    .scrub_step_q       (scrub_step_q)
+    .scrub_step_q       (scrub_step_q),
+    .scrub_stage        (scrub_stage),
+    .scrub_due_q        (scrub_due_q),
+    .scrub_sweeping     (scrub_sweeping),
+    .scrub_period       (regs_mt_scrub_period_i)
 );
