@@ -18,6 +18,7 @@ rtl/lgn_repl_part.sv
 rtl/lgn_repl.sv
 rtl/lgn_tag_issue.sv
 rtl/lgn_tag_check.sv
+rtl/lgn_tag_outcome.sv
 rtl/lgn_tag_pipe.sv
 rtl/lgn_tracker_age.sv
 rtl/lgn_tracker_cam.sv

@@ -1,4 +1,4 @@
-// Issue arbitration of the tag pipeline: row writes, wake-ups, class queues, maintenance.
+// Issue arbitration of the tag pipeline: wake-ups, class queues and maintenance.
 module lgn_tag_issue
   import lgn_pkg::*;
 (
@@ -6,7 +6,7 @@ module lgn_tag_issue
     input logic rst_ni,
 
     // SOURCES
-    input  logic                                     write_pending_i,
+    input  logic                                     hold_i,
     input  logic        [      TRK_W-1:0]            write_repair_trk_i,
     input  logic        [NUM_CLASSES-1:0]            ing_tp_head_valid_i,
     input  logic        [NUM_CLASSES-1:0][TRK_W-1:0] ing_tp_head_trk_i,
@@ -81,7 +81,7 @@ module lgn_tag_issue
   source_e source;
   logic    slot_free;
 
-  assign slot_free = !write_pending_i && !da_tp_full_i;
+  assign slot_free = !hold_i && !da_tp_full_i;
 
   always_comb begin
     source = SRC_NONE;

@@ -20,7 +20,7 @@ module lgn_tag_pipe
     input  logic                                       mt_tp_req_valid_i,
     output logic                                       tp_mt_req_ready_o,
     input  lgn_mt_req_t                                mt_tp_req_i,
-    output logic          [      NUM_PARTS-1:0]        tp_mt_over_quota_o,
+    output logic          [  NUM_PARTS-1:0]            tp_mt_over_quota_o,
 
     // ADDRESS CAM AND BUSY WAYS
     output logic                                      tp_trk_cam_valid_o,
@@ -163,8 +163,16 @@ module lgn_tag_pipe
   endfunction
 
   result_t                      result_q;
+  result_t                      result;
+  // Row writes and allocations of the outcome one cycle ahead, decided against the set
+  // of the op behind it, so that every stage reads its select from a flop
+  logic          [         4:1] merge_q;
+  logic                         result1_busy_q;
+  logic                         result2_busy_q;
   logic          [NUM_WAYS-1:0] result2_alloc_q;  // allocation two outcomes back, by way
   logic          [   SET_W-1:0] result2_set_q;
+  logic          [   TRK_W-1:0] result2_trk_q;
+  logic                         issue_hold;
 
   // ISSUE
   logic                         issue_valid;
@@ -184,7 +192,7 @@ module lgn_tag_pipe
   lgn_tag_issue u_issue (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .write_pending_i    (result_q.tag_write),
+      .hold_i             (issue_hold),
       .write_repair_trk_i (result_q.repair_trk),
       .ing_tp_head_valid_i(ing_tp_head_valid_i),
       .ing_tp_head_trk_i  (ing_tp_head_trk_i),
@@ -214,9 +222,44 @@ module lgn_tag_pipe
       .repair_attr_o      (repair_attr)
   );
 
-  assign tp_trk_cam_valid_o = issue_valid && issue_op == TP_OP_REQ;
-  assign tp_trk_cam_line_o  = issue_attr.line;
-  assign tp_trk_cam_trk_o   = issue_trk;
+  // ISSUE REGISTER
+  // The chosen operation is registered before it addresses the tag RAM, the replacement
+  // RAM and the CAM, which keeps the bank queue counts and the attribute lookup out of
+  // the RAM address. A row write takes the RAM first and holds the registered op. The
+  // arbiter also waits while a repair write reads its holder through the attribute port.
+  op_t  issue_stage;
+  op_t  req_q;
+  logic t0_valid;
+
+  always_comb begin
+    issue_stage            = '0;
+    issue_stage.valid      = issue_valid;
+    issue_stage.op         = issue_op;
+    issue_stage.trk        = issue_trk;
+    issue_stage.attr       = issue_attr;
+    issue_stage.mt_way     = issue_mt_way;
+    issue_stage.mt_by_addr = issue_mt_by_addr;
+    issue_stage.mt_by_part = issue_mt_by_part;
+    issue_stage.mt_drain   = issue_mt_drain;
+    issue_stage.rsv        = issue_rsv;
+  end
+
+  assign t0_valid   = req_q.valid && !result_q.tag_write;
+  assign issue_hold = result_q.tag_write && (req_q.valid || result_q.repair);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else if (issue_valid) begin
+      req_q <= issue_stage;
+    end else if (t0_valid) begin
+      req_q.valid <= 1'b0;
+    end
+  end
+
+  assign tp_trk_cam_valid_o = t0_valid && req_q.op == TP_OP_REQ;
+  assign tp_trk_cam_line_o  = req_q.attr.line;
+  assign tp_trk_cam_trk_o   = req_q.trk;
 
   // TAG RAM
   // A row write is the T0 slot after the outcome that built it. The one entry to repair
@@ -251,11 +294,11 @@ module lgn_tag_pipe
     );
   end
 
-  // A sweep writes its row at issue. An all-zero entry is invalid with good check bits,
+  // A sweep writes its row at T0. An all-zero entry is invalid with good check bits,
   // so the sweep needs no read and covers one set per cycle.
-  logic issue_sweep;
+  logic t0_sweep;
 
-  assign issue_sweep = issue_valid && issue_op == TP_OP_SWEEP;
+  assign t0_sweep = t0_valid && req_q.op == TP_OP_SWEEP;
 
   lgn_ram_sp #(
       .DEPTH     (SETS),
@@ -264,10 +307,10 @@ module lgn_tag_pipe
       .HOLD_RDATA(1'b0)
   ) u_tag_ram (
       .clk_i  (clk_i),
-      .req_i  (result_q.tag_write || issue_valid),
-      .we_i   (result_q.tag_write || issue_sweep),
-      .addr_i (result_q.tag_write ? result_q.set : set_of(issue_attr.line)),
-      .wdata_i(issue_sweep ? '0 : write_code),
+      .req_i  (result_q.tag_write || t0_valid),
+      .we_i   (result_q.tag_write || t0_sweep),
+      .addr_i (result_q.tag_write ? result_q.set : set_of(req_q.attr.line)),
+      .wdata_i(result_q.tag_write ? write_code : '0),
       .rdata_o(read_code)
   );
 
@@ -275,7 +318,10 @@ module lgn_tag_pipe
   op_t                                     s1_q;
   op_t                                     s2_q;
   op_t                                     s3_q;
+  // The walk mode of a maintenance op is not needed at T4
+  // verilator lint_off UNUSEDSIGNAL
   op_t                                     s4_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   hazard_t                                 s2_hazard_q;
   hazard_t                                 s3_hazard_q;
@@ -299,21 +345,6 @@ module lgn_tag_pipe
   logic     [NUM_WAYS-1:0]                 s4_busy_q;
   logic     [NUM_WAYS-1:0][     TRK_W-1:0] s4_busy_trk_q;
 
-  op_t                                     issue_stage;
-
-  always_comb begin
-    issue_stage            = '0;
-    issue_stage.valid      = issue_valid;
-    issue_stage.op         = issue_op;
-    issue_stage.trk        = issue_trk;
-    issue_stage.attr       = issue_attr;
-    issue_stage.mt_way     = issue_mt_way;
-    issue_stage.mt_by_addr = issue_mt_by_addr;
-    issue_stage.mt_by_part = issue_mt_by_part;
-    issue_stage.mt_drain   = issue_mt_drain;
-    issue_stage.rsv        = issue_rsv;
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q <= '0;
@@ -321,12 +352,12 @@ module lgn_tag_pipe
       s3_q <= '0;
       s4_q <= '0;
     end else begin
-      s1_q.valid <= issue_valid;
+      s1_q.valid <= t0_valid;
       s2_q.valid <= s1_q.valid;
       s3_q.valid <= s2_q.valid;
       s4_q.valid <= s3_q.valid;
-      if (issue_valid) begin
-        s1_q <= issue_stage;
+      if (t0_valid) begin
+        s1_q <= req_q;
       end
       if (s1_q.valid) begin
         s2_q <= s1_q;
@@ -345,7 +376,7 @@ module lgn_tag_pipe
   logic    t1_merge;
   hazard_t t1_hazard;
 
-  assign t1_merge  = result_q.tag_write && result_q.set == set_of(s1_q.attr.line);
+  assign t1_merge  = merge_q[1];
   assign t1_hazard = check_hazard('0, s1_q, result_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -373,7 +404,7 @@ module lgn_tag_pipe
   tag_err_t                                t2_err;
   hazard_t                                 t2_hazard;
 
-  assign t2_merge    = result_q.tag_write && result_q.set == set_of(s2_q.attr.line);
+  assign t2_merge    = merge_q[2];
   assign t2_code     = t2_merge ? write_code : s2_code_q;
   assign t2_from_ram = s2_from_ram_q && !t2_merge;
 
@@ -441,7 +472,7 @@ module lgn_tag_pipe
   logic                   t3_stale;
   logic                   t3_repl_hit;
 
-  assign t3_merge  = result_q.tag_write && result_q.set == set_of(s3_q.attr.line);
+  assign t3_merge  = merge_q[3];
   assign t3_row    = t3_merge ? result_q.row : s3_row_q;
   assign t3_hazard = check_hazard(s3_hazard_q, s3_q, result_q);
 
@@ -497,7 +528,7 @@ module lgn_tag_pipe
       s4_stale_q    <= t3_stale;
       s4_busy_q     <= trk_tp_busy_ways_i;
       s4_busy_trk_q <= trk_tp_busy_trk_i;
-      s4_hazard_q   <= t3_hazard;
+      s4_hazard_q   <= check_hazard(t3_hazard, s3_q, result);
     end
   end
 
@@ -525,11 +556,11 @@ module lgn_tag_pipe
   ) u_repl (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
-      .tp_repl_valid_i         (issue_valid),
-      .tp_repl_set_i           (set_of(issue_attr.line)),
-      .tp_repl_op_i            (issue_op),
-      .tp_repl_part_i          (issue_attr.part),
-      .tp_repl_kind_i          (issue_attr.kind),
+      .tp_repl_valid_i         (t0_valid),
+      .tp_repl_set_i           (set_of(req_q.attr.line)),
+      .tp_repl_op_i            (req_q.op),
+      .tp_repl_part_i          (req_q.attr.part),
+      .tp_repl_kind_i          (req_q.attr.kind),
       .tp_repl_hit_t3_i        (t3_repl_hit),
       .tp_repl_way_t3_i        (t3_way),
       .tp_repl_tag_valid_t3_i  (t3_tag_valid),
@@ -555,219 +586,122 @@ module lgn_tag_pipe
   logic    [SET_W-1:0] s4_set;
   hazard_t             t4_hazard;
   logic                t4_stale;
-  logic    [WAY_W-1:0] t4_way;
 
   assign s4_set    = set_of(s4_q.attr.line);
-  assign t4_merge  = result_q.tag_write && result_q.set == s4_set;
+  assign t4_merge  = merge_q[4];
   assign base      = t4_merge ? result_q.row : s4_row_q;
-  assign t4_hazard = check_hazard(s4_hazard_q, s4_q, result_q);
-  assign t4_way    = lowest(s4_match_q);
+  assign t4_hazard = s4_hazard_q;
   assign t4_stale  = s4_stale_q || (t4_merge && ((result_q.changed & s4_match_q) != '0));
 
   // Own allocations of the last two outcomes are not yet in the trackers' answer
+  logic result1_busy;
+  logic result2_busy;
+
+  assign result1_busy = result1_busy_q;
+  assign result2_busy = result2_busy_q;
+
   always_comb begin
     busy = s4_busy_q;
-    if (result_q.valid && result_q.alloc && result_q.set == s4_set) begin
+    if (result1_busy) begin
       busy[result_q.alloc_way] = 1'b1;
     end
-    if (result2_set_q == s4_set) begin
+    if (result2_busy) begin
       busy = busy | result2_alloc_q;
     end
   end
 
-  // T4 OUTCOME
-  lgn_tp_out_e                outcome;
-  logic        [   WAY_W-1:0] out_way;
-  logic        [   TRK_W-1:0] out_link;
-  logic                       hit_busy;
-  logic                       is_read;
-  logic        [NUM_WAYS-1:0] bad_free;
-  logic        [NUM_WAYS-1:0] bad_busy;
-  logic        [NUM_WAYS-1:0] own_fail;
-  // The owner fields of the target and victim entries are not needed
-  // verilator lint_off UNUSEDSIGNAL
-  entry_t                     target_entry;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                       mt_write_back;
-  logic                       mt_owned;
-  logic                       mt_busy;
-  logic                       mt_skip;
-  logic                       mt_act;
-  logic        [   TRK_W-1:0] mt_busy_trk;
-  logic        [NUM_WAYS-1:0] scrub_ways;
+  // A maintenance step that meets a busy way links its revisit to the allocation holding it
+  logic [WAY_W-1:0] t4_way;
+  logic [TRK_W-1:0] busy_trk;
 
-  assign is_read = s4_q.attr.kind == KIND_READ;
-  assign hit_busy = busy[t4_way];
-  assign bad_free = base.bad & ~busy;
-  assign own_fail = (s4_q.op == TP_OP_FILL_FAIL) ? s4_match_q : '0;
-  assign bad_busy = base.bad & busy & ~own_fail;
-  assign target_entry = base.entry[t4_way];
-
-  // MAINTENANCE AT T4
-  // A clean or invalidate step acts on a valid, readable, idle line of its scope. A busy way
-  // is answered MT_BUSY with the tracker holding its allocation, so that the engine can
-  // return once that allocation has ended. An unreadable busy way is also revisited after
-  // its repair, because its line may belong to the scope. A drain step checks the quota at
-  // T4, so drain steps can overlap without taking a partition below its quota.
-  assign mt_owned = (!s4_q.mt_by_part || target_entry.owner == s4_q.attr.part)
-                  && (!s4_q.mt_drain || tp_mt_over_quota_o[s4_q.attr.part]);
-  assign mt_busy = hit_busy && (base.bad[t4_way] || mt_owned);
-  assign mt_skip = base.bad[t4_way] || !target_entry.valid || !mt_owned;
-  assign mt_act = s4_q.op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL} && s4_hit_q && !t4_stale
-                && !mt_busy && !mt_skip;
-  assign mt_write_back = mt_act && target_entry.dirty;
+  assign t4_way = lowest(s4_match_q);
 
   always_comb begin
     if (s4_busy_q[t4_way]) begin
-      mt_busy_trk = s4_busy_trk_q[t4_way];
-    end else if (result_q.valid && result_q.alloc && result_q.set == s4_set &&
-                 result_q.alloc_way == t4_way) begin
-      mt_busy_trk = result_q.trk;
+      busy_trk = s4_busy_trk_q[t4_way];
+    end else if (result1_busy && result_q.alloc_way == t4_way) begin
+      busy_trk = result_q.trk;
+    end else if (result2_busy && result2_alloc_q[t4_way]) begin
+      busy_trk = result2_trk_q;
     end else begin
-      mt_busy_trk = s4_q.trk;
+      busy_trk = s4_q.trk;
     end
   end
 
-  // A scrub step takes the first valid, readable, idle way at or after its own way.
+  // T4 OUTCOME AND NEW TAG ROW
+  lgn_tp_out_e                                outcome;
+  logic                                       victim_wb;
+  logic        [   TAG_W-1:0]                 victim_tag;
+  logic        [NUM_WAYS-1:0][TAG_DATA_W-1:0] next_entry;
+  logic        [NUM_WAYS-1:0]                 next_bad;
+  row_t                                       next_row;
+  logic        [NUM_WAYS-1:0]                 changed;
+  logic                                       row_change;
+  logic                                       repair;
+  logic        [   WAY_W-1:0]                 repair_way;
+
+  lgn_tag_outcome #(
+      .SET_W(SET_W)
+  ) u_outcome (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .valid_i           (s4_q.valid),
+      .trk_i             (s4_q.trk),
+      .rsv_i             (s4_q.rsv),
+      .op_i              (s4_q.op),
+      .attr_i            (s4_q.attr),
+      .mt_way_i          (s4_q.mt_way),
+      .mt_by_part_i      (s4_q.mt_by_part),
+      .mt_drain_i        (s4_q.mt_drain),
+      .over_quota_i      (tp_mt_over_quota_o),
+      .base_entry_i      (base.entry),
+      .base_bad_i        (base.bad),
+      .busy_i            (busy),
+      .match_i           (s4_match_q),
+      .hit_i             (s4_hit_q),
+      .stale_i           (t4_stale),
+      .merge_i           (t4_merge),
+      .chain_i           (t4_hazard.chain),
+      .chain_link_i      (t4_hazard.chain_link),
+      .victim_i          (t4_hazard.victim),
+      .victim_link_i     (t4_hazard.victim_link),
+      .busy_trk_i        (busy_trk),
+      .repl_valid_i      (repl_res_valid),
+      .repl_res_i        (repl_res),
+      .repl_way_i        (repl_way),
+      .repl_cancel_o     (repl_cancel),
+      .outcome_o         (outcome),
+      .victim_wb_o       (victim_wb),
+      .victim_tag_o      (victim_tag),
+      .next_entry_o      (next_entry),
+      .next_bad_o        (next_bad),
+      .changed_o         (changed),
+      .row_change_o      (row_change),
+      .repair_o          (repair),
+      .repair_way_o      (repair_way),
+      .ce_i              (s4_err_q.ce),
+      .ce_way_i          (s4_err_q.ce_way),
+      .ue_i              (s4_err_q.ue),
+      .ue_way_i          (s4_err_q.ue_way),
+      .repl_err_i        (repl_err),
+      .tp_out_valid_o    (tp_out_valid_o),
+      .tp_out_o          (tp_out_o),
+      .tp_da_req_valid_o (tp_da_req_valid_o),
+      .tp_da_req_o       (tp_da_req_o),
+      .tp_rsp_rel_valid_o(tp_rsp_rel_valid_o),
+      .tp_rsp_rel_port_o (tp_rsp_rel_port_o),
+      .tp_rsp_rel_count_o(tp_rsp_rel_count_o),
+      .tp_err_o          (tp_err_o)
+  );
+
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-      scrub_ways[way] = WAY_W'(way) >= s4_q.mt_way && base.entry[way].valid && !base.bad[way]
-                      && !busy[way];
+      next_row.entry[way] = next_entry[way];
     end
-  end
-
-  always_comb begin
-    outcome     = TP_OUT_MT_DONE;
-    out_way     = t4_way;
-    out_link    = '0;
-    repl_cancel = 1'b0;
-    unique case (s4_q.op)
-      TP_OP_REQ: begin
-        repl_cancel = 1'b1;
-        if (s4_hit_q && t4_stale) begin
-          outcome = TP_OUT_REPLAY;
-        end else if (t4_hazard.chain) begin
-          outcome  = TP_OUT_PARKED;
-          out_link = t4_hazard.chain_link;
-        end else if (s4_hit_q && hit_busy) begin
-          outcome = TP_OUT_SET_WAIT;
-        end else if (s4_hit_q) begin
-          outcome     = is_read ? TP_OUT_READ_HIT : TP_OUT_WRITE_HIT;
-          repl_cancel = 1'b0;
-        end else if (t4_hazard.victim) begin
-          outcome  = is_read ? TP_OUT_VIC_HIT : TP_OUT_VIC_WAIT;
-          out_link = t4_hazard.victim_link;
-        end else if (t4_merge) begin
-          // The victim keys were built without the row written one cycle ago
-          outcome = TP_OUT_REPLAY;
-        end else if (repl_res_valid) begin
-          outcome     = repl_res;
-          out_way     = repl_way;
-          repl_cancel = 1'b0;
-        end else begin
-          outcome = TP_OUT_REPLAY;
-        end
-      end
-      TP_OP_FILL_FAIL: outcome = TP_OUT_FILL_FAIL;
-      TP_OP_SWEEP: outcome = TP_OUT_MT_DONE;
-      TP_OP_MT_SCRUB: begin
-        repl_cancel = 1'b1;
-        outcome     = (scrub_ways != '0) ? TP_OUT_MT_DONE : TP_OUT_MT_BUSY;
-        out_way     = lowest(scrub_ways);
-      end
-      default: begin
-        repl_cancel = !mt_act;
-        if (!s4_hit_q) begin
-          outcome = TP_OUT_MT_DONE;
-        end else if (t4_stale || mt_busy) begin
-          outcome  = TP_OUT_MT_BUSY;
-          out_link = mt_busy_trk;
-        end else if (mt_write_back) begin
-          outcome = TP_OUT_MT_WB;
-        end
-      end
-    endcase
-  end
-
-  // NEW TAG ROW
-  row_t                  next_row;
-  logic   [NUM_WAYS-1:0] changed;
-  logic                  row_change;
-  logic                  repair;
-  logic   [   WAY_W-1:0] repair_way;
-  logic                  need_fill;
-  // verilator lint_off UNUSEDSIGNAL
-  entry_t                victim_entry;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                  victim_wb;
-
-  assign victim_entry = base.entry[repl_way];
-  assign victim_wb    = outcome == TP_OUT_MISS && victim_entry.valid && victim_entry.dirty;
-  assign need_fill    = !(s4_q.attr.full && !is_read);
-
-  always_comb begin
-    next_row   = base;
-    changed    = '0;
-    row_change = 1'b0;
-    repair     = 1'b0;
-    repair_way = '0;
-
-    // Unreadable entries of idle ways become invalid
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-      if (bad_free[way]) begin
-        next_row.entry[way] = '0;
-        next_row.bad[way]   = 1'b0;
-        changed[way]        = 1'b1;
-      end
-    end
-
-    if (s4_q.op == TP_OP_FILL_FAIL && s4_hit_q) begin
-      next_row.entry[out_way] = '0;
-      next_row.bad[out_way]   = 1'b0;
-      changed[out_way]        = 1'b1;
-    end
-
-    // One busy unreadable entry per row write is rebuilt from its holder
-    if (bad_busy != '0) begin
-      repair     = 1'b1;
-      repair_way = lowest(bad_busy);
-    end
-
-    unique case (outcome)
-      TP_OUT_WRITE_HIT: begin
-        if (!base.entry[t4_way].dirty) begin
-          next_row.entry[t4_way].dirty = 1'b1;
-          row_change                   = 1'b1;
-        end
-      end
-      TP_OUT_MISS: begin
-        next_row.entry[repl_way].valid = 1'b1;
-        next_row.entry[repl_way].dirty = !is_read;
-        next_row.entry[repl_way].owner = s4_q.attr.part;
-        next_row.entry[repl_way].tag   = tag_of(s4_q.attr.line);
-        changed[repl_way]              = 1'b1;
-      end
-      TP_OUT_MT_WB, TP_OUT_MT_DONE: begin
-        if (s4_q.op == TP_OP_MT_INVAL && mt_act) begin
-          next_row.entry[t4_way] = '0;
-          changed[t4_way]        = 1'b1;
-        end else if (s4_q.op == TP_OP_MT_CLEAN && outcome == TP_OUT_MT_WB) begin
-          next_row.entry[t4_way].dirty = 1'b0;
-          row_change                   = 1'b1;
-        end
-      end
-      default: ;
-    endcase
-
-    if (s4_q.op == TP_OP_SWEEP) begin
-      next_row = '0;
-      changed  = '1;
-      repair   = 1'b0;
-    end
+    next_row.bad = next_bad;
   end
 
   // RESULT REGISTER
-  result_t result;
 
   always_comb begin
     result = '0;
@@ -787,8 +721,8 @@ module lgn_tag_pipe
     result.chain_enter  = s4_q.valid && s4_q.op == TP_OP_REQ
                         && (outcome inside {TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC,
                                             TP_OUT_VIC_WAIT, TP_OUT_MISS, TP_OUT_REPLAY});
-    result.victim_enter = s4_q.valid && (victim_wb || outcome == TP_OUT_MT_WB);
-    result.victim_line = {(outcome == TP_OUT_MISS) ? victim_entry.tag : target_entry.tag, s4_set};
+    result.victim_enter = s4_q.valid && victim_wb;
+    result.victim_line = {victim_tag, s4_set};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -796,6 +730,7 @@ module lgn_tag_pipe
       result_q        <= '0;
       result2_alloc_q <= '0;
       result2_set_q   <= '0;
+      result2_trk_q   <= '0;
     end else begin
       result_q.valid     <= result.valid;
       result_q.tag_write <= result.tag_write;
@@ -806,94 +741,28 @@ module lgn_tag_pipe
         result2_alloc_q <= (result_q.valid && result_q.alloc) ?
             (NUM_WAYS'(1) << result_q.alloc_way) : '0;
         result2_set_q <= result_q.set;
+        result2_trk_q <= result_q.trk;
       end
     end
   end
 
-  // OUTPUTS AT T4
-  always_comb begin
-    tp_out_valid_o       = s4_q.valid;
-    tp_out_o             = '0;
-    tp_out_o.kind        = outcome;
-    tp_out_o.trk         = s4_q.trk;
-    tp_out_o.line        = s4_q.attr.line;
-    tp_out_o.way         = out_way;
-    tp_out_o.link        = out_link;
-    tp_out_o.need_fill   = outcome == TP_OUT_MISS && need_fill;
-    tp_out_o.victim_wb   = victim_wb || outcome == TP_OUT_MT_WB;
-    tp_out_o.victim_line = tp_out_o.victim_wb ? result.victim_line : '0;
-    if (s4_q.op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL, TP_OP_MT_SCRUB} && s4_hit_q) begin
-      tp_out_o.line = {base.entry[out_way].tag, s4_set};
-    end
-  end
+  // EARLY SELECTS
+  logic [SET_W-1:0] result2_set_next;
 
-  always_comb begin
-    tp_da_req_valid_o = 1'b0;
-    tp_da_req_o       = '0;
-    tp_da_req_o.trk   = s4_q.trk;
-    tp_da_req_o.port  = s4_q.attr.port;
-    tp_da_req_o.rid   = s4_q.attr.rid;
-    tp_da_req_o.line  = s4_q.attr.line;
-    tp_da_req_o.way   = out_way;
-    tp_da_req_o.beats = s4_q.attr.beats;
-    unique case (outcome)
-      TP_OUT_READ_HIT: begin
-        tp_da_req_valid_o = s4_q.valid;
-        tp_da_req_o.op    = DA_RD_HIT;
-      end
-      TP_OUT_WRITE_HIT: begin
-        tp_da_req_valid_o = s4_q.valid;
-        tp_da_req_o.op    = DA_WR_HIT;
-      end
-      TP_OUT_MISS, TP_OUT_MT_WB: begin
-        tp_da_req_valid_o = s4_q.valid && tp_out_o.victim_wb;
-        tp_da_req_o.op    = DA_RD_VICTIM;
-        tp_da_req_o.line  = result.victim_line;
-        tp_da_req_o.beats = '1;
-      end
-      default: ;
-    endcase
-  end
-
-  // RESPONSE SPACE RELEASE
-  logic [1:0] keep;
-
-  assign keep = (outcome == TP_OUT_READ_HIT) ?
-      2'(s4_q.attr.beats[0]) + 2'(s4_q.attr.beats[1]) : 2'd0;
-  assign tp_rsp_rel_valid_o = s4_q.valid && s4_q.rsv && keep != 2'd2;
-  assign tp_rsp_rel_port_o = s4_q.attr.port;
-  assign tp_rsp_rel_count_o = 2'd2 - keep;
-
-  // ERROR EVENTS
-  // One event per cycle. An uncorrectable entry outranks a replacement parity error,
-  // which outranks a corrected entry.
-  lgn_err_evt_t err;
-  logic         t4_err_valid;
-
-  assign t4_err_valid = s4_q.valid && !t4_merge && s4_q.op != TP_OP_SWEEP;
-
-  always_comb begin
-    err = '0;
-    if (t4_err_valid && s4_err_q.ue) begin
-      err.valid = 1'b1;
-      err.code = ERR_TAG_UE;
-      err.info[WAY_W-1:0] = s4_err_q.ue_way;
-      err.info[8+:SET_W] = s4_set;
-    end else if (repl_err.valid) begin
-      err = repl_err;
-    end else if (t4_err_valid && s4_err_q.ce) begin
-      err.valid = 1'b1;
-      err.code = ERR_TAG_CE;
-      err.info[WAY_W-1:0] = s4_err_q.ce_way;
-      err.info[8+:SET_W] = s4_set;
-    end
-  end
+  assign result2_set_next = (result_q.valid || result2_alloc_q != '0) ? result_q.set : result2_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tp_err_o <= '0;
-    end else if (err.valid || tp_err_o.valid) begin
-      tp_err_o <= err;
+      merge_q        <= '0;
+      result1_busy_q <= 1'b0;
+      result2_busy_q <= 1'b0;
+    end else begin
+      merge_q[1] <= t0_valid && result.tag_write && result.set == set_of(req_q.attr.line);
+      merge_q[2] <= s1_q.valid && result.tag_write && result.set == set_of(s1_q.attr.line);
+      merge_q[3] <= s2_q.valid && result.tag_write && result.set == set_of(s2_q.attr.line);
+      merge_q[4] <= s3_q.valid && result.tag_write && result.set == set_of(s3_q.attr.line);
+      result1_busy_q <= result.valid && result.alloc && result.set == set_of(s3_q.attr.line);
+      result2_busy_q <= result2_set_next == set_of(s3_q.attr.line);
     end
   end
 

@@ -30,9 +30,16 @@ module lgn_tag_pipe_chk
 
     // INTERNAL STATE
     input logic                issue_valid,
+    input logic                issue_hold,
+    input logic                t0_valid,
     input logic                write_pending,
     input logic [NUM_WAYS-1:0] busy,
-    input logic                s4_rsv
+    input logic                s4_rsv,
+    input logic [         4:1] stage_valid,
+    input logic [         4:1] merge_q,
+    input logic [         4:1] merge_compare,
+    input logic [         1:0] busy_q,
+    input logic [         1:0] busy_compare
 );
 
   localparam int unsigned WAIT_W = 8;
@@ -47,7 +54,7 @@ module lgn_tag_pipe_chk
       maint_wait_q <= '0;
     end else if (!mt_tp_req_valid_i || tp_mt_req_ready_o) begin
       maint_wait_q <= '0;
-    end else if (!write_pending && !da_tp_full_i && maint_wait_q != '1) begin
+    end else if (!issue_hold && !da_tp_full_i && maint_wait_q != '1) begin
       maint_wait_q <= maint_wait_q + 1'b1;
     end
   end
@@ -84,7 +91,10 @@ module lgn_tag_pipe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) da_tp_full_i |-> !issue_valid);
 
   a_row_write_takes_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_pending |-> !issue_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_pending |-> !t0_valid);
+
+  a_hold_blocks_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_hold |-> !issue_valid);
 
   a_maint_share :
   assert property (@(posedge clk_i) disable iff (!rst_ni) maint_wait_q <= WAIT_W'(16));
@@ -103,7 +113,7 @@ module lgn_tag_pipe_chk
   a_one_outcome_per_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       settled_q == 3'd4 |-> tp_out_valid_o == $past(
-      issue_valid, 4
+      t0_valid, 4
   ));
 
   a_no_hit_on_busy :
@@ -142,12 +152,23 @@ module lgn_tag_pipe_chk
       tp_da_req_valid_o && tp_da_req_o.beats != '0);
 
   a_release_reserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tp_rsp_rel_valid_o |-> s4_rsv && tp_rsp_rel_count_o != 2'd0 && tp_rsp_rel_count_o <= 2'd2);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tp_rsp_rel_valid_o |-> $past(
+      s4_rsv
+  ) && tp_rsp_rel_count_o != 2'd0 && tp_rsp_rel_count_o <= 2'd2);
 
   a_read_hit_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tp_out_valid_o && tp_out_o.kind == TP_OUT_READ_HIT |-> s4_rsv);
+
+  // EARLY SELECTS
+  // The row merge selects are registered a cycle early and must match the set compare
+  a_merge_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (stage_valid & (merge_q ^ merge_compare)) == '0);
+
+  a_busy_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid[4] |-> busy_q == busy_compare);
 
   // ERRORS
   a_error_codes :
@@ -177,28 +198,43 @@ module lgn_tag_pipe_chk
 endmodule
 
 bind lgn_tag_pipe lgn_tag_pipe_chk u_lgn_tag_pipe_chk (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
     .ing_tp_head_valid_i(ing_tp_head_valid_i),
-    .tp_ing_head_pop_o  (tp_ing_head_pop_o),
+    .tp_ing_head_pop_o(tp_ing_head_pop_o),
     .trk_tp_wake_valid_i(trk_tp_wake_valid_i),
-    .tp_trk_wake_pop_o  (tp_trk_wake_pop_o),
-    .mt_tp_req_valid_i  (mt_tp_req_valid_i),
-    .tp_mt_req_ready_o  (tp_mt_req_ready_o),
-    .mt_tp_req_i        (mt_tp_req_i),
-    .tp_out_valid_o     (tp_out_valid_o),
-    .tp_out_o           (tp_out_o),
-    .tp_da_req_valid_o  (tp_da_req_valid_o),
-    .tp_da_req_o        (tp_da_req_o),
-    .da_tp_full_i       (da_tp_full_i),
-    .rsp_tp_can_rsv_i   (rsp_tp_can_rsv_i),
-    .tp_rsp_rsv_valid_o (tp_rsp_rsv_valid_o),
-    .tp_rsp_rsv_port_o  (tp_rsp_rsv_port_o),
-    .tp_rsp_rel_valid_o (tp_rsp_rel_valid_o),
-    .tp_rsp_rel_count_o (tp_rsp_rel_count_o),
-    .tp_err_o           (tp_err_o),
-    .issue_valid        (issue_valid),
-    .write_pending      (result_q.tag_write),
-    .busy               (busy),
-    .s4_rsv             (s4_q.rsv)
+    .tp_trk_wake_pop_o(tp_trk_wake_pop_o),
+    .mt_tp_req_valid_i(mt_tp_req_valid_i),
+    .tp_mt_req_ready_o(tp_mt_req_ready_o),
+    .mt_tp_req_i(mt_tp_req_i),
+    .tp_out_valid_o(tp_out_valid_o),
+    .tp_out_o(tp_out_o),
+    .tp_da_req_valid_o(tp_da_req_valid_o),
+    .tp_da_req_o(tp_da_req_o),
+    .da_tp_full_i(da_tp_full_i),
+    .rsp_tp_can_rsv_i(rsp_tp_can_rsv_i),
+    .tp_rsp_rsv_valid_o(tp_rsp_rsv_valid_o),
+    .tp_rsp_rsv_port_o(tp_rsp_rsv_port_o),
+    .tp_rsp_rel_valid_o(tp_rsp_rel_valid_o),
+    .tp_rsp_rel_count_o(tp_rsp_rel_count_o),
+    .tp_err_o(tp_err_o),
+    .issue_valid(issue_valid),
+    .issue_hold(issue_hold),
+    .t0_valid(t0_valid),
+    .write_pending(result_q.tag_write),
+    .busy(busy),
+    .s4_rsv(s4_q.rsv),
+    .stage_valid({s4_q.valid, s3_q.valid, s2_q.valid, s1_q.valid}),
+    .merge_q(merge_q),
+    .merge_compare({
+      result_q.tag_write && result_q.set == s4_q.attr.line[SET_W-1:0],
+      result_q.tag_write && result_q.set == s3_q.attr.line[SET_W-1:0],
+      result_q.tag_write && result_q.set == s2_q.attr.line[SET_W-1:0],
+      result_q.tag_write && result_q.set == s1_q.attr.line[SET_W-1:0]
+    }),
+    .busy_q({result1_busy_q, result2_busy_q}),
+    .busy_compare({
+      result_q.valid && result_q.alloc && result_q.set == s4_q.attr.line[SET_W-1:0],
+      result2_set_q == s4_q.attr.line[SET_W-1:0]
+    })
 );
