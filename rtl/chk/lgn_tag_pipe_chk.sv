@@ -29,17 +29,18 @@ module lgn_tag_pipe_chk
     input lgn_err_evt_t                   tp_err_o,
 
     // INTERNAL STATE
-    input logic                issue_valid,
-    input logic                issue_hold,
-    input logic                t0_valid,
-    input logic                write_pending,
-    input logic [NUM_WAYS-1:0] busy,
-    input logic                s4_rsv,
-    input logic [         4:1] stage_valid,
-    input logic [         4:1] merge_q,
-    input logic [         4:1] merge_compare,
-    input logic [         1:0] busy_q,
-    input logic [         1:0] busy_compare
+    input logic                      issue_valid,
+    input logic                      issue_hold,
+    input logic                      t0_valid,
+    input logic                      write_pending,
+    input logic       [NUM_WAYS-1:0] busy,
+    input logic                      s4_rsv,
+    input logic       [         4:1] stage_valid,
+    input logic       [         4:1] merge_q,
+    input logic       [         4:1] merge_compare,
+    input logic       [         1:0] busy_q,
+    input logic       [         1:0] busy_compare,
+    input lgn_tp_op_e                s4_op
 );
 
   localparam int unsigned WAIT_W = 8;
@@ -137,6 +138,12 @@ module lgn_tag_pipe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tp_out_valid_o && tp_out_o.kind inside {TP_OUT_PARKED, TP_OUT_VIC_HIT, TP_OUT_VIC_WAIT} |->
       tp_out_o.link != tp_out_o.trk);
+
+  // A walk step that meets a busy way waits for the allocation holding it
+  a_busy_link_holder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o && tp_out_o.kind == TP_OUT_MT_BUSY && busy[tp_out_o.way] &&
+      s4_op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL} |-> tp_out_o.link != tp_out_o.trk);
 
   // DATA ARRAY AND RESPONSE SPACE
   a_da_with_outcome :
@@ -236,5 +243,6 @@ bind lgn_tag_pipe lgn_tag_pipe_chk u_lgn_tag_pipe_chk (
     .busy_compare({
       result_q.valid && result_q.alloc && result_q.set == s4_q.attr.line[SET_W-1:0],
       result2_set_q == s4_q.attr.line[SET_W-1:0]
-    })
+    }),
+    .s4_op(s4_q.op)
 );
