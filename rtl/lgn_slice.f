@@ -23,6 +23,8 @@ rtl/lgn_tracker_age.sv
 rtl/lgn_tracker_cam.sv
 rtl/lgn_tracker_slot.sv
 rtl/lgn_tracker_entry.sv
+rtl/lgn_tracker_err.sv
+rtl/lgn_tracker_issue.sv
 rtl/lgn_tracker.sv
 rtl/lgn_data_bank.sv
 rtl/lgn_data_array.sv

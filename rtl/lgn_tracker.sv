@@ -77,143 +77,118 @@ module lgn_tracker
 
   localparam int unsigned NUM_ENDS = NUM_BANKS + 1;  // one per bank, one for failed fills
   localparam int unsigned COUNT_W = TRK_W + 1;
+  localparam int unsigned NUM_OUT_KINDS = 1 << $bits(lgn_tp_out_e);
 
   // EVENTS PER TRACKER
-  logic          [  NUM_TRK-1:0]                  alloc_vec;
-  logic          [  NUM_TRK-1:0]                  out_vec;
-  logic          [  NUM_TRK-1:0]                  fill_vec;
-  logic          [  NUM_TRK-1:0]                  vic_done_vec;
-  logic          [  NUM_TRK-1:0]                  bdone_vec;
-  logic          [  NUM_TRK-1:0]                  rsp_done_vec;
-  logic          [  NUM_TRK-1:0]                  lose_tail_vec;
-  logic          [  NUM_TRK-1:0]                  reader_inc_vec;
-  logic          [  NUM_TRK-1:0]                  reader_dec_vec;
+  logic          [      NUM_TRK-1:0]                  alloc_vec;
+  logic          [      NUM_TRK-1:0]                  out_vec;
+  logic          [      NUM_TRK-1:0]                  fill_vec;
+  logic          [      NUM_TRK-1:0]                  vic_done_vec;
+  logic          [      NUM_TRK-1:0]                  bdone_vec_d;
+  logic          [      NUM_TRK-1:0]                  bdone_vec_q;
+  logic                                               bdone_err_q;
+  logic          [      NUM_TRK-1:0]                  rsp_done_vec;
+  logic          [      NUM_TRK-1:0]                  lose_tail_vec;
+  logic          [      NUM_TRK-1:0]                  reader_inc_vec;
+  logic          [      NUM_TRK-1:0]                  reader_dec_vec;
 
   // TRACKER STATE
-  logic          [  NUM_TRK-1:0]                  free;
-  logic          [  NUM_TRK-1:0]                  busy_next;
-  lgn_kind_e     [  NUM_TRK-1:0]                  kind_next;
-  lgn_trk_attr_t [  NUM_TRK-1:0]                  attr;
-  logic          [  NUM_TRK-1:0][LINE_ADDR_W-1:0] line;
-  logic          [  NUM_TRK-1:0][      WAY_W-1:0] way;
-  logic          [  NUM_TRK-1:0][      TRK_W-1:0] link;
-  logic          [  NUM_TRK-1:0]                  alloc_busy;
-  logic          [  NUM_TRK-1:0]                  alloc_end;
-  logic          [  NUM_TRK-1:0][  NUM_BANKS-1:0] end_bank;
-  logic          [  NUM_TRK-1:0]                  lentry;
-  logic          [  NUM_TRK-1:0]                  tail;
-  logic          [  NUM_TRK-1:0]                  line_end;
-  logic          [  NUM_TRK-1:0]                  line_end_evt;
-  logic          [  NUM_TRK-1:0]                  vic_valid;
-  logic          [  NUM_TRK-1:0]                  vic_cap;
-  logic          [  NUM_TRK-1:0]                  vic_end;
-  logic          [  NUM_TRK-1:0][LINE_ADDR_W-1:0] vic_line;
-  logic          [  NUM_TRK-1:0]                  park_accept;
-  logic          [  NUM_TRK-1:0]                  vic_hit_accept;
-  logic          [  NUM_TRK-1:0]                  wr_pending;
-  logic          [  NUM_TRK-1:0]                  rd_out;
-  logic          [  NUM_TRK-1:0]                  aw_out;
-  logic          [  NUM_TRK-1:0]                  wake_rdy;
-  logic          [  NUM_TRK-1:0]                  wake_fail;
-  logic          [  NUM_TRK-1:0]                  da_rdy;
-  logic          [  NUM_TRK-1:0]                  rsp_rdy;
-  logic          [  NUM_TRK-1:0]                  rsp_err;
-  logic          [  NUM_TRK-1:0]                  lb_rdy;
-  logic          [  NUM_TRK-1:0]                  lb_vic;
-  logic          [  NUM_TRK-1:0]                  ar_rdy;
-  logic          [  NUM_TRK-1:0]                  aw_rdy;
-  logic          [  NUM_TRK-1:0]                  aw_vic;
+  logic          [      NUM_TRK-1:0]                  free;
+  logic          [      NUM_TRK-1:0]                  pipe;
+  logic          [      NUM_TRK-1:0]                  busy_next;
+  lgn_kind_e     [      NUM_TRK-1:0]                  kind_next;
+  lgn_trk_attr_t [      NUM_TRK-1:0]                  attr;
+  logic          [      NUM_TRK-1:0][LINE_ADDR_W-1:0] line;
+  logic          [      NUM_TRK-1:0][      WAY_W-1:0] way;
+  logic          [      NUM_TRK-1:0][      TRK_W-1:0] link;
+  logic          [      NUM_TRK-1:0]                  alloc_busy;
+  logic          [      NUM_TRK-1:0]                  alloc_end;
+  logic          [      NUM_TRK-1:0][  NUM_BANKS-1:0] end_bank;
+  logic          [      NUM_TRK-1:0]                  lentry;
+  logic          [      NUM_TRK-1:0]                  tail;
+  logic          [      NUM_TRK-1:0]                  line_end;
+  logic          [      NUM_TRK-1:0]                  line_end_q;
+  logic          [      NUM_TRK-1:0]                  line_end_evt;
+  logic          [      NUM_TRK-1:0]                  vic_valid;
+  logic          [      NUM_TRK-1:0]                  vic_cap;
+  logic          [      NUM_TRK-1:0]                  vic_end;
+  logic          [      NUM_TRK-1:0][LINE_ADDR_W-1:0] vic_line;
+  logic          [      NUM_TRK-1:0]                  wr_pending;
+  logic          [      NUM_TRK-1:0]                  rd_out;
+  logic          [      NUM_TRK-1:0]                  aw_out;
+  logic          [      NUM_TRK-1:0]                  wake_rdy;
+  logic          [      NUM_TRK-1:0]                  wake_fail;
+  logic          [      NUM_TRK-1:0]                  da_rdy;
+  logic          [      NUM_TRK-1:0]                  rsp_rdy;
+  logic          [      NUM_TRK-1:0]                  rsp_err;
+  logic          [      NUM_TRK-1:0]                  lb_rdy;
+  logic          [      NUM_TRK-1:0]                  lb_vic;
+  logic          [      NUM_TRK-1:0]                  ar_rdy;
+  logic          [      NUM_TRK-1:0]                  aw_rdy;
+  logic          [      NUM_TRK-1:0]                  aw_vic;
 
   // OUTCOME CHECKS
-  logic                                           out_tail_hit;
-  logic          [    TRK_W-1:0]                  out_tail_trk;
-  logic                                           out_link_vic_ok;
-  logic                                           order_hit;
-  logic          [    TRK_W-1:0]                  order_trk;
-  logic                                           vic_order_hit;
-  logic          [    TRK_W-1:0]                  vic_order_trk;
-  logic          [  NUM_TRK-1:0]                  vic_wait;
-  logic                                           out_set_end;
+  logic          [NUM_OUT_KINDS-1:0]                  out_kind;
+  logic                                               out_own;
+  logic                                               out_join;
+  logic          [      NUM_TRK-1:0]                  out_tail_vec;
+  logic                                               out_tail_hit;
+  logic          [        TRK_W-1:0]                  out_tail_trk;
+  logic                                               out_link_vic_ok;
+  logic          [      NUM_TRK-1:0]                  order_vec;
+  logic                                               order_hit;
+  logic          [        TRK_W-1:0]                  order_trk;
+  logic                                               vic_order_hit;
+  logic          [        TRK_W-1:0]                  vic_order_trk;
+  logic          [      NUM_TRK-1:0]                  vic_wait;
+  logic                                               out_set_end;
+
+  // DATA ARRAY BEATS
+  logic          [    NUM_BANKS-1:0][    NUM_TRK-1:0] da_done_vec;
+  logic          [    NUM_BANKS-1:0]                  da_done_hit;
+  logic          [    NUM_BANKS-1:0]                  da_done_fill;
+  logic          [      NUM_TRK-1:0][  NUM_BEATS-1:0] hit_beats;
+  logic          [      NUM_TRK-1:0][  NUM_BEATS-1:0] fill_beats;
+  logic          [      NUM_TRK-1:0][  NUM_BANKS-1:0] fill_banks;
 
   // ENDS OF ALLOCATIONS
-  logic          [NUM_BANKS-1:0][    NUM_TRK-1:0] end_by_bank;
-  logic          [ NUM_ENDS-1:0]                  end_valid_d;
-  logic          [ NUM_ENDS-1:0][   SET_BITS-1:0] end_set_d;
-  logic          [ NUM_ENDS-1:0]                  end_valid_q;
-  logic          [ NUM_ENDS-1:0][   SET_BITS-1:0] end_set_q;
+  logic          [    NUM_BANKS-1:0][    NUM_TRK-1:0] end_by_bank;
+  logic          [     NUM_ENDS-1:0]                  end_valid_d;
+  logic          [     NUM_ENDS-1:0][   SET_BITS-1:0] end_set_d;
+  logic          [     NUM_ENDS-1:0]                  end_valid_q;
+  logic          [     NUM_ENDS-1:0][   SET_BITS-1:0] end_set_q;
 
-  // ISSUE SLOTS
-  logic                                           wake_cand_valid;
-  logic          [    TRK_W-1:0]                  wake_cand_trk;
-  logic                                           wake_load;
-  logic                                           wake_fire;
-  logic          [    TRK_W-1:0]                  wake_trk;
-  // verilator lint_off UNUSEDSIGNAL
-  logic          [  NUM_TRK-1:0]                  da_gnt;  // the slot takes the index form
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                           da_cand_valid;
-  logic          [    TRK_W-1:0]                  da_cand_trk;
-  logic                                           da_load;
-  logic                                           da_fire;
-  logic          [    TRK_W-1:0]                  da_trk;
-  // verilator lint_off UNUSEDSIGNAL
-  logic          [  NUM_TRK-1:0]                  rsp_gnt;  // the slot takes the index form
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                           rsp_cand_valid;
-  logic          [    TRK_W-1:0]                  rsp_cand_trk;
-  logic                                           rsp_load;
-  logic                                           rsp_fire;
-  logic          [    TRK_W-1:0]                  rsp_trk;
-  // verilator lint_off UNUSEDSIGNAL
-  logic          [  NUM_TRK-1:0]                  lb_gnt;  // the slot takes the index form
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                           lb_cand_valid;
-  logic          [    TRK_W-1:0]                  lb_cand_trk;
-  logic                                           lb_load;
-  logic                                           lb_fire;
-  logic          [    TRK_W-1:0]                  lb_trk;
-  // verilator lint_off UNUSEDSIGNAL
-  logic          [  NUM_TRK-1:0]                  ar_gnt;  // the slot takes the index form
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                           ar_cand_valid;
-  logic          [    TRK_W-1:0]                  ar_cand_trk;
-  logic                                           ar_load;
-  logic                                           ar_fire;
-  logic          [    TRK_W-1:0]                  ar_trk;
-  // verilator lint_off UNUSEDSIGNAL
-  logic          [  NUM_TRK-1:0]                  aw_gnt;  // the slot takes the index form
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                           aw_cand_valid;
-  logic          [    TRK_W-1:0]                  aw_cand_trk;
-  logic                                           aw_load;
-  logic                                           aw_fire;
-  logic          [    TRK_W-1:0]                  aw_trk;
+  // ISSUE CHANNELS
+  logic          [      NUM_TRK-1:0]                  wake_load;
+  logic          [      NUM_TRK-1:0]                  wake_fire;
+  logic          [      NUM_TRK-1:0]                  da_load;
+  logic          [      NUM_TRK-1:0]                  da_fire;
+  logic          [      NUM_TRK-1:0]                  rsp_load;
+  logic          [      NUM_TRK-1:0]                  rsp_fire;
+  logic          [      NUM_TRK-1:0]                  lb_load;
+  logic          [      NUM_TRK-1:0]                  lb_fire;
+  logic          [      NUM_TRK-1:0]                  ar_load;
+  logic          [      NUM_TRK-1:0]                  ar_fire;
+  logic          [      NUM_TRK-1:0]                  aw_load;
+  logic          [      NUM_TRK-1:0]                  aw_fire;
 
   // COUNTS
-  logic          [  COUNT_W-1:0]                  rd_count_q;
-  logic                                           rd_done;
-  logic          [  NUM_TRK-1:0]                  busy_read_vec;
-  logic          [  NUM_TRK-1:0]                  busy_write_vec;
-  logic          [  NUM_TRK-1:0]                  busy_maint_vec;
-  logic          [  COUNT_W-1:0]                  busy_read_d;
-  logic          [  COUNT_W-1:0]                  busy_write_d;
-  logic          [  COUNT_W-1:0]                  busy_maint_d;
-  logic          [  COUNT_W-1:0]                  busy_read_q;
-  logic          [  COUNT_W-1:0]                  busy_write_q;
-  logic          [  COUNT_W-1:0]                  busy_maint_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [      COUNT_W-1:0]                  rd_count;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                               rd_done;
+  logic          [      NUM_TRK-1:0]                  busy_read_vec;
+  logic          [      NUM_TRK-1:0]                  busy_write_vec;
+  logic          [      NUM_TRK-1:0]                  busy_maint_vec;
+  logic          [      COUNT_W-1:0]                  busy_read_d;
+  logic          [      COUNT_W-1:0]                  busy_write_d;
+  logic          [      COUNT_W-1:0]                  busy_maint_d;
+  logic          [      COUNT_W-1:0]                  busy_read_q;
+  logic          [      COUNT_W-1:0]                  busy_write_q;
+  logic          [      COUNT_W-1:0]                  busy_maint_q;
 
   // ERROR EVENTS
-  logic                                           bresp_err;
-  logic                                           rresp_err;
-  logic          [   ADDR_W-1:0]                  bresp_addr;
-  logic          [   ADDR_W-1:0]                  rresp_addr;
-  logic                                           bresp_pend_q;
-  logic                                           rresp_pend_q;
-  logic          [   ADDR_W-1:0]                  bresp_info_q;
-  logic          [   ADDR_W-1:0]                  rresp_info_q;
-  logic                                           err_turn_q;
-  logic                                           send_bresp;
-  logic                                           send_rresp;
+  logic          [      NUM_TRK-1:0]                  err_hold;
 
   // Adder tree, so the count does not become a chain of 64 increments.
   function automatic logic [COUNT_W-1:0] popcount(input logic [NUM_TRK-1:0] vec);
@@ -237,20 +212,50 @@ module lgn_tracker
       out_vec[trk] = tp_out_valid_i && (tp_out_i.trk == TRK_W'(trk));
       fill_vec[trk] = lbuf_trk_fill_done_valid_i && (lbuf_trk_fill_done_i.trk == TRK_W'(trk));
       vic_done_vec[trk] = lbuf_trk_vic_done_valid_i && (lbuf_trk_vic_done_trk_i == TRK_W'(trk));
-      bdone_vec[trk] = axi_trk_bdone_valid_i && (axi_trk_bdone_i.trk == TRK_W'(trk));
+      bdone_vec_d[trk] = axi_trk_bdone_valid_i && (axi_trk_bdone_i.trk == TRK_W'(trk));
       rsp_done_vec[trk] = lbuf_trk_rsp_done_valid_i && (lbuf_trk_rsp_done_trk_i == TRK_W'(trk));
-      lose_tail_vec[trk] = (park_accept != '0) && (out_tail_trk == TRK_W'(trk));
-      reader_inc_vec[trk] = (vic_hit_accept != '0) && (tp_out_i.link == TRK_W'(trk));
+      reader_inc_vec[trk] = out_own && out_kind[TP_OUT_VIC_HIT] && out_link_vic_ok &&
+          (tp_out_i.link == TRK_W'(trk));
       reader_dec_vec[trk] = lbuf_trk_rsp_done_valid_i && lb_vic[lbuf_trk_rsp_done_trk_i] &&
           (link[lbuf_trk_rsp_done_trk_i] == TRK_W'(trk));
     end
   end
 
+  // B COMPLETIONS
+  // The completion is registered as a one-hot vector, so the 64 entries are driven from
+  // flops. The write-back stays valid for that cycle, which only holds back readers and
+  // waiters of its line for one more cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bdone_vec_q <= '0;
+    end else if (axi_trk_bdone_valid_i || (bdone_vec_q != '0)) begin
+      bdone_vec_q <= bdone_vec_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bdone_err_q <= 1'b0;
+    end else if (axi_trk_bdone_valid_i) begin
+      bdone_err_q <= axi_trk_bdone_i.err;
+    end
+  end
+
+  // OUTCOME DECODE
+  // The outcome kind arrives late, so it is decoded once here and its one-hot bits go to
+  // the entries. The tail join is decided here from the outcome tracker's own flops.
+  assign out_kind = tp_out_valid_i ? (NUM_OUT_KINDS'(1) << tp_out_i.kind) : '0;
+  assign out_own = pipe[tp_out_i.trk] && (attr[tp_out_i.trk].kind != KIND_MAINT);
+  assign out_join = out_own && !lentry[tp_out_i.trk] && out_tail_hit && (
+      out_kind[TP_OUT_PARKED] || out_kind[TP_OUT_SET_WAIT] || out_kind[TP_OUT_NO_ALLOC] ||
+      out_kind[TP_OUT_VIC_WAIT] || out_kind[TP_OUT_REPLAY]);
+  assign lose_tail_vec = out_join ? out_tail_vec : '0;
+
   // OUTCOME CHECKS
   // A victim link whose entry has ended since the lookup fails this check, and the outcome
-  // is reissued instead of waiting on it.
-  assign out_link_vic_ok = vic_valid[tp_out_i.link] &&
-      (vic_line[tp_out_i.link] == tp_out_i.line) && !vic_end[tp_out_i.link];
+  // is reissued instead of waiting on it. The CAM has already compared every victim line
+  // with the outcome line, so only the link's bit is selected here.
+  assign out_link_vic_ok = order_vec[tp_out_i.link];
 
   always_comb begin
     out_set_end = 1'b0;
@@ -261,11 +266,34 @@ module lgn_tracker
     end
   end
 
+  // DATA ARRAY BEATS
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      da_done_vec[bank] = da_trk_done_valid_i[bank] ? (NUM_TRK'(1) << da_trk_done_i[bank].trk) : '0;
+      da_done_hit[bank] = (da_trk_done_i[bank].op == DA_RD_HIT) ||
+          (da_trk_done_i[bank].op == DA_WR_HIT);
+      da_done_fill[bank] = da_trk_done_i[bank].op == DA_WR_FILL;
+    end
+    for (int trk = 0; trk < NUM_TRK; trk++) begin
+      hit_beats[trk]  = '0;
+      fill_beats[trk] = '0;
+      fill_banks[trk] = '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (da_done_vec[bank][trk] && da_done_hit[bank]) begin
+          hit_beats[trk][da_trk_done_i[bank].beat] = 1'b1;
+        end
+        if (da_done_vec[bank][trk] && da_done_fill[bank]) begin
+          fill_beats[trk][da_trk_done_i[bank].beat] = 1'b1;
+          fill_banks[trk][bank] = 1'b1;
+        end
+      end
+    end
+  end
+
   // TRACKERS
   for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_trk
     lgn_tracker_entry #(
         .SETS    (SETS),
-        .INDEX   (trk),
         .NUM_ENDS(NUM_ENDS)
     ) u_entry (
         .clk_i              (clk_i),
@@ -273,13 +301,13 @@ module lgn_tracker
         .alloc_i            (alloc_vec[trk]),
         .alloc_attr_i       (ing_trk_alloc_attr_i),
         .out_valid_i        (out_vec[trk]),
-        .out_kind_i         (tp_out_i.kind),
+        .out_kind_i         (out_kind),
         .out_way_i          (tp_out_i.way),
         .out_need_fill_i    (tp_out_i.need_fill),
         .out_victim_wb_i    (tp_out_i.victim_wb),
         .out_victim_line_i  (tp_out_i.victim_line),
         .out_link_i         (tp_out_i.link),
-        .out_tail_hit_i     (out_tail_hit),
+        .out_join_i         (out_join),
         .out_tail_trk_i     (out_tail_trk),
         .out_link_vic_ok_i  (out_link_vic_ok),
         .out_mo_hit_i       (order_hit),
@@ -293,29 +321,32 @@ module lgn_tracker
         .fill_done_i        (fill_vec[trk]),
         .fill_err_i         (lbuf_trk_fill_done_i.err),
         .vic_done_i         (vic_done_vec[trk]),
-        .bdone_i            (bdone_vec[trk]),
-        .bdone_err_i        (axi_trk_bdone_i.err),
+        .bdone_i            (bdone_vec_q[trk]),
+        .bdone_err_i        (bdone_err_q),
         .rsp_done_i         (rsp_done_vec[trk]),
-        .da_done_valid_i    (da_trk_done_valid_i),
-        .da_done_i          (da_trk_done_i),
+        .hit_beats_i        (hit_beats[trk]),
+        .fill_beats_i       (fill_beats[trk]),
+        .fill_banks_i       (fill_banks[trk]),
         .end_valid_i        (end_valid_q),
         .end_set_i          (end_set_q),
-        .line_end_i         (line_end),
+        .line_end_i         (line_end_q),
         .vic_end_i          (vic_end),
         .vic_cap_i          (vic_cap),
-        .wake_load_i        (wake_load && (wake_cand_trk == TRK_W'(trk))),
-        .wake_fire_i        (wake_fire && (wake_trk == TRK_W'(trk))),
-        .da_load_i          (da_load && (da_cand_trk == TRK_W'(trk))),
-        .da_fire_i          (da_fire && (da_trk == TRK_W'(trk))),
-        .rsp_load_i         (rsp_load && (rsp_cand_trk == TRK_W'(trk))),
-        .rsp_fire_i         (rsp_fire && (rsp_trk == TRK_W'(trk))),
-        .lb_load_i          (lb_load && (lb_cand_trk == TRK_W'(trk))),
-        .lb_fire_i          (lb_fire && (lb_trk == TRK_W'(trk))),
-        .ar_load_i          (ar_load && (ar_cand_trk == TRK_W'(trk))),
-        .ar_fire_i          (ar_fire && (ar_trk == TRK_W'(trk))),
-        .aw_load_i          (aw_load && (aw_cand_trk == TRK_W'(trk))),
-        .aw_fire_i          (aw_fire && (aw_trk == TRK_W'(trk))),
+        .wake_load_i        (wake_load[trk]),
+        .wake_fire_i        (wake_fire[trk]),
+        .da_load_i          (da_load[trk]),
+        .da_fire_i          (da_fire[trk]),
+        .rsp_load_i         (rsp_load[trk]),
+        .rsp_fire_i         (rsp_fire[trk]),
+        .lb_load_i          (lb_load[trk]),
+        .lb_fire_i          (lb_fire[trk]),
+        .ar_load_i          (ar_load[trk]),
+        .ar_fire_i          (ar_fire[trk]),
+        .aw_load_i          (aw_load[trk]),
+        .aw_fire_i          (aw_fire[trk]),
+        .err_hold_i         (err_hold[trk]),
         .free_o             (free[trk]),
+        .pipe_o             (pipe[trk]),
         .busy_next_o        (busy_next[trk]),
         .kind_next_o        (kind_next[trk]),
         .attr_o             (attr[trk]),
@@ -333,8 +364,6 @@ module lgn_tracker
         .vic_end_o          (vic_end[trk]),
         .vic_line_o         (vic_line[trk]),
         .vic_wait_o         (vic_wait[trk]),
-        .park_accept_o      (park_accept[trk]),
-        .vic_hit_accept_o   (vic_hit_accept[trk]),
         .wr_pending_o       (wr_pending[trk]),
         .rd_out_o           (rd_out[trk]),
         .aw_out_o           (aw_out[trk]),
@@ -381,13 +410,27 @@ module lgn_tracker
       .out_trk_i        (tp_out_i.trk),
       .line_end_i       (line_end_evt),
       .out_tail_hit_o   (out_tail_hit),
+      .out_tail_vec_o   (out_tail_vec),
       .out_tail_trk_o   (out_tail_trk),
       .order_hit_o      (order_hit),
+      .order_vec_o      (order_vec),
       .order_trk_o      (order_trk),
       .vic_order_hit_o  (vic_order_hit),
       .vic_order_trk_o  (vic_order_trk),
       .vic_wait_i       (vic_wait)
   );
+
+  // ENDS OF LINE ENTRIES
+  // Parked trackers wake one cycle after their link's entry ends, so the end of an entry
+  // by an outcome does not reach all 64 entries in the cycle of that outcome. A tracker
+  // cannot join a chain behind an entry that is ending, so no wake is missed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_end_q <= '0;
+    end else if ((line_end != '0) || (line_end_q != '0)) begin
+      line_end_q <= line_end;
+    end
+  end
 
   // ENDS OF ALLOCATIONS
   // Registered, so a set waiter whose outcome lands in the cycle of an end still sees it.
@@ -422,209 +465,63 @@ module lgn_tracker
     end
   end
 
-  // WAKE-UP, OLDEST FIRST
-  lgn_tracker_age u_age (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .touch_valid_i(tp_out_valid_i),
-      .touch_trk_i  (tp_out_i.trk),
-      .req_i        (wake_rdy),
-      .pick_valid_o (wake_cand_valid),
-      .pick_trk_o   (wake_cand_trk)
+  // ISSUE CHANNELS
+  lgn_tracker_issue u_issue (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .attr_i              (attr),
+      .way_i               (way),
+      .link_i              (link),
+      .vic_line_i          (vic_line),
+      .touch_valid_i       (tp_out_valid_i),
+      .touch_trk_i         (tp_out_i.trk),
+      .wake_rdy_i          (wake_rdy),
+      .wake_fail_i         (wake_fail),
+      .da_rdy_i            (da_rdy),
+      .rsp_rdy_i           (rsp_rdy),
+      .rsp_err_i           (rsp_err),
+      .lb_rdy_i            (lb_rdy),
+      .lb_vic_i            (lb_vic),
+      .ar_rdy_i            (ar_rdy),
+      .aw_rdy_i            (aw_rdy),
+      .aw_vic_i            (aw_vic),
+      .rd_done_i           (rd_done),
+      .wake_load_o         (wake_load),
+      .wake_fire_o         (wake_fire),
+      .da_load_o           (da_load),
+      .da_fire_o           (da_fire),
+      .rsp_load_o          (rsp_load),
+      .rsp_fire_o          (rsp_fire),
+      .lb_load_o           (lb_load),
+      .lb_fire_o           (lb_fire),
+      .ar_load_o           (ar_load),
+      .ar_fire_o           (ar_fire),
+      .aw_load_o           (aw_load),
+      .aw_fire_o           (aw_fire),
+      .rd_count_o          (rd_count),
+      .trk_tp_wake_valid_o (trk_tp_wake_valid_o),
+      .trk_tp_wake_trk_o   (trk_tp_wake_trk_o),
+      .trk_tp_wake_op_o    (trk_tp_wake_op_o),
+      .tp_trk_wake_pop_i   (tp_trk_wake_pop_i),
+      .trk_da_req_valid_o  (trk_da_req_valid_o),
+      .da_trk_req_ready_i  (da_trk_req_ready_i),
+      .trk_da_req_o        (trk_da_req_o),
+      .trk_rsp_valid_o     (trk_rsp_valid_o),
+      .rsp_trk_ready_i     (rsp_trk_ready_i),
+      .trk_rsp_o           (trk_rsp_o),
+      .trk_lbuf_rsp_valid_o(trk_lbuf_rsp_valid_o),
+      .lbuf_trk_rsp_ready_i(lbuf_trk_rsp_ready_i),
+      .trk_lbuf_rsp_o      (trk_lbuf_rsp_o),
+      .trk_axi_rd_valid_o  (trk_axi_rd_valid_o),
+      .axi_trk_rd_ready_i  (axi_trk_rd_ready_i),
+      .trk_axi_rd_o        (trk_axi_rd_o),
+      .trk_axi_wr_valid_o  (trk_axi_wr_valid_o),
+      .axi_trk_wr_ready_i  (axi_trk_wr_ready_i),
+      .trk_axi_wr_o        (trk_axi_wr_o)
   );
-
-  lgn_tracker_slot u_wake_slot (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cand_valid_i(wake_cand_valid),
-      .cand_trk_i  (wake_cand_trk),
-      .allow_i     (1'b1),
-      .out_valid_o (trk_tp_wake_valid_o),
-      .out_ready_i (tp_trk_wake_pop_i),
-      .out_trk_o   (wake_trk),
-      .load_o      (wake_load),
-      .fire_o      (wake_fire)
-  );
-
-  assign trk_tp_wake_trk_o = wake_trk;
-  assign trk_tp_wake_op_o  = wake_fail[wake_trk] ? TP_OP_FILL_FAIL : TP_OP_REQ;
-
-  // FILL INSTALL
-  lgn_rr_arb #(
-      .NUM(NUM_TRK)
-  ) u_da_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (da_rdy),
-      .advance_i  (da_load),
-      .gnt_o      (da_gnt),
-      .gnt_idx_o  (da_cand_trk),
-      .gnt_valid_o(da_cand_valid)
-  );
-
-  lgn_tracker_slot u_da_slot (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cand_valid_i(da_cand_valid),
-      .cand_trk_i  (da_cand_trk),
-      .allow_i     (1'b1),
-      .out_valid_o (trk_da_req_valid_o),
-      .out_ready_i (da_trk_req_ready_i),
-      .out_trk_o   (da_trk),
-      .load_o      (da_load),
-      .fire_o      (da_fire)
-  );
-
-  always_comb begin
-    trk_da_req_o = '0;
-    trk_da_req_o.op = DA_WR_FILL;
-    trk_da_req_o.line = line[da_trk];
-    trk_da_req_o.way = way[da_trk];
-    trk_da_req_o.beats = '1;
-    trk_da_req_o.trk = da_trk;
-    trk_da_req_o.port = attr[da_trk].port;
-    trk_da_req_o.rid = attr[da_trk].rid;
-  end
-
-  // ACK AND ERROR RESPONSES
-  lgn_rr_arb #(
-      .NUM(NUM_TRK)
-  ) u_rsp_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (rsp_rdy),
-      .advance_i  (rsp_load),
-      .gnt_o      (rsp_gnt),
-      .gnt_idx_o  (rsp_cand_trk),
-      .gnt_valid_o(rsp_cand_valid)
-  );
-
-  lgn_tracker_slot u_rsp_slot (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cand_valid_i(rsp_cand_valid),
-      .cand_trk_i  (rsp_cand_trk),
-      .allow_i     (1'b1),
-      .out_valid_o (trk_rsp_valid_o),
-      .out_ready_i (rsp_trk_ready_i),
-      .out_trk_o   (rsp_trk),
-      .load_o      (rsp_load),
-      .fire_o      (rsp_fire)
-  );
-
-  always_comb begin
-    trk_rsp_o = '0;
-    trk_rsp_o.port = attr[rsp_trk].port;
-    trk_rsp_o.rsp.rtype = rsp_err[rsp_trk] ? RSP_ERROR : RSP_ACK;
-    trk_rsp_o.rsp.rid = attr[rsp_trk].rid;
-    trk_rsp_o.rsp.last = 1'b1;
-  end
-
-  // LINE BUFFER RESPONSES
-  lgn_rr_arb #(
-      .NUM(NUM_TRK)
-  ) u_lb_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (lb_rdy),
-      .advance_i  (lb_load),
-      .gnt_o      (lb_gnt),
-      .gnt_idx_o  (lb_cand_trk),
-      .gnt_valid_o(lb_cand_valid)
-  );
-
-  lgn_tracker_slot u_lb_slot (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cand_valid_i(lb_cand_valid),
-      .cand_trk_i  (lb_cand_trk),
-      .allow_i     (1'b1),
-      .out_valid_o (trk_lbuf_rsp_valid_o),
-      .out_ready_i (lbuf_trk_rsp_ready_i),
-      .out_trk_o   (lb_trk),
-      .load_o      (lb_load),
-      .fire_o      (lb_fire)
-  );
-
-  always_comb begin
-    trk_lbuf_rsp_o = '0;
-    trk_lbuf_rsp_o.src = lb_vic[lb_trk] ? LB_VIC : LB_REQ;
-    trk_lbuf_rsp_o.holder = lb_vic[lb_trk] ? link[lb_trk] : lb_trk;
-    trk_lbuf_rsp_o.trk = lb_trk;
-    trk_lbuf_rsp_o.beats = attr[lb_trk].beats;
-    trk_lbuf_rsp_o.port = attr[lb_trk].port;
-    trk_lbuf_rsp_o.rid = attr[lb_trk].rid;
-  end
-
-  // MEMORY READS
-  lgn_rr_arb #(
-      .NUM(NUM_TRK)
-  ) u_ar_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (ar_rdy),
-      .advance_i  (ar_load),
-      .gnt_o      (ar_gnt),
-      .gnt_idx_o  (ar_cand_trk),
-      .gnt_valid_o(ar_cand_valid)
-  );
-
-  lgn_tracker_slot u_ar_slot (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cand_valid_i(ar_cand_valid),
-      .cand_trk_i  (ar_cand_trk),
-      .allow_i     (rd_count_q < COUNT_W'(MAX_MEM_READS)),
-      .out_valid_o (trk_axi_rd_valid_o),
-      .out_ready_i (axi_trk_rd_ready_i),
-      .out_trk_o   (ar_trk),
-      .load_o      (ar_load),
-      .fire_o      (ar_fire)
-  );
-
-  assign trk_axi_rd_o.trk = ar_trk;
-  assign trk_axi_rd_o.line = line[ar_trk];
 
   // The count covers reads from the issue slot until their fill is in the line buffer.
   assign rd_done = lbuf_trk_fill_done_valid_i && rd_out[lbuf_trk_fill_done_i.trk];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_count_q <= '0;
-    end else if (ar_load != rd_done) begin
-      rd_count_q <= ar_load ? rd_count_q + 1'b1 : rd_count_q - 1'b1;
-    end
-  end
-
-  // MEMORY WRITES
-  lgn_rr_arb #(
-      .NUM(NUM_TRK)
-  ) u_aw_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (aw_rdy),
-      .advance_i  (aw_load),
-      .gnt_o      (aw_gnt),
-      .gnt_idx_o  (aw_cand_trk),
-      .gnt_valid_o(aw_cand_valid)
-  );
-
-  lgn_tracker_slot u_aw_slot (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cand_valid_i(aw_cand_valid),
-      .cand_trk_i  (aw_cand_trk),
-      .allow_i     (1'b1),
-      .out_valid_o (trk_axi_wr_valid_o),
-      .out_ready_i (axi_trk_wr_ready_i),
-      .out_trk_o   (aw_trk),
-      .load_o      (aw_load),
-      .fire_o      (aw_fire)
-  );
-
-  assign trk_axi_wr_o.trk  = aw_trk;
-  assign trk_axi_wr_o.line = aw_vic[aw_trk] ? vic_line[aw_trk] : line[aw_trk];
-  assign trk_axi_wr_o.src  = aw_vic[aw_trk] ? LB_VIC : LB_REQ;
 
   // BUSY COUNTS
   always_comb begin
@@ -653,64 +550,21 @@ module lgn_tracker
   end
 
   // ERROR EVENTS
-  assign bresp_err = axi_trk_bdone_valid_i && axi_trk_bdone_i.err && aw_out[axi_trk_bdone_i.trk];
-  assign rresp_err = lbuf_trk_fill_done_valid_i && lbuf_trk_fill_done_i.err &&
-      rd_out[lbuf_trk_fill_done_i.trk];
-  assign bresp_addr = {
-    aw_vic[axi_trk_bdone_i.trk] ? vic_line[axi_trk_bdone_i.trk] : line[axi_trk_bdone_i.trk],
-    OFFSET_W'(0)
-  };
-  assign rresp_addr = {line[lbuf_trk_fill_done_i.trk], OFFSET_W'(0)};
-
-  // Both kinds can arrive in one cycle, so each waits in its own slot and the two take
-  // turns on the event port.
-  assign send_bresp = bresp_pend_q && (!rresp_pend_q || !err_turn_q);
-  assign send_rresp = rresp_pend_q && !send_bresp;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bresp_pend_q <= 1'b0;
-      bresp_info_q <= '0;
-    end else if (bresp_err || send_bresp) begin
-      bresp_pend_q <= bresp_err || !send_bresp;
-      if (bresp_err && (!bresp_pend_q || send_bresp)) begin
-        bresp_info_q <= bresp_addr;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rresp_pend_q <= 1'b0;
-      rresp_info_q <= '0;
-    end else if (rresp_err || send_rresp) begin
-      rresp_pend_q <= rresp_err || !send_rresp;
-      if (rresp_err && (!rresp_pend_q || send_rresp)) begin
-        rresp_info_q <= rresp_addr;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_turn_q <= 1'b0;
-    end else if (send_bresp || send_rresp) begin
-      err_turn_q <= send_bresp;
-    end
-  end
-
-  always_comb begin
-    trk_err_o = '0;
-    if (send_bresp) begin
-      trk_err_o.valid = 1'b1;
-      trk_err_o.code  = ERR_AXI_BRESP;
-      trk_err_o.info  = bresp_info_q;
-    end else if (send_rresp) begin
-      trk_err_o.valid = 1'b1;
-      trk_err_o.code  = ERR_AXI_RRESP;
-      trk_err_o.info  = rresp_info_q;
-    end
-  end
+  lgn_tracker_err u_err (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .bdone_i    (bdone_vec_q),
+      .bdone_err_i(bdone_err_q),
+      .aw_out_i   (aw_out),
+      .aw_vic_i   (aw_vic),
+      .fill_i     (fill_vec),
+      .fill_err_i (lbuf_trk_fill_done_i.err),
+      .rd_out_i   (rd_out),
+      .line_i     (line),
+      .vic_line_i (vic_line),
+      .err_hold_o (err_hold),
+      .trk_err_o  (trk_err_o)
+  );
 
   // OUTPUTS
   assign trk_ing_free_o = free;

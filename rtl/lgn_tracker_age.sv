@@ -10,6 +10,7 @@ module lgn_tracker_age
 
     input  logic [NUM_TRK-1:0] req_i,
     output logic               pick_valid_o,
+    output logic [NUM_TRK-1:0] pick_o,
     output logic [  TRK_W-1:0] pick_trk_o
 );
 
@@ -72,5 +73,6 @@ module lgn_tracker_age
   end
 
   assign pick_valid_o = req_i != '0;
+  assign pick_o = pick;
 
 endmodule

@@ -39,8 +39,10 @@ module lgn_tracker_cam
     input  logic [      TRK_W-1:0] out_trk_i,
     input  logic [    NUM_TRK-1:0] line_end_i,
     output logic                   out_tail_hit_o,
+    output logic [    NUM_TRK-1:0] out_tail_vec_o,
     output logic [      TRK_W-1:0] out_tail_trk_o,
     output logic                   order_hit_o,
+    output logic [    NUM_TRK-1:0] order_vec_o,
     output logic [      TRK_W-1:0] order_trk_o,
     output logic                   vic_order_hit_o,
     output logic [      TRK_W-1:0] vic_order_trk_o,
@@ -157,8 +159,10 @@ module lgn_tracker_cam
   end
 
   assign out_tail_hit_o = out_tail_match != '0;
+  assign out_tail_vec_o = out_tail_match;
   assign out_tail_trk_o = onehot_index(out_tail_match);
   assign order_hit_o = order_match != '0;
+  assign order_vec_o = order_match;
   assign order_trk_o = onehot_index(order_match);
   assign vic_order_hit_o = vic_order_match != '0;
   assign vic_order_trk_o = onehot_index(vic_order_match);

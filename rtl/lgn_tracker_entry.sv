@@ -3,10 +3,10 @@ module lgn_tracker_entry
   import lgn_pkg::*;
 #(
     parameter int unsigned SETS = DEFAULT_SETS,
-    parameter int unsigned INDEX = 0,
     parameter int unsigned NUM_ENDS = NUM_BANKS + 1,
     localparam int unsigned SET_BITS = $clog2(SETS),
-    localparam int unsigned READERS_W = TRK_W + 1
+    localparam int unsigned READERS_W = TRK_W + 1,
+    localparam int unsigned NUM_OUT_KINDS = 1 << $bits(lgn_tp_out_e)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,21 +16,23 @@ module lgn_tracker_entry
     input lgn_trk_attr_t alloc_attr_i,
 
     // OUTCOME FOR THIS TRACKER
-    input logic                          out_valid_i,
-    input lgn_tp_out_e                   out_kind_i,
-    input logic        [      WAY_W-1:0] out_way_i,
-    input logic                          out_need_fill_i,
-    input logic                          out_victim_wb_i,
-    input logic        [LINE_ADDR_W-1:0] out_victim_line_i,
-    input logic        [      TRK_W-1:0] out_link_i,
-    input logic                          out_tail_hit_i,
-    input logic        [      TRK_W-1:0] out_tail_trk_i,
-    input logic                          out_link_vic_ok_i,
-    input logic                          out_mo_hit_i,
-    input logic        [      TRK_W-1:0] out_mo_trk_i,
-    input logic                          out_set_end_i,
-    input logic                          out_vic_order_hit_i,
-    input logic        [      TRK_W-1:0] out_vic_order_trk_i,
+    input logic                     out_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [NUM_OUT_KINDS-1:0] out_kind_i,           // one-hot by outcome, top codes unused
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [        WAY_W-1:0] out_way_i,
+    input logic                     out_need_fill_i,
+    input logic                     out_victim_wb_i,
+    input logic [  LINE_ADDR_W-1:0] out_victim_line_i,
+    input logic [        TRK_W-1:0] out_link_i,
+    input logic                     out_join_i,
+    input logic [        TRK_W-1:0] out_tail_trk_i,
+    input logic                     out_link_vic_ok_i,
+    input logic                     out_mo_hit_i,
+    input logic [        TRK_W-1:0] out_mo_trk_i,
+    input logic                     out_set_end_i,
+    input logic                     out_vic_order_hit_i,
+    input logic [        TRK_W-1:0] out_vic_order_trk_i,
 
     // REQUESTS FROM OTHER TRACKERS
     input logic lose_tail_i,
@@ -38,16 +40,17 @@ module lgn_tracker_entry
     input logic reader_dec_i,
 
     // MEMORY, LINE BUFFER AND DATA ARRAY EVENTS
-    input logic                                       fill_done_i,
-    input logic                                       fill_err_i,
-    input logic                                       vic_done_i,
-    input logic                                       bdone_i,
-    input logic                                       bdone_err_i,
-    input logic                                       rsp_done_i,
-    input logic         [NUM_BANKS-1:0]               da_done_valid_i,
-    input lgn_da_done_t [NUM_BANKS-1:0]               da_done_i,
-    input logic         [ NUM_ENDS-1:0]               end_valid_i,
-    input logic         [ NUM_ENDS-1:0][SET_BITS-1:0] end_set_i,
+    input logic                               fill_done_i,
+    input logic                               fill_err_i,
+    input logic                               vic_done_i,
+    input logic                               bdone_i,
+    input logic                               bdone_err_i,
+    input logic                               rsp_done_i,
+    input logic [NUM_BEATS-1:0]               hit_beats_i,
+    input logic [NUM_BEATS-1:0]               fill_beats_i,
+    input logic [NUM_BANKS-1:0]               fill_banks_i,
+    input logic [ NUM_ENDS-1:0]               end_valid_i,
+    input logic [ NUM_ENDS-1:0][SET_BITS-1:0] end_set_i,
 
     // STATE OF OTHER TRACKERS
     input logic [NUM_TRK-1:0] line_end_i,
@@ -67,9 +70,11 @@ module lgn_tracker_entry
     input logic ar_fire_i,
     input logic aw_load_i,
     input logic aw_fire_i,
+    input logic err_hold_i,   // an error event still reads this entry's line
 
     // STATE
     output logic                            free_o,
+    output logic                            pipe_o,
     output logic                            busy_next_o,
     output lgn_kind_e                       kind_next_o,
     output lgn_trk_attr_t                   attr_o,
@@ -87,8 +92,6 @@ module lgn_tracker_entry
     output logic                            vic_end_o,
     output logic          [LINE_ADDR_W-1:0] vic_line_o,
     output logic                            vic_wait_o,
-    output logic                            park_accept_o,
-    output logic                            vic_hit_accept_o,
     output logic                            wr_pending_o,
     output logic                            rd_out_o,
     output logic                            aw_out_o,
@@ -181,9 +184,6 @@ module lgn_tracker_entry
   logic                            out_mine;
   logic                            free_evt;
   logic                            set_end_hit;
-  logic          [  NUM_BANKS-1:0] fill_contrib;
-  logic          [  NUM_BEATS-1:0] hit_beats;
-  logic          [  NUM_BEATS-1:0] fill_beats;
   logic          [  NUM_BEATS-1:0] hit_left;
   logic          [  NUM_BEATS-1:0] fill_left;
   logic                            hit_complete;
@@ -205,34 +205,17 @@ module lgn_tracker_entry
   assign link_vic_cap = vic_cap_i[link_q];
 
   // DATA ARRAY BEATS
-  always_comb begin
-    fill_contrib = '0;
-    hit_beats = '0;
-    fill_beats = '0;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (da_done_valid_i[bank] && (da_done_i[bank].trk == TRK_W'(INDEX))) begin
-        if ((da_done_i[bank].op == DA_RD_HIT) || (da_done_i[bank].op == DA_WR_HIT)) begin
-          hit_beats[da_done_i[bank].beat] = 1'b1;
-        end
-        if (da_done_i[bank].op == DA_WR_FILL) begin
-          fill_contrib[bank] = 1'b1;
-          fill_beats[da_done_i[bank].beat] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign hit_left = beats_q & ~hit_beats;
-  assign fill_left = beats_q & ~fill_beats;
-  assign hit_complete = (state_q == ST_HIT) && ((beats_q & hit_beats) != '0) && (hit_left == '0);
-  assign install_complete = (state_q == ST_INSTALL) && ((beats_q & fill_beats) != '0) &&
+  assign hit_left = beats_q & ~hit_beats_i;
+  assign fill_left = beats_q & ~fill_beats_i;
+  assign hit_complete = (state_q == ST_HIT) && ((beats_q & hit_beats_i) != '0) && (hit_left == '0);
+  assign install_complete = (state_q == ST_INSTALL) && ((beats_q & fill_beats_i) != '0) &&
       (fill_left == '0);
 
   // The completing bank carries the set of the ended allocation to the set waiters.
   always_comb begin
     end_bank_o = '0;
     for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
-      if (install_complete && fill_contrib[bank]) begin
+      if (install_complete && fill_banks_i[bank]) begin
         end_bank_o = '0;
         end_bank_o[bank] = 1'b1;
       end
@@ -253,9 +236,9 @@ module lgn_tracker_entry
   assign fill_event = fill_done_i && (ar_q == MEM_OUT);
   assign bdone_event = bdone_i && (aw_q == MEM_OUT);
   assign out_end = out_mine && !is_maint && lentry_q && (
-      (out_kind_i == TP_OUT_READ_HIT) || (out_kind_i == TP_OUT_WRITE_HIT) ||
-      ((out_kind_i == TP_OUT_VIC_HIT) && out_link_vic_ok_i) ||
-      ((out_kind_i == TP_OUT_FILL_FAIL) && fail_q));
+      out_kind_i[TP_OUT_READ_HIT] || out_kind_i[TP_OUT_WRITE_HIT] ||
+      (out_kind_i[TP_OUT_VIC_HIT] && out_link_vic_ok_i) ||
+      (out_kind_i[TP_OUT_FILL_FAIL] && fail_q));
 
   assign line_end_evt_o = lentry_q && (install_complete || (fill_event && !alloc_q) ||
                                        (bdone_event && !aw_vic_q));
@@ -263,19 +246,12 @@ module lgn_tracker_entry
   assign vic_end_o = bdone_event && aw_vic_q;
   assign alloc_end_o = install_complete;
 
-  // A tracker without an entry that meets a chain tail on its line joins behind that tail,
-  // whatever the outcome said, so that one line never has two tails.
-  assign park_join = out_mine && !is_maint && !lentry_q && out_tail_hit_i && (
-      (out_kind_i == TP_OUT_PARKED) || (out_kind_i == TP_OUT_SET_WAIT) ||
-      (out_kind_i == TP_OUT_NO_ALLOC) || (out_kind_i == TP_OUT_VIC_WAIT) ||
-      (out_kind_i == TP_OUT_REPLAY));
-  assign park_accept_o = park_join;
-  assign vic_hit_accept_o = out_mine && !is_maint && (out_kind_i == TP_OUT_VIC_HIT) &&
-      out_link_vic_ok_i;
+  // The join decision is made once for the outcome tracker, from its own state.
+  assign park_join = out_valid_i && out_join_i;
 
   // FREE
   assign free_evt = (state_q == ST_DONE) && !vic_valid_q && (aw_q == MEM_NONE) &&
-      (ar_q == MEM_NONE) && (readers_q == '0) && !alloc_q && !lentry_q;
+      (ar_q == MEM_NONE) && (readers_q == '0) && !alloc_q && !lentry_q && !err_hold_i;
 
   // NEXT STATE
   always_comb begin
@@ -304,8 +280,8 @@ module lgn_tracker_entry
 
     // outcome of the tag pipeline
     if (out_mine && is_maint) begin
-      unique case (out_kind_i)
-        TP_OUT_MT_WB: begin
+      unique case (1'b1)
+        out_kind_i[TP_OUT_MT_WB]: begin
           vic_valid_d = 1'b1;
           vic_cap_d = 1'b0;
           vic_line_d = out_victim_line_i;
@@ -313,19 +289,19 @@ module lgn_tracker_entry
           vic_link_d = out_vic_order_trk_i;
           state_d = ST_DONE;
         end
-        TP_OUT_MT_DONE, TP_OUT_MT_BUSY: state_d = ST_DONE;
+        out_kind_i[TP_OUT_MT_DONE], out_kind_i[TP_OUT_MT_BUSY]: state_d = ST_DONE;
         default: ;
       endcase
     end else if (out_mine) begin
-      unique case (out_kind_i)
-        TP_OUT_READ_HIT, TP_OUT_WRITE_HIT: begin
+      unique case (1'b1)
+        out_kind_i[TP_OUT_READ_HIT], out_kind_i[TP_OUT_WRITE_HIT]: begin
           state_d = ST_HIT;
           beats_d = attr_q.beats;
-          hit_write_d = out_kind_i == TP_OUT_WRITE_HIT;
+          hit_write_d = out_kind_i[TP_OUT_WRITE_HIT];
           lentry_d = 1'b0;
           tail_d = 1'b0;
         end
-        TP_OUT_MISS: begin
+        out_kind_i[TP_OUT_MISS]: begin
           alloc_d = 1'b1;
           way_d   = out_way_i;
           if (out_victim_wb_i) begin
@@ -354,7 +330,7 @@ module lgn_tracker_entry
             issued_d = 1'b0;
           end
         end
-        TP_OUT_NO_ALLOC: begin
+        out_kind_i[TP_OUT_NO_ALLOC]: begin
           if (park_join) begin
             lentry_d = 1'b1;
             tail_d   = 1'b1;
@@ -377,7 +353,7 @@ module lgn_tracker_entry
             end
           end
         end
-        TP_OUT_PARKED, TP_OUT_REPLAY: begin
+        out_kind_i[TP_OUT_PARKED], out_kind_i[TP_OUT_REPLAY]: begin
           // A request reissued for a stale lookup or an ended link takes the line entry
           // first, so that a younger request to its line, issued before the reissue, parks
           // behind it instead of overtaking it. A chain head that meets its own chain was
@@ -395,7 +371,7 @@ module lgn_tracker_entry
             state_d = ST_WAKE;
           end
         end
-        TP_OUT_SET_WAIT: begin
+        out_kind_i[TP_OUT_SET_WAIT]: begin
           if (park_join) begin
             lentry_d = 1'b1;
             tail_d   = 1'b1;
@@ -409,7 +385,7 @@ module lgn_tracker_entry
             state_d = out_set_end_i ? ST_WAKE : ST_SET_WAIT;
           end
         end
-        TP_OUT_VIC_HIT: begin
+        out_kind_i[TP_OUT_VIC_HIT]: begin
           if (!out_link_vic_ok_i) begin
             state_d = ST_WAKE;
           end else begin
@@ -420,7 +396,7 @@ module lgn_tracker_entry
             tail_d   = 1'b0;
           end
         end
-        TP_OUT_VIC_WAIT: begin
+        out_kind_i[TP_OUT_VIC_WAIT]: begin
           // The entry keeps younger requests to the line behind this write, which would
           // otherwise miss as soon as the write-back ends and overtake it.
           if (park_join) begin
@@ -443,7 +419,7 @@ module lgn_tracker_entry
             state_d = ST_VIC_WAIT;
           end
         end
-        TP_OUT_FILL_FAIL: begin
+        out_kind_i[TP_OUT_FILL_FAIL]: begin
           if (fail_q) begin
             alloc_d  = 1'b0;
             lentry_d = 1'b0;
@@ -528,14 +504,14 @@ module lgn_tracker_entry
     end
 
     // data array beats
-    if ((state_q == ST_HIT) && ((beats_q & hit_beats) != '0)) begin
+    if ((state_q == ST_HIT) && ((beats_q & hit_beats_i) != '0)) begin
       beats_d = hit_left;
       if (hit_complete) begin
         rsp_err_d = 1'b0;
         state_d   = hit_write_q ? ST_RSP : ST_DONE;
       end
     end
-    if ((state_q == ST_INSTALL) && ((beats_q & fill_beats) != '0)) begin
+    if ((state_q == ST_INSTALL) && ((beats_q & fill_beats_i) != '0)) begin
       beats_d = fill_left;
       if (install_complete) begin
         alloc_d = 1'b0;
@@ -655,6 +631,7 @@ module lgn_tracker_entry
 
   // OUTPUTS
   assign free_o = state_q == ST_FREE;
+  assign pipe_o = state_q == ST_PIPE;
   assign busy_next_o = alloc_i || ((state_q != ST_FREE) && !free_evt);
   assign kind_next_o = alloc_i ? alloc_attr_i.kind : attr_q.kind;
   assign attr_o = attr_q;

@@ -57,48 +57,117 @@ module lgn_tracker_chk
     input logic [NUM_TRK-1:0][      TRK_W-1:0] link,
     input logic [NUM_TRK-1:0]                  rd_out,
     input logic [NUM_TRK-1:0]                  aw_out,
-    input logic [    TRK_W:0]                  rd_count_q
+    input logic [    TRK_W:0]                  rd_count_q,
+    input logic [NUM_TRK-1:0]                  err_hold
 );
 
-  logic           tail_conflict;
-  logic           way_conflict;
-  logic           rd_order_conflict;
-  logic           wr_order_conflict;
+  typedef struct packed {
+    logic                   valid;
+    logic [LINE_ADDR_W-1:0] line;
+  } tail_key_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [SET_BITS-1:0] set;
+    logic [WAY_W-1:0]    way;
+  } way_key_t;
+
+  tail_key_t tail_seen[NUM_TRK];  // keys as counted in tail_pairs
+  way_key_t way_seen[NUM_TRK];
+  int unsigned tail_pairs;  // pairs of entries with one tail line
+  int unsigned way_pairs;  // pairs of allocations on one set and way
+  logic rd_order_conflict;
+  logic wr_order_conflict;
   logic [TRK_W:0] busy_total;
 
   // SCANS
-  always_comb begin
-    tail_conflict = 1'b0;
-    way_conflict = 1'b0;
-    busy_total = '0;
-    for (int a = 0; a < NUM_TRK; a++) begin
-      if (!free[a]) begin
-        busy_total = busy_total + 1'b1;
+  // Pair counts are updated from the entries that changed, each compared with the rest,
+  // so a cycle costs O(NUM_TRK). The update runs at the falling edge, when the entry flops
+  // are stable, so the assertions at the next rising edge see the counts of that cycle.
+  // The loops are kept rolled, because unrolled they would add 16,000 statements to the
+  // slice model.
+  // verilator lint_off BLKSEQ
+  always @(negedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      /* verilator unroll_disable */
+      for (int trk = 0; trk < NUM_TRK; trk++) begin
+        tail_seen[trk] = '0;
+        way_seen[trk]  = '0;
       end
-      for (int b = a + 1; b < NUM_TRK; b++) begin
-        if (lentry[a] && tail[a] && lentry[b] && tail[b] && (line[a] == line[b])) begin
-          tail_conflict = 1'b1;
+      tail_pairs = 0;
+      way_pairs  = 0;
+    end else begin
+      /* verilator unroll_disable */
+      for (int trk = 0; trk < NUM_TRK; trk++) begin
+        tail_key_t tail_now;
+        way_key_t  way_now;
+
+        tail_now.valid = lentry[trk] && tail[trk];
+        tail_now.line  = tail_now.valid ? line[trk] : '0;
+        if (tail_now != tail_seen[trk]) begin
+          if (tail_seen[trk].valid) begin
+            /* verilator unroll_disable */
+            for (int other = 0; other < NUM_TRK; other++) begin
+              if ((other != trk) && (tail_seen[other] == tail_seen[trk])) tail_pairs--;
+            end
+          end
+          tail_seen[trk] = tail_now;
+          if (tail_now.valid) begin
+            /* verilator unroll_disable */
+            for (int other = 0; other < NUM_TRK; other++) begin
+              if ((other != trk) && (tail_seen[other] == tail_now)) tail_pairs++;
+            end
+          end
         end
-        if (alloc_busy[a] && alloc_busy[b] && (way[a] == way[b]) &&
-            (line[a][SET_BITS-1:0] == line[b][SET_BITS-1:0])) begin
-          way_conflict = 1'b1;
+
+        way_now.valid = alloc_busy[trk];
+        way_now.set   = way_now.valid ? line[trk][SET_BITS-1:0] : '0;
+        way_now.way   = way_now.valid ? way[trk] : '0;
+        if (way_now != way_seen[trk]) begin
+          if (way_seen[trk].valid) begin
+            /* verilator unroll_disable */
+            for (int other = 0; other < NUM_TRK; other++) begin
+              if ((other != trk) && (way_seen[other] == way_seen[trk])) way_pairs--;
+            end
+          end
+          way_seen[trk] = way_now;
+          if (way_now.valid) begin
+            /* verilator unroll_disable */
+            for (int other = 0; other < NUM_TRK; other++) begin
+              if ((other != trk) && (way_seen[other] == way_now)) way_pairs++;
+            end
+          end
         end
       end
     end
   end
 
+  // verilator lint_on BLKSEQ
+
+  assign busy_total = (TRK_W + 1)'($countones(~free));
+
+  // Searched only in a cycle with a handshake, the only time the assertions read them.
   always_comb begin
     rd_order_conflict = 1'b0;
-    wr_order_conflict = 1'b0;
-    for (int trk = 0; trk < NUM_TRK; trk++) begin
-      if (vic_valid[trk] && (vic_line[trk] == trk_axi_rd_o.line)) begin
-        rd_order_conflict = 1'b1;
+    if (trk_axi_rd_valid_o && axi_trk_rd_ready_i) begin
+      for (int trk = 0; trk < NUM_TRK; trk++) begin
+        if (vic_valid[trk] && (vic_line[trk] == trk_axi_rd_o.line)) begin
+          rd_order_conflict = 1'b1;
+        end
       end
-      // A write-back only waits for older write-backs of its line, and those do not wait.
-      if (vic_valid[trk] && (vic_line[trk] == trk_axi_wr_o.line) &&
-          (TRK_W'(trk) != trk_axi_wr_o.trk) &&
-          ((trk_axi_wr_o.src == LB_REQ) || !vic_wait[trk])) begin
-        wr_order_conflict = 1'b1;
+    end
+  end
+
+  // A write-back only waits for older write-backs of its line, and those do not wait.
+  always_comb begin
+    wr_order_conflict = 1'b0;
+    if (trk_axi_wr_valid_o && axi_trk_wr_ready_i) begin
+      for (int trk = 0; trk < NUM_TRK; trk++) begin
+        if (vic_valid[trk] && (vic_line[trk] == trk_axi_wr_o.line) &&
+            (TRK_W'(trk) != trk_axi_wr_o.trk) &&
+            ((trk_axi_wr_o.src == LB_REQ) || !vic_wait[trk])) begin
+          wr_order_conflict = 1'b1;
+        end
       end
     end
   end
@@ -112,6 +181,15 @@ module lgn_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (free & (lentry | vic_valid | alloc_busy | rd_out | aw_out)) == '0);
 
+  a_err_line_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free & err_hold) == '0);
+
+  // A second event of one kind for a tracker whose first still waits would be merged.
+  a_err_event_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((u_err.bresp_new & u_err.bresp_pend_q) == '0) &&
+      ((u_err.rresp_new & u_err.rresp_pend_q) == '0));
+
   a_busy_counts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (trk_ing_busy_read_o + trk_ing_busy_write_o + trk_ing_busy_maint_o) == busy_total);
@@ -122,10 +200,10 @@ module lgn_tracker_chk
 
   // ADDRESS ENTRIES AND BUSY WAYS
   a_one_tail_per_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !tail_conflict);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_pairs == 0);
 
   a_one_allocation_per_way :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !way_conflict);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) way_pairs == 0);
 
   // MEMORY ORDER AND READ LIMIT
   a_read_limit :
@@ -295,5 +373,6 @@ bind lgn_tracker lgn_tracker_chk #(
     .link                      (link),
     .rd_out                    (rd_out),
     .aw_out                    (aw_out),
-    .rd_count_q                (rd_count_q)
+    .rd_count_q                (rd_count),
+    .err_hold                  (err_hold)
 );
