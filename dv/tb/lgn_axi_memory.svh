@@ -465,14 +465,15 @@ class lgn_axi_memory;
       model.note_memory_event(line);
     end
     for (int beat = 0; beat < 2; beat++) begin
-      if (lgn_random::percent(rpoison_percent)) begin
-        image.poison_beat(line, beat, 1'b1);
-        model.poison_from_memory(line, beat);
-      end
+      if (lgn_random::percent(rpoison_percent)) image.poison_beat(line, beat, 1'b1);
       burst.data[beat]   = image.beat_data(line, beat);
       burst.poison[beat] = image.beat_poisoned(line, beat);
+      if (burst.poison[beat]) model.poison_from_memory(line, beat);
     end
     read_queue.push_back(burst);
+    lgn_report::trace(
+        line, $sformatf(
+        "AR id %0d, resp %0d, RUSER %0b%0b", ax.id, burst.resp, burst.poison[1], burst.poison[0]));
     if (!reads_open.exists(line)) reads_open[line] = 0;
     reads_open[line]++;
     reads++;
@@ -562,6 +563,14 @@ class lgn_axi_memory;
                        burst.line
                        ));
     write_queue.delete(index);
+    lgn_report::trace(burst.line, $sformatf(
+                      "write id %0d, strobes %h %h, WUSER %0b%0b",
+                      burst.id,
+                      burst.beat_data[1].strb,
+                      burst.beat_data[0].strb,
+                      burst.beat_data[1].user,
+                      burst.beat_data[0].user
+                      ));
     response.id = burst.id;
     response.line = burst.line;
     response.valid_cycle = burst.valid_cycle;

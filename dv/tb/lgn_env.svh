@@ -24,7 +24,6 @@ class lgn_env;
   // END-OF-TEST OPTIONS
   bit flush_at_end;  // clean everything and compare memory with the model
   bit full_flush_at_end;  // clean and invalidate everything, compare memory and counters
-  bit flush_on_request;  // the same when +FLUSH_CHECK is given
   longint drain_limit = 200_000;
 
   // MEMORY OBSERVATIONS SINCE RESET
@@ -33,6 +32,7 @@ class lgn_env;
   bit written_back[line_addr_t];  // lines that had an AW, so a read of them may be served
                                   // from the write-back buffer and go uncounted
   int unsigned reads_at_reset[lgn_pkg::NUM_SLICES];
+  int unsigned read_errors_at_reset[lgn_pkg::NUM_SLICES];
 
   // The specification asks that every R beat and B be taken within a bounded time and
   // gives no figure, so the bench takes the smallest response bound, 64 * 128 cycles.
@@ -180,7 +180,10 @@ class lgn_env;
     regs.reset();
     reads_by_line.delete();
     written_back.delete();
-    foreach (mem[slice]) reads_at_reset[slice] = mem[slice].reads;
+    foreach (mem[slice]) begin
+      reads_at_reset[slice] = mem[slice].reads;
+      read_errors_at_reset[slice] = mem[slice].read_errors;
+    end
     resets++;
     while (in_reset) @(posedge clock_vif.clk_i);
   endtask
@@ -258,8 +261,7 @@ class lgn_env;
   task finish();
     drain();
     if (model.exact) model.check_exact_residue();
-    if (full_flush_at_end || (flush_on_request && $test$plusargs("FLUSH_CHECK")))
-      check_full_flush();
+    if (full_flush_at_end) check_full_flush();
     else if (flush_at_end) check_flush();
   endtask
 
@@ -273,14 +275,21 @@ class lgn_env;
   endtask
 
   // Clean every line, compare memory with the model, invalidate every line, then check
-  // the counters of every slice and partition
+  // the counters of every slice and partition against what the model can predict
   task check_full_flush();
     bit exact = model.exact;
     counter_table_t occupancy;
+    counter_table_t hits;
+    counter_table_t misses;
+    counter_table_t hits_after;
+    counter_table_t misses_after;
     int unsigned mismatches;
     bit done;
     model.exact = 0;
+    read_counters(0, hits);
+    read_counters(1, misses);
     read_counters(2, occupancy);
+    check_settled_occupancy(occupancy);
 
     maintain(lgn_pkg::MT_OP_CLEAN, done);
     if (!done) return;
@@ -297,8 +306,112 @@ class lgn_env;
     mismatches = model.compare_memory();
     lgn_report::info($sformatf("invalidate of every line done, %0d mismatches", mismatches));
     check_occupancy("after the invalidate", 1'b1, occupancy);
-    check_lookup_counters();
+
+    // Maintenance lookups are never counted
+    read_counters(0, hits_after);
+    read_counters(1, misses_after);
+    foreach (hits[slice, part]) begin
+      if (hits_after[slice][part] != hits[slice][part] ||
+          misses_after[slice][part] != misses[slice][part])
+        lgn_report::fail($sformatf(
+                         "slice %0d partition %0d: %0d hits and %0d misses after the flushes, %0d and %0d before",
+                         slice,
+                         part,
+                         hits_after[slice][part],
+                         misses_after[slice][part],
+                         hits[slice][part],
+                         misses[slice][part]
+                         ));
+    end
+    check_lookup_counters(hits, misses);
     model.exact = exact;
+  endtask
+
+  // Occupancy once traffic has settled. Lines leave a slice only through invalidation, a
+  // failed fill, a drain or an uncorrectable tag entry, and otherwise a miss with
+  // allocation replaces a victim or fills an invalid way. So with the reset configuration,
+  // no maintenance command and no failed fill since reset, a set holds exactly min(16, D)
+  // valid lines, D being the lines of the set that a read or write looked up. In a set with
+  // D at most 16 nothing was evicted and each line belongs to the partition of its first
+  // lookup, which the model knows when only one partition read or wrote the line. Every
+  // other case gets bounds: at most min(16, D) lines per set and at most the lines that a
+  // partition looked up, never more than its quota.
+  task check_settled_occupancy(counter_table_t occupancy);
+    typedef bit line_set_t[line_addr_t];
+    line_set_t set_lines[lgn_pkg::NUM_SLICES][int unsigned];
+    int unsigned owners[line_addr_t];  // partitions that allocated the line, one bit each
+    bit plain = regs.changes == 0;
+    longint quota[lgn_pkg::NUM_PARTS];
+    int unsigned exact_slices = 0;
+
+    for (int unsigned part = 0; part < lgn_pkg::NUM_PARTS; part++) begin
+      quota[part] = (regs.applied.quota[part] > regs.pending.quota[part]) ?
+          regs.applied.quota[part] : regs.pending.quota[part];
+    end
+
+    // Lines that a read or write looked up, by slice and set
+    foreach (port[index]) begin
+      foreach (port[index].lookups[position]) begin
+        lgn_requester::lookup_t entry = port[index].lookups[position];
+        int unsigned slice = lgn_pkg::slice_of_line(entry.line);
+        if (entry.stash) continue;
+        set_lines[slice][set_of_line(entry.line)][entry.line] = 1'b1;
+        if (!owners.exists(entry.line)) owners[entry.line] = 0;
+        owners[entry.line] |= 1 << entry.part;
+      end
+    end
+
+    for (int unsigned slice = 0; slice < lgn_pkg::NUM_SLICES; slice++) begin
+      bit exact_slice = plain && mem[slice].read_errors == read_errors_at_reset[slice];
+      longint held = 0;
+      longint total = 0;
+      longint least[lgn_pkg::NUM_PARTS] = '{default: 0};
+      longint most[lgn_pkg::NUM_PARTS] = '{default: 0};
+
+      foreach (set_lines[slice][set]) begin
+        int unsigned lines = set_lines[slice][set].num();
+        int unsigned by_part[lgn_pkg::NUM_PARTS] = '{default: 0};
+        held += (lines > lgn_pkg::NUM_WAYS) ? lgn_pkg::NUM_WAYS : lines;
+        foreach (set_lines[slice][set][line]) begin
+          for (int unsigned part = 0; part < lgn_pkg::NUM_PARTS; part++) begin
+            if (!owners[line][part]) continue;
+            by_part[part]++;
+            if (lines <= lgn_pkg::NUM_WAYS && owners[line] == (1 << part)) least[part]++;
+          end
+        end
+        for (int unsigned part = 0; part < lgn_pkg::NUM_PARTS; part++)
+        most[part] += (by_part[part] > lgn_pkg::NUM_WAYS) ? lgn_pkg::NUM_WAYS : by_part[part];
+      end
+
+      for (int unsigned part = 0; part < lgn_pkg::NUM_PARTS; part++) begin
+        longint upper = (most[part] < quota[part]) ? most[part] : quota[part];
+        longint lower = exact_slice ? least[part] : 0;
+        total += occupancy[slice][part];
+        if (occupancy[slice][part] > upper || occupancy[slice][part] < lower)
+          lgn_report::fail($sformatf(
+                           "slice %0d partition %0d occupancy %0d before the flush, expected %0d to %0d",
+                           slice,
+                           part,
+                           occupancy[slice][part],
+                           lower,
+                           upper
+                           ));
+      end
+      if (exact_slice) begin
+        exact_slices++;
+        if (total != held)
+          lgn_report::fail(
+              $sformatf(
+              "slice %0d holds %0d lines before the flush, expected %0d", slice, total, held));
+      end else if (total > held) begin
+        lgn_report::fail(
+            $sformatf(
+            "slice %0d holds %0d lines before the flush, at most %0d expected", slice, total, held
+            ));
+      end
+    end
+    lgn_report::info($sformatf(
+                     "occupancy checked before the flush, exactly in %0d slices", exact_slices));
   endtask
 
   // One maintenance command over every line, waiting for MAINT_STATUS.DONE
@@ -345,21 +458,25 @@ class lgn_env;
 
   // Every legal request answered since reset made one final lookup, counted as a hit or
   // a miss, except a read served from the write-back buffer, which only a line that had
-  // an AW can be. Every fill is one miss.
-  task check_lookup_counters();
-    counter_table_t hits;
-    counter_table_t misses;
+  // an AW can be. Under concurrency the split between hits and misses is not predictable,
+  // so the sum is checked per partition. Per slice every fill is one miss, and so is the
+  // first lookup of every line, since the cache starts empty after reset.
+  function void check_lookup_counters(counter_table_t hits, counter_table_t misses);
     counter_table_t most = '{default: 0};
     counter_table_t least = '{default: 0};
+    bit seen[line_addr_t];
+    int unsigned first_lookups[lgn_pkg::NUM_SLICES] = '{default: 0};
     int unsigned checked = 0;
-    read_counters(0, hits);
-    read_counters(1, misses);
     foreach (port[index]) begin
       foreach (port[index].lookups[position]) begin
         lgn_requester::lookup_t entry = port[index].lookups[position];
         int unsigned slice = lgn_pkg::slice_of_line(entry.line);
         most[slice][entry.part]++;
         if (!entry.read || !written_back.exists(entry.line)) least[slice][entry.part]++;
+        if (!seen.exists(entry.line)) begin
+          seen[entry.line] = 1'b1;
+          first_lookups[slice]++;
+        end
       end
     end
     for (int unsigned slice = 0; slice < lgn_pkg::NUM_SLICES; slice++) begin
@@ -383,10 +500,17 @@ class lgn_env;
       if (slice_misses < fills)
         lgn_report::fail(
             $sformatf("slice %0d: %0d misses counted for %0d fills", slice, slice_misses, fills));
+      if (slice_misses < first_lookups[slice])
+        lgn_report::fail($sformatf(
+                         "slice %0d: %0d misses counted for %0d lines looked up",
+                         slice,
+                         slice_misses,
+                         first_lookups[slice]
+                         ));
     end
     lgn_report::info($sformatf(
                      "hit and miss counters checked against %0d answered requests", checked));
-  endtask
+  endfunction
 
   function void flip(int unsigned ram_id, int unsigned row, int unsigned bit_index);
     lgn_fault_pkg::flip(ram_id, row, bit_index);

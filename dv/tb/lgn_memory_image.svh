@@ -49,9 +49,10 @@ class lgn_memory_image;
     for (int index = 0; index < 32; index++) begin
       if (strobe[index]) entry.data[beat*32+index] = wdata[index*8+:8];
     end
-    if (poison) begin
+    // A beat with no strobe writes nothing, its WUSER included
+    if (poison && |strobe) begin
       for (int word = 0; word < 4; word++) entry.poison[beat*4+word] = 1'b1;
-    end else if (&strobe) begin
+    end else if (!poison && &strobe) begin
       for (int word = 0; word < 4; word++) entry.poison[beat*4+word] = 1'b0;
     end
   endfunction

@@ -4,7 +4,8 @@ class lgn_ref_model;
   lgn_memory_image image;
   lgn_line expected[line_addr_t];  // what every touched line must read as
   lgn_tb_request write_log[line_addr_t][$];  // legal writes, outstanding or answered
-  longint event_log[line_addr_t][$];  // memory errors and poison injected on the line
+  longint event_log[line_addr_t][$];  // memory errors on the line
+  longint poison_log[line_addr_t][$];  // fills of the line with RUSER set
   longint cycle;
 
   // EXACT MODE
@@ -53,6 +54,7 @@ class lgn_ref_model;
     expected.delete();
     write_log.delete();
     event_log.delete();
+    poison_log.delete();
     writes_open.delete();
     ar_unmatched.delete();
     aw_unmatched.delete();
@@ -72,10 +74,17 @@ class lgn_ref_model;
     event_log[line].push_back(cycle);
   endfunction
 
+  // A fill beat with RUSER set poisons every word of that beat. Memory keeps one poison
+  // bit per beat, so a line written back with one poisoned word comes back with four.
+  // The line is not cached while its fill is outstanding, so the expected line takes the
+  // poison at the AR. Only a beat that turns from clean to poisoned is logged, because
+  // reads sent before the AR compare poison per beat against their snapshot.
   function void poison_from_memory(line_addr_t line, int unsigned beat);
     lgn_line entry = line_of(line);
+    bit was_poisoned = entry.beat_poisoned(beat);
     for (int word = 0; word < 4; word++) entry.poison[beat*4+word] = 1'b1;
-    note_memory_event(line);
+    if (!was_poisoned) poison_log[line].push_back(cycle);
+    lgn_report::trace(line, $sformatf("model takes RUSER of beat %0d", beat));
   endfunction
 
   // A write refused by memory: the line now reads as memory holds it
@@ -94,6 +103,16 @@ class lgn_ref_model;
     if (!event_log.exists(request.line())) return 1'b0;
     foreach (event_log[request.line()][index]) begin
       longint when = event_log[request.line()][index];
+      if (when >= request.send_cycle && when <= request.done_cycle) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A read sent before such a fill took its snapshot before the poison
+  function bit poison_in_window(lgn_tb_request request);
+    if (!poison_log.exists(request.line())) return 1'b0;
+    foreach (poison_log[request.line()][index]) begin
+      longint when = poison_log[request.line()][index];
       if (when >= request.send_cycle && when <= request.done_cycle) return 1'b1;
     end
     return 1'b0;
@@ -171,12 +190,24 @@ class lgn_ref_model;
     end
     entry.apply_write(strobe, request.data, request.beat_poison);
     writes_applied++;
+    lgn_report::trace(line, $sformatf(
+                      "model applies request %0d, word poison %0b%0b%0b%0b%0b%0b%0b%0b",
+                      request.serial,
+                      entry.poison[7],
+                      entry.poison[6],
+                      entry.poison[5],
+                      entry.poison[4],
+                      entry.poison[3],
+                      entry.poison[2],
+                      entry.poison[1],
+                      entry.poison[0]
+                      ));
   endfunction
 
   function void check_read(lgn_tb_request request);
     line_addr_t line = request.line();
     lgn_tb_request overlapping[$];
-    bit poison_free = event_in_window(request);
+    bit poison_free = event_in_window(request) || poison_in_window(request);
     reads_checked++;
     if (writes_open.exists(line) && writes_open[line] != 0) reads_during_writeback++;
     if (write_log.exists(line)) begin

@@ -5,6 +5,8 @@ class lgn_reg_helper;
   lgn_apb_driver apb;
   lgn_ref_model model;
   lgn_pkg::lgn_part_cfg_t pending;  // what the bench has written
+  lgn_pkg::lgn_part_cfg_t applied;  // pending at the last CMD.END_INTERVAL
+  int unsigned changes;  // configuration writes and maintenance commands since reset
 
   function new(lgn_apb_driver apb, lgn_ref_model model);
     this.apb   = apb;
@@ -20,6 +22,8 @@ class lgn_reg_helper;
       pending.quota[part] = '1;
       pending.stash_en[part] = 1'b0;
     end
+    applied = pending;
+    changes = 0;
   endfunction
 
   static function addr_t part_register(int unsigned part, addr_t field);
@@ -52,6 +56,7 @@ class lgn_reg_helper;
     apb.write(lgn_pkg::REG_CTRL, value, slverr);
     if (!slverr) begin
       pending.aging_miss = aging_miss;
+      changes++;
       pending.interval_log2 = interval_log2[lgn_pkg::INTERVAL_LOG2_W-1:0];
       model_config();
     end
@@ -61,6 +66,7 @@ class lgn_reg_helper;
     apb.write(part_register(part, lgn_pkg::REG_PART_WAYMASK), data_t'(mask), slverr);
     if (!slverr) begin
       pending.way_mask[part] = mask;
+      changes++;
       model_config();
     end
   endtask
@@ -69,6 +75,7 @@ class lgn_reg_helper;
     apb.write(part_register(part, lgn_pkg::REG_PART_QUOTA), lines, slverr);
     if (!slverr) begin
       pending.quota[part] = (lines > 32'hFFFF) ? 16'hFFFF : lines[15:0];
+      changes++;
       model_config();
     end
   endtask
@@ -76,11 +83,13 @@ class lgn_reg_helper;
   task set_stash_enable(int unsigned part, bit enable);
     write_checked(part_register(part, lgn_pkg::REG_PART_STASH), data_t'(enable));
     pending.stash_en[part] = enable;
+    changes++;
     model_config();
   endtask
 
   task end_interval();
     write_checked(lgn_pkg::REG_CMD, 32'h1);
+    applied = pending;
 `ifdef LGN_REPL_MODEL
     foreach (model.repl[slice]) model.repl[slice].end_interval();
 `endif
@@ -115,6 +124,7 @@ class lgn_reg_helper;
       write_checked(lgn_pkg::REG_MAINT_ADDR_HI, data_t'(addr[51:32]));
     end
     apb.write(lgn_pkg::REG_MAINT_CMD, maint_command(op, scope, part), slverr);
+    changes++;
   endtask
 
   task wait_maintenance(longint limit, output bit done);

@@ -7,6 +7,8 @@ class lgn_report;
   longint
   stall_cycles = 0;  // cycles in which a port held rsp_ready low with a response offered
   static longint latency_bound = 0;  // the specification's L, as seen so far
+  static bit tracing;  // +TRACE_LINE given
+  static logic [lgn_pkg::LINE_ADDR_W-1:0] trace_line;
 
   static function void fail(string reason);
     if (failures == 0) first_reason = reason;
@@ -16,6 +18,11 @@ class lgn_report;
 
   static function void note(string text);
     if (verbosity > 0) $display("NOTE: cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Requests, memory transactions and model updates of one line, for debugging
+  static function void trace(logic [lgn_pkg::LINE_ADDR_W-1:0] line, string text);
+    if (tracing && line == trace_line) $display("TRACE: cycle %0d: line %h: %s", cycle, line, text);
   endfunction
 
   static function void info(string text);

@@ -28,6 +28,7 @@ class lgn_requester;
     logic [lgn_pkg::LINE_ADDR_W-1:0] line;
     int unsigned part;
     bit read;
+    bit stash;
   } lookup_t;
   lookup_t lookups[$];
 
@@ -187,6 +188,22 @@ class lgn_requester;
       sent++;
     end
     outstanding[rid] = request;
+    lgn_report::trace(request.line(), $sformatf(
+                      "%s credited %0b sent, strobes %h, poison %0b%0b",
+                      request.describe(),
+                      credited,
+                      written_mask(
+                          request
+                      ),
+                      request.beat_poison[1],
+                      request.beat_poison[0]
+                      ));
+  endfunction
+
+  static function logic [63:0] written_mask(lgn_tb_request request);
+    logic [63:0] mask;
+    for (int index = 0; index < 64; index++) mask[index] = request.writes_byte(index);
+    return mask;
   endfunction
 
   function lgn_pkg::lgn_req_t beat_payload();
@@ -409,6 +426,13 @@ class lgn_requester;
   endfunction
 
   function void finish(lgn_tb_request request);
+    lgn_report::trace(request.line(), $sformatf(
+                      "%s answered %s, poison %0b%0b",
+                      request.describe(),
+                      request.rtype.name(),
+                      request.rpoison[1],
+                      request.rpoison[0]
+                      ));
     release_rid(request.rid);
     request.done_cycle = cycle;
     request.done = 1'b1;
@@ -416,9 +440,10 @@ class lgn_requester;
     completed++;
     if (request.rtype != lgn_pkg::RSP_RETRY && !request.expect_error) begin
       lookup_t entry;
-      entry.line = request.line();
-      entry.part = request.part;
-      entry.read = !request.is_write();
+      entry.line  = request.line();
+      entry.part  = request.part;
+      entry.read  = !request.is_write();
+      entry.stash = request.opcode == lgn_pkg::OPC_STASH;
       lookups.push_back(entry);
     end
     model.complete(request);

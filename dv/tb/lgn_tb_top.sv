@@ -194,6 +194,7 @@ module lgn_tb_top;
     env = new(SETS, seed, clock_if, port_vif, axi_vif, apb_if);
     if ($value$plusargs("CYCLE_LIMIT=%d", limit)) env.cycle_limit = limit;
     if ($test$plusargs("VERBOSE")) lgn_report::verbosity = 1;
+    if ($value$plusargs("TRACE_LINE=%h", lgn_report::trace_line)) lgn_report::tracing = 1'b1;
     test = lgn_select_test(test_name);
     if (test == null) begin
       $display("TEST FAILED: unknown test '%s'", test_name);
