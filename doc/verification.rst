@@ -100,12 +100,16 @@ PASSED`` or ``TEST FAILED`` with its first reason.
      - ``rand_mix``, ``rand_backpressure``, ``rand_dirty_evict``, ``rand_flush``,
        ``rand_hot_lines``, ``rand_poison``, ``rand_poison_flips``, ``rand_malformed``,
        ``rand_long`` (2048 sets): eight ports over conflict sets with evictions,
-       backpressure on every channel, flips in every array, flush and compare.
+       backpressure on every channel, flips in every array. Each one ends with a
+       clean and an invalidate of every line, a memory compare after each, and a
+       check of the hit, miss and occupancy counters of every slice and partition.
    * - Memory interface
      - ``rand_axi_reorder``, ``rand_axi_interleave``, ``rand_axi_in_order``,
        ``rand_axi_errors``, ``rand_axi_stray``, and one directed test a case:
        ``axi_rresp_fill``, ``axi_bresp``, ``axi_stray_r``, ``axi_stray_b``,
-       ``axi_extra_r``, ``axi_early_r``, ``axi_early_b``.
+       ``axi_extra_r``, ``axi_early_r``, ``axi_early_b``, and two events of one kind
+       a cycle or two apart, both counted (``axi_rresp_twice``, ``axi_bresp_twice``,
+       ``axi_stray_b_twice``).
    * - Replacement
      - ``exact_access``, ``exact_miss``, ``exact_masks``, ``exact_quota``,
        ``exact_pause``: every hit, miss and dirty victim predicted, in both aging
@@ -126,10 +130,14 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``maint_rand_flush``, ``maint_flush_under_misses``,
        ``maint_invalidate_under_misses``, ``maint_scope_commands``,
        ``maint_reset_mid_walk``, ``maint_first_cycle``, ``scrub_single_bit``,
-       ``scrub_double_bit``.
+       ``scrub_double_bit``, ``scrub_period`` (one set per ``SCRUB.PERIOD`` cycles,
+       timed over half a pass).
    * - Errors and ECC
      - ``malformed``, ``ecc_single_bit_race``, ``ecc_double_bit_partial_write``,
-       ``ecc_poison_flip``, ``ecc_tag_double_busy``, ``ecc_tag_double_occupancy``,
+       ``ecc_poison_flip``, ``ecc_poison_refill`` (a poisoned word written back and
+       filled again poisons its whole beat), ``ecc_tag_double_busy``,
+       ``ecc_tag_double_busy_alone`` (no lookup of the set before the fill ends),
+       ``ecc_tag_double_occupancy``,
        one test a request error (``req_opcode``, ``req_cross``, ``req_part``,
        ``req_credit``, ``req_owed_saturation``, ``req_rsv_timeout``),
        ``record_all_slices``, ``reg_refused``.

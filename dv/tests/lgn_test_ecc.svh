@@ -215,7 +215,8 @@ class lgn_test_ecc extends lgn_test_checked;
       "ecc_single_bit_race": set_budget(40, 0, 200);
       "ecc_double_bit_partial_write": set_budget(40, 0, 200);
       "ecc_poison_flip": set_budget(12, 0, 200);
-      "ecc_tag_double_busy": set_budget(12, 0, 400);
+      "ecc_tag_double_busy", "ecc_tag_double_busy_alone": set_budget(12, 0, 400);
+      "ecc_poison_refill": set_budget(24, 2, 400);
       "ecc_tag_double_occupancy": set_budget(24, 1, 200);
       "ecc_repl_parity": set_budget(48, 0, 200);
       "rand_poison_flips": set_budget(8 * 60 / 2, 0, 2000);
@@ -230,6 +231,8 @@ class lgn_test_ecc extends lgn_test_checked;
       "ecc_double_bit_partial_write": double_bit_partial_write();
       "ecc_poison_flip": poison_flip();
       "ecc_tag_double_busy": tag_double_busy();
+      "ecc_tag_double_busy_alone": tag_double_busy_alone();
+      "ecc_poison_refill": poison_refill();
       "ecc_tag_double_occupancy": tag_double_occupancy();
       "ecc_repl_parity": repl_parity();
       "rand_poison_flips": rand_poison_flips();
@@ -237,6 +240,9 @@ class lgn_test_ecc extends lgn_test_checked;
       "axi_bresp": axi_bresp();
       "axi_stray_r": axi_stray_r();
       "axi_stray_b": axi_stray_b();
+      "axi_rresp_twice": axi_rresp_twice();
+      "axi_bresp_twice": axi_bresp_twice();
+      "axi_stray_b_twice": axi_stray_b_twice();
       "axi_extra_r": axi_extra_r();
       "axi_early_r": axi_early_r();
       "axi_early_b": axi_early_b();
@@ -382,6 +388,45 @@ class lgn_test_ecc extends lgn_test_checked;
     expect_counter(4, CNT_OCC, 0, 2, "occupancy");
   endtask
 
+  // The same error while no lookup of the set comes before the fill ends. The entry must
+  // still be rebuilt from the allocation, so the written bytes survive and the line hits.
+  // Whether the bad row is read before the install rewrites it is not visible at the
+  // ports, so the record may stay empty or hold the one ERR_TAG_UE.
+  task tag_double_busy_alone();
+    int unsigned set = 78;
+    line_addr_t line = env.line_in(4, set, 0);
+    lgn_tb_request writer;
+    bit valid;
+    lgn_err_code_e code;
+    int unsigned count;
+    logic [51:0] info;
+    int unsigned reads_before = env.mem[4].reads;
+    env.mem[4].hold_reads = 1;
+    writer = lgn_tb_request::make_write(lgn_env::addr_of(line, 12), 9, 0);
+    env.port[0].send(writer);
+    while (env.mem[4].reads == reads_before) env.wait_cycles(1);
+    env.wait_cycles(5);
+
+    flip_tag(4, set, 0, 0);
+    flip_tag(4, set, 0, 3);
+    env.wait_cycles(2);
+    env.mem[4].hold_reads = 0;
+    expect_response(writer, RSP_ACK, "write whose tag entry failed while busy");
+    wait_slice_idle(4);
+
+    read_expect(2, line, 1'b1, "line whose busy tag entry failed with no lookup");
+    settle();
+    env.regs.read_record(2, 4, valid, code, count, info);
+    if (valid && (code != ERR_TAG_UE || count != 1 || info != 52'(way_info(set, 0))))
+      fail($sformatf(
+           "uncorrectable record holds code %0d count %0d info %h, expected at most one ERR_TAG_UE of way 0",
+           code,
+           count,
+           info
+           ));
+    expect_counter(4, CNT_OCC, 0, 1, "occupancy");
+  endtask
+
   // DR-8: double-bit errors on a valid way and on an invalid way, then a drain
   task tag_double_occupancy();
     int unsigned set = 90;
@@ -426,6 +471,62 @@ class lgn_test_ecc extends lgn_test_checked;
     settle();
     env.regs.check_record(2, 5, "record after the drain", -1, 0);
     expect_counter(5, CNT_OCC, 0, 0, "occupancy of the stale owner after the drain");
+  endtask
+
+  // POISON THROUGH MEMORY
+  // Memory keeps one poison bit per beat. A line written back with one poisoned word
+  // comes back from memory with its whole beat poisoned, so writing that word clean
+  // leaves the beat poisoned until every word of it has been written clean.
+  task poison_refill();
+    int unsigned slice = 1;
+    line_addr_t line = env.line_in(slice, 60, 0);
+    line_addr_t filled = env.line_in(slice, 61, 0);
+    lgn_tb_request request;
+    bit slverr;
+
+    request = lgn_tb_request::make_write(lgn_env::addr_of(line, 8), 7, 0);
+    request.beat_poison[0] = 1'b1;
+    env.port[0].execute(request);
+    read(1, line, 0, request);
+    if (!request.rpoison[0] || request.rpoison[1])
+      fail($sformatf(
+           "line with one poisoned word read with poison %0b %0b, expected 1 0",
+           request.rpoison[0],
+           request.rpoison[1]
+           ));
+
+    env.regs.maintenance(MT_OP_INVAL, MT_SCOPE_ADDR, 0, lgn_env::addr_of(line),
+                         env.regs.maint_limit(), slverr);
+    if (slverr) fail("invalidate by address refused");
+    expect_writes(line, 1, "invalidated line with a poisoned word");
+    if (!env.image.beat_poisoned(line, 0)) fail("write-back of a poisoned word without WUSER");
+
+    // Refill, then write the poisoned word clean
+    read(1, line, 0, request);
+    if (!request.rpoison[0]) fail("refilled beat with RUSER read as clean");
+    request = lgn_tb_request::make_write(lgn_env::addr_of(line, 8), 7, 0);
+    env.port[0].execute(request);
+    read(1, line, 0, request);
+    if (!request.rpoison[0])
+      fail("refilled beat read as clean after one of its four poisoned words was written");
+    request = lgn_tb_request::make_write(lgn_env::addr_of(line, 0), 31, 0);
+    env.port[0].execute(request);
+    read(1, line, 0, request);
+    if (request.rpoison[0]) fail("beat read as poisoned after all of it was written clean");
+
+    // A fill with RUSER on beat 1 only
+    env.image.poison_beat(filled, 1, 1'b1);
+    read(2, filled, 0, request);
+    if (request.rpoison[0] || !request.rpoison[1])
+      fail($sformatf(
+           "fill with RUSER on beat 1 read with poison %0b %0b, expected 0 1",
+           request.rpoison[0],
+           request.rpoison[1]
+           ));
+    request = lgn_tb_request::make_write(lgn_env::addr_of(filled, 32), 7, 0);
+    env.port[0].execute(request);
+    read(2, filled, 0, request);
+    if (!request.rpoison[1]) fail("beat 1 read as clean after one of its words was written");
   endtask
 
   // REPLACEMENT ARRAY
@@ -486,6 +587,7 @@ class lgn_test_ecc extends lgn_test_checked;
     cfg.conflict_tags = 24;
     cfg.parts = '{0, 1, 2, 3};
     cfg.poison_percent = 10;
+    env.full_flush_at_end = 1;
     foreach (env.mem[slice]) env.mem[slice].rpoison_percent = 2;
     fork
       begin
@@ -640,6 +742,104 @@ class lgn_test_ecc extends lgn_test_checked;
     settle();
     env.regs.check_record(2, slice, "record after a stray B", int'(ERR_AXI_STRAY_B), 1,
                           longint'(id), 0);
+  endtask
+
+  // Two events of one AXI kind in one slice a cycle or two apart are both counted
+  task axi_rresp_twice();
+    int unsigned slice = 3;
+    line_addr_t lines[2];
+    lgn_tb_request requests[2];
+    bit valid;
+    lgn_err_code_e code;
+    int unsigned count;
+    logic [51:0] info;
+    int unsigned reads_before = env.mem[slice].reads;
+    lines[0] = env.line_in(slice, 80, 0);
+    lines[1] = env.line_in(slice, 81, 0);
+    env.mem[slice].hold_reads = 1;
+    env.mem[slice].error_next_reads = 2;
+    foreach (requests[index]) begin
+      requests[index] = lgn_tb_request::make_read(lgn_env::addr_of(lines[index]), 63, 0);
+      env.port[index].send(requests[index]);
+    end
+    while (env.mem[slice].reads < reads_before + 2) env.wait_cycles(1);
+    env.wait_cycles(env.mem[slice].latency_max);
+
+    // Both bursts are due, so their four beats follow each other
+    env.mem[slice].hold_reads = 0;
+    foreach (requests[index]) expect_response(requests[index], RSP_ERROR, "read whose fill failed");
+    settle();
+    env.regs.read_record(2, slice, valid, code, count, info);
+    if (!valid || code != ERR_AXI_RRESP || count != 2 || (info != lgn_env::addr_of(
+            lines[0]
+        ) && info != lgn_env::addr_of(
+            lines[1]
+        )))
+      fail($sformatf(
+           "record after two failed fills: valid %0b code %0d count %0d info %h, expected two ERR_AXI_RRESP",
+           valid,
+           code,
+           count,
+           info
+           ));
+  endtask
+
+  task axi_bresp_twice();
+    int unsigned slice = 4;
+    line_addr_t lines[2];
+    lgn_tb_request requests[2];
+    bit valid;
+    lgn_err_code_e code;
+    int unsigned count;
+    logic [51:0] info;
+    lines[0] = env.line_in(slice, 82, 0);
+    lines[1] = env.line_in(slice, 83, 0);
+    env.mem[slice].b_valid_percent = 0;
+    env.mem[slice].error_next_writes = 2;
+    foreach (requests[index]) begin
+      requests[index] = lgn_tb_request::make_stash(lgn_env::addr_of(lines[index]), 63, 0);
+      env.port[index].send(requests[index]);
+    end
+    while (env.mem[slice].b_queue.size() < 2) env.wait_cycles(1);
+    env.wait_cycles(env.mem[slice].write_latency_max);
+
+    // Both responses are due, so they follow each other
+    env.mem[slice].b_valid_percent = 100;
+    foreach (requests[index])
+      expect_response(requests[index], RSP_ERROR, "STASH without allocation whose write failed");
+    settle();
+    env.regs.read_record(2, slice, valid, code, count, info);
+    if (!valid || code != ERR_AXI_BRESP || count != 2 || (info != lgn_env::addr_of(
+            lines[0]
+        ) && info != lgn_env::addr_of(
+            lines[1]
+        )))
+      fail($sformatf(
+           "record after two failed writes: valid %0b code %0d count %0d info %h, expected two ERR_AXI_BRESP",
+           valid,
+           code,
+           count,
+           info
+           ));
+  endtask
+
+  task axi_stray_b_twice();
+    int unsigned slice = 6;
+    int unsigned ids[2];
+    longint start = env.cycle;
+    ids[0] = env.mem[slice].quiet_id();
+    env.mem[slice].stray_write_response(ids[0]);
+    ids[1] = env.mem[slice].quiet_id();
+    env.mem[slice].stray_write_response(ids[1]);
+    while (env.mem[slice].stray_b_taken < 2) begin
+      env.wait_cycles(1);
+      if (env.cycle - start > 1000) begin
+        fail("two stray B not taken within 1000 cycles");
+        break;
+      end
+    end
+    settle();
+    env.regs.check_record(2, slice, "record after two stray B", int'(ERR_AXI_STRAY_B), 2, -1, 1);
   endtask
 
   // A third R beat after a complete fill
@@ -812,6 +1012,7 @@ class lgn_test_ecc extends lgn_test_checked;
     env.regs.check_record(0, 0, "request record", int'(ERR_REQ_OWED_SAT), 4, 7, 1, 2);
 
     // Reset clears every credit and reservation, and the records
+    env.mem[2].hold_reads = 0;
     env.reset_dut(4);
     env.wait_ready();
     env.regs.check_record(0, 0, "request record after reset", -1, 0);

@@ -1,5 +1,7 @@
 // Maintenance commands, drains, scrubbing, stashing and the counters
 class lgn_test_maint extends lgn_test_checked;
+  localparam int unsigned SCRUB_TEST_PERIOD = 16;
+
   function new(string name, string variant);
     super.new(name, variant);
   endfunction
@@ -9,6 +11,7 @@ class lgn_test_maint extends lgn_test_checked;
       "maint_rand_flush": set_budget(2 * 80, 4, 2000);
       "quota_occupancy": set_budget(2 * 40, 3, 4000);
       "scrub_single_bit", "scrub_double_bit": set_budget(24, 1, env.sets * NUM_WAYS * 8 + 2000);
+      "scrub_period": set_budget(8, 0, 4 * env.sets * SCRUB_TEST_PERIOD + 2000);
       "maint_reset_mid_walk", "maint_first_cycle": set_budget(40, 4, 4000);
       default: set_budget(120, 4, 2000);
     endcase
@@ -26,6 +29,7 @@ class lgn_test_maint extends lgn_test_checked;
       "waymask_dirty": waymask_dirty();
       "scrub_single_bit": scrub_single_bit();
       "scrub_double_bit": scrub_double_bit();
+      "scrub_period": scrub_period();
       "stash_enable": stash_enable();
       "counters_partition": counters_partition();
       default: fail($sformatf("unknown maintenance test %s", variant));
@@ -471,6 +475,95 @@ class lgn_test_maint extends lgn_test_checked;
     read_expect(1, env.line_in(slice, 23, 0), 1'b1, "line of the scrubbed replacement row");
     settle();
     env.regs.check_record(1, slice, "correctable record at the later reads", -1, 0);
+  endtask
+
+  // The scrubber of an idle slice visits one set per period when the set is empty and
+  // one way per period otherwise. Sets A and A + SETS/2 each hold one line whose tag entry
+  // has a single-bit error, so the correctable record sees the two sets in turn. Each
+  // event is timed by polling the record, and the entry is flipped again once its event
+  // is seen, so the next pass finds it too. A populated set may cost one more period when
+  // the step after its last line finds no way left, so that much is allowed.
+  task scrub_period();
+    int unsigned slice = 3;
+    int unsigned half = env.sets / 2;
+    int unsigned scrubbed_sets[2] = '{100, 100 + env.sets / 2};
+    longint seen_at[$];
+    int unsigned seen_set[$];
+    longint slack = 16 + 8;  // record delay and polling
+    longint limit;
+    longint start;
+    data_t status;
+    bit valid;
+    lgn_err_code_e code;
+    int unsigned count;
+    logic [51:0] info;
+
+    foreach (scrubbed_sets[index]) fill_set(0, slice, scrubbed_sets[index], 1, 0, 1'b0);
+    env.regs.clear_record(1, slice);
+    foreach (scrubbed_sets[index]) flip_tag(slice, scrubbed_sets[index], 0, 5);
+    env.wait_cycles(2);
+    env.regs.set_scrub(SCRUB_TEST_PERIOD);
+    start = env.cycle;
+    limit = longint'(env.sets + 2) * SCRUB_TEST_PERIOD + 200;
+
+    // Three events: the first set found, the other one, the first again
+    while (seen_at.size() < 3) begin
+      env.regs.read_status_word(1, slice, status);
+      if (status[31]) begin
+        env.regs.read_record(1, slice, valid, code, count, info);
+        seen_at.push_back(env.cycle);
+        seen_set.push_back(int'(info[51:8]));
+        if (code != ERR_TAG_CE || count != 1 || info[3:0] != 0)
+          fail($sformatf(
+               "scrub event %0d: code %0d count %0d info %h, expected one ERR_TAG_CE on way 0",
+               seen_at.size(),
+               code,
+               count,
+               info
+               ));
+        env.regs.clear_record(1, slice);
+        if (seen_at.size() < 3) flip_tag(slice, int'(info[51:8]), 0, 5);
+        start = env.cycle;
+      end
+      if (env.cycle - start > limit) begin
+        fail($sformatf("no scrub event within %0d cycles at period %0d", limit, SCRUB_TEST_PERIOD));
+        break;
+      end
+    end
+    env.regs.set_scrub(0);
+
+    if (seen_at.size() == 3) begin
+      longint half_pass = longint'(half) * SCRUB_TEST_PERIOD;
+      for (int index = 1; index < 3; index++) begin
+        longint gap = seen_at[index] - seen_at[index-1];
+        if (seen_set[index] == seen_set[index-1] ||
+            (seen_set[index] != scrubbed_sets[0] && seen_set[index] != scrubbed_sets[1]))
+          fail($sformatf("scrub events in sets %0d then %0d", seen_set[index-1], seen_set[index]));
+        if (gap < half_pass - slack || gap > half_pass + SCRUB_TEST_PERIOD + slack)
+          fail($sformatf(
+               "scrub events in sets %0d and %0d are %0d cycles apart, expected %0d sets at period %0d (%0d to %0d cycles)",
+               seen_set[index-1],
+               seen_set[index],
+               gap,
+               half,
+               SCRUB_TEST_PERIOD,
+               half_pass - slack,
+               half_pass + SCRUB_TEST_PERIOD + slack
+               ));
+      end
+      lgn_report::info($sformatf(
+                       "scrub events %0d and %0d cycles apart, a half pass at period %0d is %0d",
+                       seen_at[1] - seen_at[0],
+                       seen_at[2] - seen_at[1],
+                       SCRUB_TEST_PERIOD,
+                       half_pass
+                       ));
+    end
+    env.wait_cycles(40);
+    env.regs.clear_record(1, slice);
+    env.regs.check_record(2, slice, "uncorrectable record after the scrub", -1, 0);
+    foreach (scrubbed_sets[index])
+      read_expect(1, env.line_in(slice, scrubbed_sets[index], 0), 1'b1, "line of a scrubbed set");
   endtask
 
   // A double-bit error found by the scrubber is logged and stays poisoned

@@ -28,32 +28,27 @@ class lgn_test_random extends lgn_test;
     cfg.conflict_sets = 4;
     cfg.conflict_tags = 24;
     cfg.parts = '{0, 1, 2, 3};
-    env.flush_on_request = 1'b1;
+    env.full_flush_at_end = 1;
     env.wait_ready();
 
     case (variant)
       "mix": ;
       "backpressure": backpressure_everywhere();
       "dirty_evict": begin
-        cfg.read_percent = 25;
+        cfg.read_percent  = 25;
         cfg.write_percent = 55;
         cfg.conflict_sets = 2;
         cfg.conflict_tags = 40;
-        env.full_flush_at_end = 1;
       end
       "flush": begin
-        cfg.read_percent = 40;
+        cfg.read_percent  = 40;
         cfg.write_percent = 40;
-        env.full_flush_at_end = 1;
       end
       "hot_lines": begin
         cfg.hot_lines   = 3;
         cfg.hot_percent = 60;
       end
-      "poison": begin
-        cfg.poison_percent = 10;
-        env.full_flush_at_end = 1;
-      end
+      "poison": cfg.poison_percent = 10;
       "malformed": cfg.malformed_percent = 10;
       "axi_reorder": begin
         foreach (env.mem[slice]) begin

@@ -38,7 +38,8 @@ function automatic lgn_test lgn_select_test(string name);
     "ecc_single_bit_race", "ecc_double_bit_partial_write", "ecc_poison_flip",
         "ecc_tag_double_busy", "ecc_tag_double_occupancy", "ecc_repl_parity", "rand_poison_flips",
         "axi_rresp_fill", "axi_bresp", "axi_stray_r", "axi_stray_b", "axi_extra_r", "axi_early_r",
-        "axi_early_b", "req_opcode", "req_cross", "req_part", "req_credit", "req_owed_saturation",
+        "axi_early_b", "ecc_tag_double_busy_alone", "ecc_poison_refill", "axi_rresp_twice",
+        "axi_bresp_twice", "axi_stray_b_twice", "req_opcode", "req_cross", "req_part", "req_credit", "req_owed_saturation",
         "req_rsv_timeout", "record_all_slices": begin
       ecc  = new(name, name);
       test = ecc;
@@ -50,7 +51,7 @@ function automatic lgn_test lgn_select_test(string name);
     "waymask_dirty", "quota_occupancy", "stash_enable", "maint_rand_flush",
         "maint_flush_under_misses", "maint_invalidate_under_misses", "maint_scope_commands",
         "maint_reset_mid_walk", "maint_first_cycle", "scrub_single_bit", "scrub_double_bit",
-        "counters_partition": begin
+        "counters_partition", "scrub_period": begin
       maint = new(name, name);
       test  = maint;
     end
