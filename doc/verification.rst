@@ -143,11 +143,88 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``perf_hit_bandwidth_one_slice``, ``perf_miss_throughput_clean``,
        ``perf_miss_throughput_dirty``, ``perf_isolation``, ``perf_isolation_512``,
        ``perf_isolation_pause``.
+   * - Trackers (``dv/unit/tracker``)
+     - ``tracker_chains``, ``tracker_set_wait``, ``tracker_cam_forward``,
+       ``tracker_writeback``, ``tracker_memory``, ``tracker_errors``,
+       ``tracker_random_1`` to ``tracker_random_3``, described below.
 
 Unit benches (``dv/unit``) check the replacement unit, the data array, the line
-buffer, SECDED and the registers against models of their own. The results of the last
+buffer, SECDED, the registers and the trackers against models of their own. The results of the last
 run on the design are in the README, with every test that does not pass yet listed as a
 known issue.
+
+Tracker unit bench
+~~~~~~~~~~~~~~~~~~
+
+The tracker bench drives ``lgn_tracker`` alone, with its bound checker, at 512 sets.
+Its neighbours are behavioural models in the bench:
+
+- ingress allocates a free tracker for each request and pushes it into one of two class
+  queues;
+- the tag pipeline model issues one operation a cycle, woken trackers first and then
+  the class queue heads in turn, looks up the CAM at T0, reads its answer at T2 and
+  decides the outcome at T4 from its own tag array, the CAM answer, the busy ways and
+  the two outcomes after T0 + 1, which it forwards itself. It sends read hits, write
+  hits and victim reads to the data array model at T4;
+- memory completes fills and write responses in any order after a latency from a
+  range, with SLVERR on chosen fills and writes;
+- the line buffer and data array models report victim captures, finished responses
+  and finished beats, each bank in arrival order;
+- every ready into the tracker is random.
+
+Partitions stand for eligibility: partition 13 may use two ways, 14 one way and 15
+none (no allocation), and the others four. Sets are preloaded with dirty lines, so
+misses evict.
+
+The reference model follows every tracker through its outcomes from the interface
+and architecture documents and checks each handshake of the tracker against it:
+
+- memory reads and writes only for a tracker that needs them, never for a line whose
+  write-back is chosen or outstanding, never two open on one line, and at most 48
+  reads outstanding;
+- a write-back only after its victim data is captured, an install only after a good
+  fill, the response of each outcome (DATA from the line buffer, ACK or ERROR) once;
+- the CAM answer at T2 against the entries that exist one cycle after T0, and the
+  busy ways and their trackers at T4;
+- wakes only with a cause, a chain member after the one it waits on has reached its
+  install or hit, set waiters oldest first, and every waiter woken within 400 cycles
+  of its cause;
+- a tracker is shown free only once its response, write response, data array beats
+  and victim readers are done, and within six cycles of that;
+- ``ERR_AXI_RRESP`` and ``ERR_AXI_BRESP`` once for every failed fill and write, with
+  the line address, within 16 cycles.
+
+A test fails on any of these, on a cycle budget, on 3,000 cycles without a handshake,
+or when the case that it was written for is not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus
+   * - ``tracker_chains``
+     - Bursts of 6 to 10 reads, writes and stashes to one line, some resident.
+   * - ``tracker_set_wait``
+     - Lines of one set in partitions 13 and 14, with 10% failed fills (DR-4).
+   * - ``tracker_cam_forward``
+     - Two or three lookups of one line 1 to 6 cycles apart, and a lookup of a dirty
+       line 1 to 6 cycles after the miss that evicts it (DR-1 to DR-3).
+   * - ``tracker_writeback``
+     - Reads and writes of lines just evicted, with write responses after 100 to 200
+       cycles.
+   * - ``tracker_memory``
+     - 240 misses and requests without allocation over 64 sets, reads answered after
+       150 to 300 cycles.
+   * - ``tracker_errors``
+     - 40% SLVERR on fills and writes, with completions in consecutive cycles.
+   * - ``tracker_random_1`` to ``3``
+     - 1,500 requests over six sets and every partition kind, 3% replays, 4% errors,
+       60% ready on every channel.
+
+Only ``tracker_cam_forward`` leaves the outcome at T0 + 1 to the CAM. The other tests
+forward it in the tag pipeline model as well and do not check that case, so that a
+fault there shows in one test.
 
 Corner cases of the requirements:
 

@@ -1,0 +1,905 @@
+// NEIGHBOUR MODELS AND CYCLE LOOP
+
+// Test knobs
+int unsigned issue_pct;  // tag pipeline slots given to lookups
+int unsigned alloc_pct;
+int unsigned rd_ready_pct;
+int unsigned wr_ready_pct;
+int unsigned da_ready_pct;
+int unsigned lbuf_ready_pct;
+int unsigned rsp_ready_pct;
+int unsigned done_pct;  // chance that a due completion is driven in a cycle
+int unsigned read_lat_min;
+int unsigned read_lat_max;
+int unsigned write_lat_min;
+int unsigned write_lat_max;
+int unsigned rresp_err_pct;
+int unsigned bresp_err_pct;
+int unsigned replay_pct;
+int unsigned forward_from;  // first cycle after T0 whose outcome the bench pipeline forwards
+logic [NUM_WAYS-1:0] eligible[NUM_PARTS];
+
+// STIMULUS
+typedef struct {
+  lgn_trk_attr_t attr;
+  longint release_at;
+} stim_t;
+stim_t stim[$];
+
+typedef struct {
+  int trk;
+  longint ready_at;
+} queued_t;
+queued_t class_queue[NUM_CLASSES][$];
+logic class_turn;
+int unsigned next_rid[NUM_PORTS];
+
+function automatic lgn_trk_attr_t make_attr(
+    input lgn_kind_e kind, input int unsigned port, input int unsigned part,
+    input logic [LINE_ADDR_W-1:0] line, input int unsigned offset, input int unsigned len);
+  lgn_trk_attr_t value;
+  value = '0;
+  value.port = port;
+  value.rid = next_rid[port];
+  next_rid[port] = (next_rid[port] + 1) % 256;
+  value.kind = kind;
+  value.cls = (kind == KIND_READ) ? CLS_READ : CLS_WRITE;
+  value.part = part;
+  value.line = line;
+  value.offset = offset;
+  value.len = len;
+  value.beats[0] = offset < 32;
+  value.beats[1] = offset + len >= 32;
+  value.full = (kind != KIND_READ) && offset == 0 && len == 63;
+  return value;
+endfunction
+
+function automatic void add_request(input lgn_kind_e kind, input int unsigned port,
+                                    input int unsigned part, input logic [LINE_ADDR_W-1:0] line,
+                                    input int unsigned offset, input int unsigned len,
+                                    input longint release_at);
+  stim_t item;
+  item.attr = make_attr(kind, port, part, line, offset, len);
+  item.release_at = release_at;
+  stim.push_back(item);
+endfunction
+
+// One random request shape: reads of one or two beats, partial and full-line writes
+function automatic void add_random(input lgn_kind_e kind, input int unsigned part,
+                                   input logic [LINE_ADDR_W-1:0] line, input longint release_at);
+  int unsigned offset;
+  int unsigned len;
+  int unsigned shape;
+  shape = rand_below(4);
+  case (shape)
+    0: begin
+      offset = 0;
+      len = 63;
+    end
+    1: begin
+      offset = 32;
+      len = 31;
+    end
+    2: begin
+      offset = rand_below(32);
+      len = rand_below(32 - offset);
+    end
+    default: begin
+      offset = rand_below(64);
+      len = rand_below(64 - offset);
+    end
+  endcase
+  add_request(kind, rand_below(NUM_PORTS), part, line, offset, len, release_at);
+endfunction
+
+// TAG MODEL
+typedef struct {
+  logic valid;
+  logic dirty;
+  logic [LINE_ADDR_W-1:0] line;
+  int owner;  // tracker of the allocation in flight, -1 when none
+} tag_entry_t;
+tag_entry_t tags[int unsigned];
+
+function automatic int unsigned tag_key(input int unsigned set, input int unsigned way_index);
+  return set * NUM_WAYS + way_index;
+endfunction
+
+function automatic tag_entry_t tag_get(input int unsigned set, input int unsigned way_index);
+  tag_entry_t entry;
+  if (tags.exists(tag_key(set, way_index))) return tags[tag_key(set, way_index)];
+  entry.valid = 1'b0;
+  entry.dirty = 1'b0;
+  entry.line  = '0;
+  entry.owner = -1;
+  return entry;
+endfunction
+
+function automatic void tag_put(input int unsigned set, input int unsigned way_index,
+                                input tag_entry_t entry);
+  tags[tag_key(set, way_index)] = entry;
+endfunction
+
+function automatic void tag_busy_clear(input int unsigned set, input int way_index);
+  tag_entry_t entry;
+  if (way_index < 0) return;
+  entry = tag_get(set, way_index);
+  entry.owner = -1;
+  tag_put(set, way_index, entry);
+endfunction
+
+function automatic void tag_preload(input int unsigned set, input int unsigned way_index,
+                                    input logic [LINE_ADDR_W-1:0] line, input logic dirty);
+  tag_entry_t entry;
+  entry.valid = 1'b1;
+  entry.dirty = dirty;
+  entry.line  = line;
+  entry.owner = -1;
+  tag_put(set, way_index, entry);
+endfunction
+
+function automatic logic [NUM_WAYS-1:0] model_busy_ways(input int unsigned set);
+  logic [NUM_WAYS-1:0] busy;
+  for (int w = 0; w < NUM_WAYS; w++) busy[w] = tag_get(set, w).owner >= 0;
+  return busy;
+endfunction
+
+// TAG PIPELINE MODEL
+typedef struct {
+  logic valid;
+  lgn_tp_op_e op;
+  int trk;
+  logic [LINE_ADDR_W-1:0] line;
+  longint issued;
+  lgn_cam_rsp_t cam;
+  logic [NUM_TRK-1:0] snap_alive;
+  int snap_tail;
+  int snap_victim;
+  longint snap_tail_entry;
+} pipe_op_t;
+pipe_op_t pipe[5];
+
+typedef struct {
+  longint at;
+  lgn_tp_out_t out;
+} past_out_t;
+past_out_t past_outs[$];
+
+logic out_valid_now;
+lgn_tp_out_t out_now;
+logic replay_line_valid;
+logic [LINE_ADDR_W-1:0] replay_line;
+longint replay_issued;
+longint entry_at[NUM_TRK];
+
+// MEMORY, LINE BUFFER AND DATA ARRAY MODELS
+typedef struct {
+  int trk;
+  logic [LINE_ADDR_W-1:0] line;
+  longint due;
+  logic err;
+} mem_job_t;
+mem_job_t read_jobs[$];
+mem_job_t write_jobs[$];
+
+typedef struct {
+  int trk;
+  longint due;
+} done_job_t;
+done_job_t vic_jobs[$];
+done_job_t rsp_jobs[$];
+
+typedef struct {
+  lgn_da_op_e op;
+  int trk;
+  int beat;
+  longint due;
+} bank_job_t;
+bank_job_t bank_jobs[NUM_BANKS][$];
+
+// Inputs driven this cycle, applied to the model at the clock edge
+logic alloc_now;
+int alloc_trk_now;
+lgn_trk_attr_t alloc_attr_now;
+logic fill_now;
+lgn_mem_done_t fill_done_now;
+logic bdone_now;
+lgn_mem_done_t bdone_done_now;
+logic vic_now;
+int vic_trk_now;
+logic rsp_done_now;
+int rsp_trk_now;
+logic [NUM_BANKS-1:0] bank_now;
+lgn_da_done_t bank_done_now[NUM_BANKS];
+int idle_cycles;
+longint last_progress;
+longint free_late[NUM_TRK];
+longint free_early[NUM_TRK];
+
+function automatic void env_reset();
+  issue_pct = 90;
+  alloc_pct = 80;
+  rd_ready_pct = 80;
+  wr_ready_pct = 80;
+  da_ready_pct = 80;
+  lbuf_ready_pct = 80;
+  rsp_ready_pct = 80;
+  done_pct = 80;
+  read_lat_min = 20;
+  read_lat_max = 60;
+  write_lat_min = 20;
+  write_lat_max = 60;
+  rresp_err_pct = 0;
+  bresp_err_pct = 0;
+  replay_pct = 0;
+  forward_from = 2;
+  for (int p = 0; p < NUM_PARTS; p++) eligible[p] = 16'h000f;
+  eligible[13] = 16'h0003;
+  eligible[14] = 16'h0001;
+  eligible[15] = 16'h0000;
+  class_turn   = 1'b0;
+  for (int p = 0; p < NUM_PORTS; p++) next_rid[p] = 0;
+  for (int s = 0; s < 5; s++) pipe[s].valid = 1'b0;
+  for (int t = 0; t < NUM_TRK; t++) begin
+    entry_at[t]   = 0;
+    free_late[t]  = 0;
+    free_early[t] = -1;
+  end
+  replay_line_valid = 1'b0;
+  idle_cycles = 0;
+  last_progress = 0;
+
+  ing_trk_alloc_valid_i = 1'b0;
+  ing_trk_alloc_trk_i = '0;
+  ing_trk_alloc_attr_i = '0;
+  tp_trk_wake_pop_i = 1'b0;
+  tp_trk_attr_trk_i = '0;
+  tp_trk_cam_valid_i = 1'b0;
+  tp_trk_cam_line_i = '0;
+  tp_trk_cam_trk_i = '0;
+  tp_trk_busy_line_i = '0;
+  tp_out_valid_i = 1'b0;
+  tp_out_i = '0;
+  axi_trk_rd_ready_i = 1'b0;
+  axi_trk_wr_ready_i = 1'b0;
+  axi_trk_bdone_valid_i = 1'b0;
+  axi_trk_bdone_i = '0;
+  lbuf_trk_fill_done_valid_i = 1'b0;
+  lbuf_trk_fill_done_i = '0;
+  lbuf_trk_vic_done_valid_i = 1'b0;
+  lbuf_trk_vic_done_trk_i = '0;
+  lbuf_trk_rsp_ready_i = 1'b0;
+  lbuf_trk_rsp_done_valid_i = 1'b0;
+  lbuf_trk_rsp_done_trk_i = '0;
+  da_trk_req_ready_i = 1'b0;
+  da_trk_done_valid_i = '0;
+  da_trk_done_i = '0;
+  rsp_trk_ready_i = 1'b0;
+endfunction
+
+// DRIVE, AT THE FALLING EDGE
+function automatic int pick_due(ref mem_job_t jobs[$]);
+  int due[$];
+  foreach (jobs[index]) if (jobs[index].due <= cycle) due.push_back(index);
+  if (due.size() == 0) return -1;
+  return due[rand_below(due.size())];
+endfunction
+
+function automatic void drive_inputs();
+  int index;
+  int free_list[$];
+  pipe_op_t issue;
+
+  refill();
+
+  // Ingress allocation
+  alloc_now = 1'b0;
+  if (stim.size() > 0 && stim[0].release_at <= cycle && chance(alloc_pct)) begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (trk_ing_free_o[t] && state[t] == ST_FREE) free_list.push_back(t);
+    end
+    if (free_list.size() > 0) begin
+      alloc_now = 1'b1;
+      alloc_trk_now = free_list[rand_below(free_list.size())];
+      alloc_attr_now = stim[0].attr;
+      while (tracker_of(
+          alloc_attr_now.port, alloc_attr_now.rid
+      ) >= 0)
+      alloc_attr_now.rid = alloc_attr_now.rid + 1;
+      void'(stim.pop_front());
+    end
+  end
+  ing_trk_alloc_valid_i = alloc_now;
+  ing_trk_alloc_trk_i   = alloc_now ? alloc_trk_now : rand_below(NUM_TRK);
+  ing_trk_alloc_attr_i  = alloc_now ? alloc_attr_now : '0;
+
+  // Tag pipeline: advance and issue. Woken trackers go ahead of the class queues.
+  for (int s = 4; s > 0; s--) pipe[s] = pipe[s-1];
+  issue.valid = 1'b0;
+  issue.cam = '0;
+  issue.snap_alive = '0;
+  issue.snap_tail = -1;
+  issue.snap_victim = -1;
+  issue.snap_tail_entry = 0;
+  tp_trk_wake_pop_i = 1'b0;
+  if (chance(issue_pct)) begin
+    if (trk_tp_wake_valid_o) begin
+      tp_trk_wake_pop_i = 1'b1;
+      issue.valid = 1'b1;
+      issue.trk = trk_tp_wake_trk_o;
+      issue.op = trk_tp_wake_op_o;
+    end else begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        int cls;
+        cls = class_turn ^ k;
+        if (class_queue[cls].size() > 0 && class_queue[cls][0].ready_at <= cycle) begin
+          issue.valid = 1'b1;
+          issue.trk = class_queue[cls][0].trk;
+          issue.op = TP_OP_REQ;
+          void'(class_queue[cls].pop_front());
+          class_turn = !cls;
+          break;
+        end
+      end
+    end
+  end
+  if (issue.valid) begin
+    issue.line   = attr[issue.trk].line;
+    issue.issued = cycle;
+  end
+  pipe[0] = issue;
+  tp_trk_cam_valid_i = issue.valid && issue.op == TP_OP_REQ;
+  tp_trk_cam_line_i = issue.valid ? issue.line : '0;
+  tp_trk_cam_trk_i = issue.valid ? issue.trk : '0;
+  tp_trk_attr_trk_i = issue.valid ? issue.trk : rand_below(NUM_TRK);
+  tp_trk_busy_line_i = pipe[4].valid ? pipe[4].line : '0;
+  tp_out_valid_i = 1'b0;
+  tp_out_i = '0;
+
+  // Memory completions in any order
+  fill_now = 1'b0;
+  index = pick_due(read_jobs);
+  if (index >= 0 && chance(done_pct)) begin
+    fill_now = 1'b1;
+    fill_done_now.trk = read_jobs[index].trk;
+    fill_done_now.err = read_jobs[index].err;
+    read_jobs.delete(index);
+  end
+  lbuf_trk_fill_done_valid_i = fill_now;
+  lbuf_trk_fill_done_i = fill_now ? fill_done_now : '0;
+
+  bdone_now = 1'b0;
+  index = pick_due(write_jobs);
+  if (index >= 0 && chance(done_pct)) begin
+    bdone_now = 1'b1;
+    bdone_done_now.trk = write_jobs[index].trk;
+    bdone_done_now.err = write_jobs[index].err;
+    write_jobs.delete(index);
+  end
+  axi_trk_bdone_valid_i = bdone_now;
+  axi_trk_bdone_i = bdone_now ? bdone_done_now : '0;
+
+  // Line buffer completions
+  vic_now = vic_jobs.size() > 0 && vic_jobs[0].due <= cycle;
+  if (vic_now) begin
+    vic_trk_now = vic_jobs[0].trk;
+    void'(vic_jobs.pop_front());
+  end
+  lbuf_trk_vic_done_valid_i = vic_now;
+  lbuf_trk_vic_done_trk_i = vic_now ? vic_trk_now : '0;
+
+  rsp_done_now = rsp_jobs.size() > 0 && rsp_jobs[0].due <= cycle;
+  if (rsp_done_now) begin
+    rsp_trk_now = rsp_jobs[0].trk;
+    void'(rsp_jobs.pop_front());
+  end
+  lbuf_trk_rsp_done_valid_i = rsp_done_now;
+  lbuf_trk_rsp_done_trk_i   = rsp_done_now ? rsp_trk_now : '0;
+
+  // Data array banks, each in arrival order
+  for (int bank = 0; bank < NUM_BANKS; bank++) begin
+    bank_now[bank] = bank_jobs[bank].size() > 0 && bank_jobs[bank][0].due <= cycle &&
+        chance(done_pct);
+    if (bank_now[bank]) begin
+      bank_done_now[bank].op   = bank_jobs[bank][0].op;
+      bank_done_now[bank].trk  = bank_jobs[bank][0].trk;
+      bank_done_now[bank].beat = bank_jobs[bank][0].beat;
+      void'(bank_jobs[bank].pop_front());
+    end
+    da_trk_done_valid_i[bank] = bank_now[bank];
+    da_trk_done_i[bank] = bank_now[bank] ? bank_done_now[bank] : '0;
+  end
+
+  // Backpressure
+  axi_trk_rd_ready_i = chance(rd_ready_pct);
+  axi_trk_wr_ready_i = chance(wr_ready_pct);
+  da_trk_req_ready_i = chance(da_ready_pct);
+  lbuf_trk_rsp_ready_i = chance(lbuf_ready_pct);
+  rsp_trk_ready_i = chance(rsp_ready_pct);
+endfunction
+
+// T2 AND T4, AFTER THE INPUTS SETTLE
+function automatic void check_cam(input pipe_op_t op, input lgn_cam_rsp_t cam);
+  int u;
+  note($sformatf(
+       "cam trk %0d line %h issued %0d: line %0d tail %0d victim %0d trk %0d captured %0d",
+       op.trk,
+       op.line,
+       op.issued,
+       cam.line_hit,
+       cam.line_tail,
+       cam.victim_hit,
+       cam.victim_trk,
+       cam.victim_captured
+       ));
+  // A tracker that holds an entry for its line ignores the chain when it goes again
+  if (!has_entry[op.trk] && cam.line_hit) begin
+    u = cam.line_tail;
+    if (u == op.trk)
+      fail($sformatf("CAM lookup by tracker %0d names itself as the tail of line %h", u, op.line));
+    else if (!(has_entry[u] && attr[u].line == op.line &&
+               (state[u] != ST_FREE || cycle - freed_at[u] <= 3)))
+      fail($sformatf(
+           "CAM names tracker %0d as the tail of line %h, which holds no entry for it", u, op.line
+           ));
+    else if (op.snap_tail >= 0 && op.snap_alive[op.snap_tail] && entry_alive(
+            op.snap_tail
+        ) && u != op.snap_tail && entry_at[u] <= op.issued + 1 &&
+            !(forward_from == 1 && entry_at[op.snap_tail] == op.issued + 1))
+      fail($sformatf("CAM tail of line %h is tracker %0d, expected %0d", op.line, u, op.snap_tail));
+    if (op.snap_tail >= 0 && op.snap_tail_entry == op.issued + 1 && u == op.snap_tail)
+      cover_cam_forward++;
+  end else if (!has_entry[op.trk]) begin
+    for (int v = 0; v < NUM_TRK; v++) begin
+      if (forward_from == 1 && entry_at[v] == op.issued + 1) continue;
+      if (op.snap_alive[v] && entry_alive(v))
+        fail($sformatf(
+             "CAM lookup of line %h at cycle %0d missed the entry of %s made at %0d",
+             op.line,
+             op.issued,
+             who(
+                 v
+             ),
+             entry_at[v]
+             ));
+    end
+  end
+
+  if (cam.victim_hit) begin
+    u = cam.victim_trk;
+    if (!(wb_need[u] && vic_line[u] == op.line && (victim_live(
+            u, op.line
+        ) || cycle - wb_done_at[u] <= 3)))
+      fail($sformatf(
+           "CAM names tracker %0d as the write-back of line %h, which it is not", u, op.line));
+    else if (cam.victim_captured && !vic_captured[u])
+      fail($sformatf("CAM says the victim of tracker %0d is captured before it is", u));
+    else if (!cam.victim_captured && vic_captured[u] && vic_captured_at[u] + 2 < cycle)
+      fail($sformatf(
+           "CAM says the victim of tracker %0d is not captured (captured at %0d)",
+           u,
+           vic_captured_at[u]
+           ));
+    if (op.snap_victim >= 0 && outcome_at[op.snap_victim] == op.issued + 1 && u == op.snap_victim)
+      cover_victim_forward++;
+  end else if (op.snap_victim >= 0 && victim_live(
+          op.snap_victim, op.line
+      ) && !(forward_from == 1 && outcome_at[op.snap_victim] == op.issued + 1)) begin
+    fail($sformatf(
+         "CAM lookup of line %h at cycle %0d missed the write-back of tracker %0d",
+         op.line,
+         op.issued,
+         op.snap_victim
+         ));
+  end
+endfunction
+
+function automatic pipe_op_t snapshot(input pipe_op_t op);
+  op.snap_alive = '0;
+  op.snap_tail = -1;
+  op.snap_tail_entry = 0;
+  if (chain.exists(op.line)) begin
+    foreach (chain[op.line][index]) begin
+      int u;
+      u = chain[op.line][index];
+      if (u == op.trk || !has_entry[u] || attr[u].line != op.line || state[u] == ST_FREE) continue;
+      op.snap_tail = u;
+      op.snap_tail_entry = entry_at[u];
+      if (!completed[u]) op.snap_alive[u] = 1'b1;
+    end
+  end
+  op.snap_victim = victim_holder(op.line);
+  return op;
+endfunction
+
+function automatic lgn_tp_out_t lookup(input pipe_op_t op);
+  lgn_tp_out_t out;
+  int t;
+  int unsigned set;
+  logic chain_hit;
+  int tail;
+  logic vic_hit;
+  int vic_trk;
+  int hit_way;
+  logic [NUM_WAYS-1:0] busy;
+  logic [NUM_WAYS-1:0] dut_busy;
+  logic [NUM_WAYS-1:0] candidates;
+  tag_entry_t entry;
+
+  t = op.trk;
+  set = set_of(op.line);
+  out = '0;
+  out.trk = t;
+  out.line = op.line;
+
+  if (op.op == TP_OP_FILL_FAIL) begin
+    out.kind = TP_OUT_FILL_FAIL;
+    out.way = way[t];
+    entry = tag_get(set, way[t]);
+    entry.valid = 1'b0;
+    entry.dirty = 1'b0;
+    tag_put(set, way[t], entry);
+    return out;
+  end
+
+  // Forward the outcomes that the CAM answer could not see yet
+  chain_hit = op.cam.line_hit;
+  tail = op.cam.line_tail;
+  vic_hit = op.cam.victim_hit;
+  vic_trk = op.cam.victim_trk;
+  foreach (past_outs[index]) begin
+    lgn_tp_out_t older;
+    older = past_outs[index].out;
+    if (past_outs[index].at < op.issued + forward_from) continue;
+    if (older.line == op.line && older.trk != t &&
+        older.kind inside {TP_OUT_MISS, TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC,
+        TP_OUT_VIC_WAIT, TP_OUT_REPLAY}) begin
+      chain_hit = 1'b1;
+      tail = older.trk;
+    end
+    if (older.kind == TP_OUT_MISS && older.victim_wb && older.victim_line == op.line) begin
+      vic_hit = 1'b1;
+      vic_trk = older.trk;
+    end
+  end
+
+  // Younger lookups of a replayed line follow it
+  if (replay_line_valid && replay_line == op.line && op.issued > replay_issued) begin
+    out.kind = TP_OUT_REPLAY;
+    return out;
+  end
+  if (replay_pct > 0 && chance(replay_pct)) begin
+    out.kind = TP_OUT_REPLAY;
+    replay_line_valid = 1'b1;
+    replay_line = op.line;
+    replay_issued = op.issued;
+    return out;
+  end
+
+  if (chain_hit && !has_entry[t]) begin
+    out.kind = TP_OUT_PARKED;
+    out.link = tail;
+    return out;
+  end
+  if (vic_hit) begin
+    out.kind = is_write(t) ? TP_OUT_VIC_WAIT : TP_OUT_VIC_HIT;
+    out.link = vic_trk;
+    return out;
+  end
+
+  // Tags
+  busy = model_busy_ways(set);
+  dut_busy = trk_tp_busy_ways_o;
+  for (int w = 0; w < NUM_WAYS; w++) begin
+    entry = tag_get(set, w);
+    if (busy[w] && !dut_busy[w])
+      fail($sformatf(
+           "way %0d of set %0d is busy for tracker %0d but not shown busy", w, set, entry.owner));
+    else if (busy[w] && trk_tp_busy_trk_o[w] != entry.owner)
+      fail($sformatf(
+           "busy way %0d of set %0d names tracker %0d, expected %0d",
+           w,
+           set,
+           trk_tp_busy_trk_o[w],
+           entry.owner
+           ));
+    else if (!busy[w] && dut_busy[w]) begin
+      int owner;
+      owner = -1;
+      for (int v = 0; v < NUM_TRK; v++)
+      if (way[v] == w && set_of(
+              attr[v].line
+          ) == set && alloc_end_at[v] >= 0 && (alloc_end_at[v] >= cycle - 2 || install_done_at[v] <
+                                               alloc_end_at[v] || install_done_at[v] >= cycle - 2))
+        owner = v;
+      if (owner < 0) fail($sformatf("way %0d of set %0d shown busy with no allocation", w, set));
+      else busy[w] = 1'b1;  // the end is a cycle old, take the design's view
+    end
+  end
+
+  hit_way = -1;
+  for (int w = 0; w < NUM_WAYS; w++) begin
+    entry = tag_get(set, w);
+    if (entry.valid && entry.line == op.line) hit_way = w;
+  end
+  if (hit_way >= 0) begin
+    entry = tag_get(set, hit_way);
+    if (entry.owner >= 0) begin
+      fail($sformatf(
+           "lookup of line %h by tracker %0d hits way %0d with the allocation of %0d in flight",
+           op.line,
+           t,
+           hit_way,
+           entry.owner
+           ));
+    end
+    out.way = hit_way;
+    if (is_write(t)) begin
+      out.kind = TP_OUT_WRITE_HIT;
+      entry.dirty = 1'b1;
+      tag_put(set, hit_way, entry);
+    end else begin
+      out.kind = TP_OUT_READ_HIT;
+    end
+    return out;
+  end
+
+  if (eligible[attr[t].part] == '0) begin
+    out.kind = TP_OUT_NO_ALLOC;
+    return out;
+  end
+  candidates = eligible[attr[t].part] & ~busy;
+  if (candidates == '0) begin
+    out.kind = TP_OUT_SET_WAIT;
+    return out;
+  end
+
+  // Victim: the lowest invalid candidate, else a random one
+  hit_way = -1;
+  for (int w = NUM_WAYS - 1; w >= 0; w--) if (candidates[w] && !tag_get(set, w).valid) hit_way = w;
+  if (hit_way < 0) begin
+    int list[$];
+    for (int w = 0; w < NUM_WAYS; w++) if (candidates[w]) list.push_back(w);
+    hit_way = list[rand_below(list.size())];
+  end
+  entry = tag_get(set, hit_way);
+  out.kind = TP_OUT_MISS;
+  out.way = hit_way;
+  out.need_fill = !(is_write(t) && attr[t].full);
+  out.victim_wb = entry.valid && entry.dirty;
+  out.victim_line = entry.line;
+  entry.valid = 1'b1;
+  entry.dirty = is_write(t);
+  entry.line = op.line;
+  entry.owner = t;
+  tag_put(set, hit_way, entry);
+  return out;
+endfunction
+
+function automatic void decide_outcome();
+  // Attributes read at T0
+  if (pipe[0].valid && trk_tp_attr_o != attr[pipe[0].trk])
+    fail($sformatf(
+         "attributes of tracker %0d read back as line %h kind %s",
+         pipe[0].trk,
+         trk_tp_attr_o.line,
+         trk_tp_attr_o.kind.name()
+         ));
+
+  // CAM answer at T2
+  if (pipe[2].valid && pipe[2].op == TP_OP_REQ) begin
+    pipe[2].cam = trk_tp_cam_o;
+    check_cam(pipe[2], trk_tp_cam_o);
+  end
+
+  out_valid_now = 1'b0;
+  if (pipe[4].valid) begin
+    out_now = lookup(pipe[4]);
+    out_valid_now = 1'b1;
+  end
+  tp_out_valid_i = out_valid_now;
+  tp_out_i = out_valid_now ? out_now : '0;
+endfunction
+
+// OBSERVE, JUST BEFORE THE RISING EDGE
+function automatic int popcount(input logic [NUM_BEATS-1:0] beats);
+  return int'(beats[0]) + int'(beats[1]);
+endfunction
+
+function automatic void bank_push(input lgn_da_op_e op, input int t,
+                                  input logic [LINE_ADDR_W-1:0] line,
+                                  input logic [NUM_BEATS-1:0] beats);
+  for (int beat = 0; beat < NUM_BEATS; beat++) begin
+    bank_job_t job;
+    int bank;
+    if (!beats[beat]) continue;
+    bank = 2 * beat + int'(line[0]);
+    job.op = op;
+    job.trk = t;
+    job.beat = beat;
+    job.due = cycle + 2 + rand_below(3);
+    bank_jobs[bank].push_back(job);
+    if (op != DA_RD_VICTIM) da_beats_left[t]++;
+  end
+endfunction
+
+// The counts may lag an allocation or a free by a few cycles, and may include the
+// allocation of this cycle
+function automatic void check_count(input string name, input int value, input logic cls);
+  int low;
+  int high;
+  low  = 0;
+  high = 0;
+  for (int t = 0; t < NUM_TRK; t++) begin
+    if (attr[t].cls != cls) continue;
+    if (state[t] != ST_FREE && cycle - alloc_at[t] >= 3) low++;
+    if (state[t] != ST_FREE || cycle - freed_at[t] <= 3) high++;
+  end
+  if (alloc_now && alloc_attr_now.cls == cls && state[alloc_trk_now] == ST_FREE &&
+      cycle - freed_at[alloc_trk_now] > 3)
+    high++;
+  if (value < low || value > high)
+    fail($sformatf("%s-class count %0d, model %0d to %0d", name, value, low, high));
+endfunction
+
+function automatic void observe();
+  int unsigned latency;
+
+  // Wake pop
+  if (tp_trk_wake_pop_i) begin
+    if (!trk_tp_wake_valid_o || trk_tp_wake_trk_o != pipe[0].trk || trk_tp_wake_op_o != pipe[0].op)
+      fail("wake request changed within the cycle of its pop");
+    on_wake(pipe[0].trk, pipe[0].op);
+  end else if (pipe[0].valid) begin
+    if (state[pipe[0].trk] != ST_QUEUED)
+      fail($sformatf(
+           "class queue issue of %s in state %s", who(pipe[0].trk), state[pipe[0].trk].name()));
+    state[pipe[0].trk] = ST_PIPE;
+  end
+
+  // Handshakes of the DUT
+  if (trk_axi_rd_valid_o && axi_trk_rd_ready_i) begin
+    mem_job_t job;
+    on_axi_read(trk_axi_rd_o);
+    job.trk  = trk_axi_rd_o.trk;
+    job.line = trk_axi_rd_o.line;
+    job.due  = cycle + read_lat_min + rand_below(read_lat_max - read_lat_min + 1);
+    job.err  = chance(rresp_err_pct);
+    read_jobs.push_back(job);
+  end
+  if (trk_axi_wr_valid_o && axi_trk_wr_ready_i) begin
+    mem_job_t job;
+    on_axi_write(trk_axi_wr_o);
+    job.trk  = trk_axi_wr_o.trk;
+    job.line = trk_axi_wr_o.line;
+    job.due  = cycle + write_lat_min + rand_below(write_lat_max - write_lat_min + 1);
+    job.err  = chance(bresp_err_pct);
+    write_jobs.push_back(job);
+  end
+  if (trk_lbuf_rsp_valid_o && lbuf_trk_rsp_ready_i) begin
+    done_job_t job;
+    on_lbuf_rsp(trk_lbuf_rsp_o);
+    job.trk = trk_lbuf_rsp_o.trk;
+    job.due = cycle + 2 + popcount(trk_lbuf_rsp_o.beats) + rand_below(4);
+    rsp_jobs.push_back(job);
+  end
+  if (trk_da_req_valid_o && da_trk_req_ready_i) begin
+    on_da_req(trk_da_req_o);
+    bank_push(trk_da_req_o.op, trk_da_req_o.trk, trk_da_req_o.line, trk_da_req_o.beats);
+  end
+  if (trk_rsp_valid_o && rsp_trk_ready_i) on_rsp(trk_rsp_o);
+  if (trk_err_o.valid) on_err_event(trk_err_o);
+
+  // Free flags and class counts
+  for (int t = 0; t < NUM_TRK; t++) begin
+    if (trk_ing_free_o[t] && state[t] != ST_FREE && free_early[t] != age[t]) begin
+      fail($sformatf("%s shown free in state %s", who(t), state[t].name()));
+      free_early[t] = age[t];
+    end
+    if (!trk_ing_free_o[t] && state[t] == ST_FREE && cycle - freed_at[t] > FREE_BOUND &&
+        free_late[t] != freed_at[t]) begin
+      fail($sformatf("tracker %0d not shown free %0d cycles after its last duty", t, FREE_BOUND));
+      free_late[t] = freed_at[t];
+    end
+  end
+  check_count("READ", trk_ing_busy_read_o, CLS_READ);
+  check_count("WRITE", trk_ing_busy_write_o, CLS_WRITE);
+  if (trk_ing_busy_maint_o != 0)
+    fail($sformatf("maintenance count %0d with no maintenance tracker", trk_ing_busy_maint_o));
+
+  if ((trk_axi_rd_valid_o && axi_trk_rd_ready_i) || (trk_axi_wr_valid_o && axi_trk_wr_ready_i) ||
+      (trk_lbuf_rsp_valid_o && lbuf_trk_rsp_ready_i) || (trk_rsp_valid_o && rsp_trk_ready_i) ||
+      (trk_da_req_valid_o && da_trk_req_ready_i) || tp_trk_wake_pop_i || alloc_now)
+    last_progress = cycle;
+
+  // Inputs of this cycle take effect at the edge
+  if (alloc_now) begin
+    queued_t item;
+    int cls;
+    model_alloc(alloc_trk_now, alloc_attr_now);
+    cls = alloc_attr_now.cls;
+    item.trk = alloc_trk_now;
+    item.ready_at = cycle + 1;
+    if (class_queue[cls].size() > 0 && class_queue[cls][$].ready_at > item.ready_at)
+      item.ready_at = class_queue[cls][$].ready_at;
+    class_queue[cls].push_back(item);
+  end
+  if (out_valid_now) begin
+    past_out_t entry;
+    int t;
+    t = out_now.trk;
+    if (out_now.kind inside {TP_OUT_MISS, TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC,
+                             TP_OUT_VIC_WAIT, TP_OUT_REPLAY} && !has_entry[t])
+      entry_at[t] = cycle;
+    model_outcome(
+        out_now,
+        (pipe[4].cam.line_hit && out_now.kind == TP_OUT_REPLAY) ? int'(pipe[4].cam.line_tail) : -1);
+    if (out_now.kind inside {TP_OUT_READ_HIT, TP_OUT_WRITE_HIT})
+      bank_push(out_now.kind == TP_OUT_READ_HIT ? DA_RD_HIT : DA_WR_HIT, t, out_now.line,
+                attr[t].beats);
+    if (out_now.kind == TP_OUT_MISS && out_now.victim_wb)
+      bank_push(DA_RD_VICTIM, t, out_now.line, 2'b11);
+    entry.at  = cycle;
+    entry.out = out_now;
+    past_outs.push_back(entry);
+    while (past_outs.size() > 4) void'(past_outs.pop_front());
+  end
+  if (replay_line_valid && replay_issued + 5 < cycle) replay_line_valid = 1'b0;
+  if (fill_now && fill_done_now.err && bdone_now && bdone_done_now.err) cover_same_cycle_errors++;
+  if (fill_now) on_fill_done(fill_done_now);
+  if (bdone_now) on_bdone(bdone_done_now);
+  if (vic_now) on_vic_done(vic_trk_now);
+  if (rsp_done_now) on_lbuf_rsp_done(rsp_trk_now);
+  for (int bank = 0; bank < NUM_BANKS; bank++) begin
+    if (!bank_now[bank]) continue;
+    on_da_done(bank_done_now[bank]);
+    if (bank_done_now[bank].op == DA_RD_VICTIM && vic_beats_done[bank_done_now[bank].trk] == 2) begin
+      done_job_t job;
+      job.trk = bank_done_now[bank].trk;
+      job.due = cycle + 1 + rand_below(3);
+      vic_jobs.push_back(job);
+    end
+  end
+
+  // CAM state seen one cycle after T0
+  if (pipe[1].valid && pipe[1].op == TP_OP_REQ) pipe[1] = snapshot(pipe[1]);
+
+  check_deadlines();
+endfunction
+
+function automatic logic test_finished();
+  logic quiet;
+  quiet = stim.size() == 0 && generator_done() && read_jobs.size() == 0 &&
+      write_jobs.size() == 0 && vic_jobs.size() == 0 && rsp_jobs.size() == 0 &&
+      class_queue[0].size() == 0 && class_queue[1].size() == 0 && trk_ing_free_o == '1;
+  for (int bank = 0; bank < NUM_BANKS; bank++) quiet &= bank_jobs[bank].size() == 0;
+  for (int s = 0; s < 5; s++) quiet &= !pipe[s].valid;
+  for (int t = 0; t < NUM_TRK; t++) quiet &= state[t] == ST_FREE;
+  idle_cycles = quiet ? idle_cycles + 1 : 0;
+  if (!quiet && cycle - last_progress > STALL_BOUND) begin
+    fail($sformatf("no progress for %0d cycles", STALL_BOUND));
+    dump_state();
+    return 1'b1;
+  end
+  return idle_cycles >= 8;
+endfunction
+
+function automatic void final_checks();
+  foreach (err_expect[index]) begin
+    if (!err_expect[index].seen)
+      fail(
+          $sformatf(
+          "error event %s info %h never seen", err_expect[index].code.name(), err_expect[index].info
+          ));
+  end
+  check_cover();
+endfunction
+
+function automatic void print_summary();
+  $display("cycles %0d, allocations %0d, most memory reads outstanding %0d", cycle, alloc_seq,
+           reads_outstanding_max);
+  foreach (cover_outcome[kind]) $display("outcome %-16s %0d", kind.name(), cover_outcome[kind]);
+  $display("stale links %0d, set-wait races %0d, CAM entries one cycle old %0d and %0d",
+           cover_stale_link, cover_set_wait_race, cover_cam_forward, cover_victim_forward);
+  $display("write-back buffer reads %0d, error events %0d", cover_vic_hit_served, cover_err_events);
+endfunction

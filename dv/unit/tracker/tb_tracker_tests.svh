@@ -1,0 +1,296 @@
+// TESTS
+
+int unsigned random_left;  // requests still to make by the random generator
+int unsigned random_sets;
+int unsigned random_tags;
+
+typedef struct {
+  lgn_tp_out_e kind;
+  int unsigned least;
+} cover_need_t;
+cover_need_t cover_needs[$];
+int unsigned need_forward;
+int unsigned need_stale;
+int unsigned need_reads_max;
+int unsigned need_vic_served;
+int unsigned need_rresp;
+int unsigned need_bresp;
+int unsigned need_close_pairs;
+
+function automatic void need(input lgn_tp_out_e kind, input int unsigned least);
+  cover_need_t item;
+  item.kind  = kind;
+  item.least = least;
+  cover_needs.push_back(item);
+endfunction
+
+// Fill the ways that a partition may use with dirty lines, so misses evict
+function automatic void preload_set(input int unsigned set, input int unsigned first_tag,
+                                    input logic [NUM_WAYS-1:0] ways);
+  for (int w = 0; w < NUM_WAYS; w++) begin
+    if (ways[w]) tag_preload(set, w, make_line(first_tag + w, set), 1'b1);
+  end
+endfunction
+
+function automatic void configure_test(input string name);
+  random_left = 0;
+  need_forward = 0;
+  need_stale = 0;
+  need_reads_max = 0;
+  need_vic_served = 0;
+  need_rresp = 0;
+  need_bresp = 0;
+  need_close_pairs = 0;
+  cover_victim_forward = 0;
+  budget = 60000;
+
+  // Only the CAM test leaves the outcome one cycle after T0 to the CAM
+  forward_from = (name == "tracker_cam_forward") ? 2 : 1;
+
+  case (name)
+    // Bursts of requests to one line, each joining the chain of the one before
+    "tracker_chains": begin
+      read_lat_min = 40;
+      read_lat_max = 90;
+      for (int set = 0; set < 4; set++) preload_set(set, 100, eligible[0]);
+      for (int burst = 0; burst < 12; burst++) begin
+        int unsigned set;
+        logic [LINE_ADDR_W-1:0] line;
+        set  = burst % 4;
+        // Every third burst targets a resident line
+        line = (burst % 3 == 2) ? make_line(100 + rand_below(4), set) : make_line(10 + burst, set);
+        for (int k = 0; k < 6 + rand_below(5); k++) begin
+          lgn_kind_e kind;
+          kind = chance(60) ? KIND_READ : (chance(80) ? KIND_WRITE : KIND_STASH);
+          add_random(kind, 0, line, burst * 300);
+        end
+      end
+      need(TP_OUT_PARKED, 40);
+      need(TP_OUT_MISS, 6);
+      need(TP_OUT_READ_HIT, 10);
+      need(TP_OUT_WRITE_HIT, 5);
+    end
+
+    // One eligible way (partition 14) or two (partition 13), so lookups wait for the set
+    "tracker_set_wait": begin
+      read_lat_min  = 20;
+      read_lat_max  = 80;
+      rresp_err_pct = 10;
+      for (int round = 0; round < 6; round++) begin
+        for (int k = 0; k < 8; k++) begin
+          lgn_kind_e   kind;
+          int unsigned part;
+          part = (k % 2 == 0) ? 14 : 13;
+          kind = chance(50) ? KIND_READ : KIND_WRITE;
+          add_random(kind, part, make_line(20 + round * 8 + k, 5 + k % 2), round * 400 + k);
+        end
+      end
+      need(TP_OUT_SET_WAIT, 12);
+      need(TP_OUT_MISS, 30);
+    end
+
+    // Lookups of one line a set number of cycles apart, so the CAM must see an entry
+    // made at T4 one cycle after the younger lookup's T0
+    "tracker_cam_forward": begin
+      issue_pct = 100;
+      alloc_pct = 100;
+      eligible[12] = 16'h00f0;
+      read_lat_min = 30;
+      read_lat_max = 60;
+      preload_set(8, 200, 16'h0001);
+      preload_set(9, 300, eligible[0]);
+      for (int round = 0; round < 48; round++) begin
+        longint base;
+        int unsigned gap;
+        logic [LINE_ADDR_W-1:0] line;
+        base = 200 + round * 200;
+        gap  = 1 + (round / 2) % 6;
+        if (round % 2 == 0) begin
+          // Same line, reads and writes
+          line = make_line(40 + round, 9 + round % 2);
+          add_request(chance(50) ? KIND_READ : KIND_WRITE, round % 8, 0, line, 0, 63, base);
+          add_request(KIND_READ, (round + 1) % 8, 0, line, 0, 31, base + gap);
+          add_request(KIND_READ, (round + 2) % 8, 0, line, 32, 31, base + gap + 1);
+        end else begin
+          // A miss that evicts a dirty line, then a read or write of that line
+          logic [LINE_ADDR_W-1:0] victim;
+          victim = tag_get(8, 0).line;
+          add_request(KIND_WRITE, round % 8, 14, make_line(60 + round, 8), 0, 63, base);
+          add_request((round % 4 == 1) ? KIND_READ : KIND_WRITE, (round + 3) % 8, 12, victim, 0, 63,
+                      base + gap);
+          // The next round sees the line that this one installs as its victim
+          tag_preload(8, 0, make_line(60 + round, 8), 1'b1);
+        end
+      end
+      // The preload above only decides the stimulus, the run starts from the first line
+      preload_set(8, 200, 16'h0001);
+      need_forward = 8;
+      need(TP_OUT_PARKED, 20);
+      need(TP_OUT_VIC_HIT, 4);
+      need(TP_OUT_VIC_WAIT, 4);
+    end
+
+    // Dirty victims held in the buffer by slow write responses
+    "tracker_writeback": begin
+      write_lat_min = 100;
+      write_lat_max = 200;
+      read_lat_min  = 20;
+      read_lat_max  = 40;
+      for (int set = 12; set < 16; set++) preload_set(set, 500, eligible[0]);
+      for (int round = 0; round < 16; round++) begin
+        int unsigned set;
+        set = 12 + round % 4;
+        add_random(KIND_READ, 0, make_line(700 + round, set), round * 250);
+        for (int k = 0; k < 3; k++)
+        add_random(chance(50) ? KIND_READ : KIND_WRITE, 0, make_line(500 + rand_below(4), set),
+                   round * 250 + 8 + k * 3);
+      end
+      need(TP_OUT_VIC_HIT, 3);
+      need(TP_OUT_VIC_WAIT, 3);
+      need_vic_served = 3;
+    end
+
+    // Many misses in flight, writes and reads without allocation, slow memory
+    "tracker_memory": begin
+      read_lat_min  = 150;
+      read_lat_max  = 300;
+      write_lat_min = 50;
+      write_lat_max = 200;
+      rd_ready_pct  = 70;
+      wr_ready_pct  = 60;
+      for (int set = 0; set < 64; set++) preload_set(set, 900, eligible[0]);
+      for (int k = 0; k < 240; k++) begin
+        int unsigned part;
+        lgn_kind_e   kind;
+        part = (k % 5 == 4) ? 15 : 0;
+        kind = (k % 3 == 2) ? KIND_WRITE : KIND_READ;
+        add_random(kind, part, make_line(1000 + k, k % 64), k / 2);
+      end
+      need(TP_OUT_NO_ALLOC, 20);
+      need(TP_OUT_MISS, 100);
+      need_reads_max = MAX_MEM_READS;
+    end
+
+    // Failed fills and writes, two of a kind close together
+    "tracker_errors": begin
+      read_lat_min = 30;
+      read_lat_max = 32;
+      write_lat_min = 30;
+      write_lat_max = 32;
+      done_pct = 100;
+      rresp_err_pct = 40;
+      bresp_err_pct = 40;
+      for (int set = 20; set < 28; set++) preload_set(set, 1500, eligible[0]);
+      for (int k = 0; k < 120; k++) begin
+        int unsigned part;
+        part = (k % 4 == 3) ? 15 : 0;
+        add_random(chance(50) ? KIND_READ : KIND_WRITE, part, make_line(1600 + k % 40, 20 + k % 8),
+                   (k / 8) * 120);
+      end
+      need_rresp = 6;
+      need_bresp = 6;
+      need_close_pairs = 2;
+    end
+
+    default: begin
+      if (name.substr(0, 14) != "tracker_random_") begin
+        fail($sformatf("unknown test %s", name));
+        return;
+      end
+      issue_pct = 75;
+      alloc_pct = 60;
+      rd_ready_pct = 60;
+      wr_ready_pct = 60;
+      da_ready_pct = 60;
+      lbuf_ready_pct = 60;
+      rsp_ready_pct = 60;
+      done_pct = 70;
+      read_lat_min = 5;
+      read_lat_max = 120;
+      write_lat_min = 5;
+      write_lat_max = 160;
+      rresp_err_pct = 4;
+      bresp_err_pct = 4;
+      replay_pct = 3;
+      random_sets = 6;
+      random_tags = 10;
+      random_left = 1500;
+      for (int set = 0; set < random_sets; set++) preload_set(set, 0, 16'h00ff);
+      budget = 150000;
+      need(TP_OUT_PARKED, 20);
+      need(TP_OUT_SET_WAIT, 5);
+      need(TP_OUT_VIC_HIT, 2);
+      need(TP_OUT_VIC_WAIT, 2);
+      need(TP_OUT_NO_ALLOC, 10);
+      need(TP_OUT_REPLAY, 10);
+    end
+  endcase
+endfunction
+
+function automatic void refill();
+  lgn_kind_e   kind;
+  int unsigned part;
+  int unsigned roll;
+  while (random_left > 0 && stim.size() < 4) begin
+    roll = rand_below(100);
+    kind = (roll < 55) ? KIND_READ : ((roll < 90) ? KIND_WRITE : KIND_STASH);
+    roll = rand_below(100);
+    part = (roll < 60) ? rand_below(13) : ((roll < 72) ? 13 : ((roll < 90) ? 14 : 15));
+    add_random(kind, part, make_line(rand_below(random_tags), rand_below(random_sets)), cycle);
+    random_left--;
+  end
+endfunction
+
+function automatic logic generator_done();
+  return random_left == 0;
+endfunction
+
+function automatic void check_cover();
+  int unsigned rresp;
+  int unsigned bresp;
+  int unsigned close_pairs;
+  foreach (cover_needs[index]) begin
+    if (cover_outcome[cover_needs[index].kind] < cover_needs[index].least)
+      fail($sformatf(
+           "case not reached: %0d outcomes %s, at least %0d needed",
+           cover_outcome[cover_needs[index].kind],
+           cover_needs[index].kind.name(),
+           cover_needs[index].least
+           ));
+  end
+  if (cover_cam_forward + cover_victim_forward < need_forward)
+    fail($sformatf(
+         "case not reached: %0d CAM answers with an entry one cycle old, %0d needed",
+         cover_cam_forward + cover_victim_forward,
+         need_forward
+         ));
+  if (reads_outstanding_max < need_reads_max)
+    fail($sformatf(
+         "case not reached: %0d memory reads outstanding at most, %0d needed",
+         reads_outstanding_max,
+         need_reads_max
+         ));
+  if (cover_vic_hit_served < need_vic_served)
+    fail($sformatf(
+         "case not reached: %0d reads served from the write-back buffer", cover_vic_hit_served));
+  rresp = 0;
+  bresp = 0;
+  close_pairs = 0;
+  foreach (err_expect[index]) begin
+    if (err_expect[index].code == ERR_AXI_RRESP) rresp++;
+    else bresp++;
+    if (index > 0 && err_expect[index].code == err_expect[index-1].code &&
+        err_expect[index].at - err_expect[index-1].at <= 2)
+      close_pairs++;
+  end
+  $display("failed fills %0d, failed writes %0d, same-kind pairs within two cycles %0d", rresp,
+           bresp, close_pairs);
+  $display("failed fill and failed write in one cycle %0d", cover_same_cycle_errors);
+  if (rresp < need_rresp || bresp < need_bresp || close_pairs < need_close_pairs)
+    fail($sformatf(
+         "case not reached: %0d failed fills, %0d failed writes, %0d close pairs",
+         rresp,
+         bresp,
+         close_pairs
+         ));
+endfunction
