@@ -187,8 +187,8 @@ and architecture documents and checks each handshake of the tracker against it:
 - the CAM answer at T2 against the entries that exist one cycle after T0, and the
   busy ways and their trackers at T4;
 - wakes only with a cause, a chain member after the one it waits on has reached its
-  install or hit, set waiters oldest first, and every waiter woken within 400 cycles
-  of its cause;
+  install or hit, set waiters oldest first, and each waiter woken within 400 cycles of
+  its cause (of the set waiters, the oldest);
 - a tracker is shown free only once its response, write response, data array beats
   and victim readers are done, and within six cycles of that;
 - ``ERR_AXI_RRESP`` and ``ERR_AXI_BRESP`` once for every failed fill and write, with
@@ -217,7 +217,9 @@ or when the case that it was written for is not reached.
      - 240 misses and requests without allocation over 64 sets, reads answered after
        150 to 300 cycles.
    * - ``tracker_errors``
-     - 40% SLVERR on fills and writes, with completions in consecutive cycles.
+     - A burst of 48 reads and writes without allocation that all fail, so a failed
+       fill and a failed write complete in most cycles, then 40% SLVERR on fills and
+       writes of allocating requests.
    * - ``tracker_random_1`` to ``3``
      - 1,500 requests over six sets and every partition kind, 3% replays, 4% errors,
        60% ready on every channel.
@@ -225,6 +227,23 @@ or when the case that it was written for is not reached.
 Only ``tracker_cam_forward`` leaves the outcome at T0 + 1 to the CAM. The other tests
 forward it in the tag pipeline model as well and do not check that case, so that a
 fault there shows in one test.
+
+The documents leave some of the tracker's side of the protocol open, and the model
+accepts either choice where the ports stay correct:
+
+- a lookup told REPLAY takes a line entry and goes again after the tail that its CAM
+  answer named, or at once when there is none;
+- a way stops being busy when its install is queued or when it is written, and both
+  points wake the set;
+- the ERROR of a failed fill may leave before the fill-fail op reaches T4;
+- a read served from the write-back buffer whose victim's write response arrives in
+  the same cycle may be served or sent again;
+- the class counts may include the allocation of the cycle and lag a free by up to
+  three cycles.
+
+The bench does not drive maintenance trackers or maintenance outcomes, and it does
+not check ``trk_mt_wr_pending_o`` and ``trk_mt_alloc_busy_o``. Data, strobes and
+poison are not modelled, because they pass through the line buffer and data array.
 
 Corner cases of the requirements:
 

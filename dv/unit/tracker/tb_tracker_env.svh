@@ -764,7 +764,7 @@ function automatic void observe();
     job.trk  = trk_axi_rd_o.trk;
     job.line = trk_axi_rd_o.line;
     job.due  = cycle + read_lat_min + rand_below(read_lat_max - read_lat_min + 1);
-    job.err  = chance(rresp_err_pct);
+    job.err  = chance(rresp_err_pct) || (trk_axi_rd_o.line >> SET_BITS) >= FAIL_TAG;
     read_jobs.push_back(job);
   end
   if (trk_axi_wr_valid_o && axi_trk_wr_ready_i) begin
@@ -773,7 +773,7 @@ function automatic void observe();
     job.trk  = trk_axi_wr_o.trk;
     job.line = trk_axi_wr_o.line;
     job.due  = cycle + write_lat_min + rand_below(write_lat_max - write_lat_min + 1);
-    job.err  = chance(bresp_err_pct);
+    job.err  = chance(bresp_err_pct) || (trk_axi_wr_o.line >> SET_BITS) >= FAIL_TAG;
     write_jobs.push_back(job);
   end
   if (trk_lbuf_rsp_valid_o && lbuf_trk_rsp_ready_i) begin

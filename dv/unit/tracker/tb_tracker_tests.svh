@@ -16,6 +16,7 @@ int unsigned need_vic_served;
 int unsigned need_rresp;
 int unsigned need_bresp;
 int unsigned need_close_pairs;
+int unsigned need_same_cycle;
 
 function automatic void need(input lgn_tp_out_e kind, input int unsigned least);
   cover_need_t item;
@@ -41,6 +42,7 @@ function automatic void configure_test(input string name);
   need_rresp = 0;
   need_bresp = 0;
   need_close_pairs = 0;
+  need_same_cycle = 0;
   cover_victim_forward = 0;
   budget = 60000;
 
@@ -181,6 +183,14 @@ function automatic void configure_test(input string name);
       rresp_err_pct = 40;
       bresp_err_pct = 40;
       for (int set = 20; set < 28; set++) preload_set(set, 1500, eligible[0]);
+
+      // A burst without allocation in which every access fails, so a failed fill and a
+      // failed write complete in most cycles and the events must queue
+      for (int k = 0; k < 48; k++) begin
+        lgn_kind_e kind;
+        kind = (k % 2 == 0) ? KIND_READ : KIND_WRITE;
+        add_request(kind, k % 8, 15, make_line(FAIL_TAG + k, 30 + k % 4), 0, 63, 0);
+      end
       for (int k = 0; k < 120; k++) begin
         int unsigned part;
         part = (k % 4 == 3) ? 15 : 0;
@@ -189,7 +199,8 @@ function automatic void configure_test(input string name);
       end
       need_rresp = 6;
       need_bresp = 6;
-      need_close_pairs = 2;
+      need_close_pairs = 10;
+      need_same_cycle = 10;
     end
 
     default: begin
@@ -286,7 +297,8 @@ function automatic void check_cover();
   $display("failed fills %0d, failed writes %0d, same-kind pairs within two cycles %0d", rresp,
            bresp, close_pairs);
   $display("failed fill and failed write in one cycle %0d", cover_same_cycle_errors);
-  if (rresp < need_rresp || bresp < need_bresp || close_pairs < need_close_pairs)
+  if (rresp < need_rresp || bresp < need_bresp || close_pairs < need_close_pairs ||
+      cover_same_cycle_errors < need_same_cycle)
     fail($sformatf(
          "case not reached: %0d failed fills, %0d failed writes, %0d close pairs",
          rresp,
