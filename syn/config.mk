@@ -15,6 +15,7 @@ export DESIGN_NAME = lgn_llc
 export DESIGN_NICKNAME = lgn_llc_top
 export SDC_FILE = $(LGN_ROOT)/syn/lgn_llc.sdc
 export SYNTH_BLACKBOXES = lgn_slice
+export SYNTH_CANONICALIZE_TCL = $(LGN_ROOT)/syn/top_blackbox.tcl
 # The slice black box has no size, so every module of the top level is kept.
 export SYNTH_MINIMUM_KEEP_SIZE :=
 LGN_SOURCES := $(shell grep -hv '^-f' $(LGN_ROOT)/rtl/lgn_slice.f $(LGN_ROOT)/rtl/lgn_llc.f)

@@ -1,5 +1,4 @@
-# Top-level constraints of lgn_llc, in picoseconds as the ASAP7 libraries are.
-set clk_period 2222.0
+set clk_period 2222.0 ;# ps, the unit of the ASAP7 libraries
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup [expr 0.05 * $clk_period] [get_clocks clk]
@@ -38,7 +37,7 @@ lgn_budget [get_ports {apb_llc_*}] [get_ports {llc_apb_*}] 0.40 0.05
 lgn_budget {} [get_ports {llc_irq_*}] 0.20 0.05
 
 # RESET
-# The reset input only clears the synchronizer, and the synchronized reset is not yet
-# buffered before placement, so only data pins are timed: both are false paths until CTS.
-set_false_path -from [get_ports rst_ni]
-set_false_path -through [get_nets rst_sync_n]
+# The reset input is asynchronous and only reaches the synchronizer, so it has no input
+# delay. Recovery and removal at the asynchronous reset pins are left out until CTS builds
+# the reset tree along with the clock, so only the reset's paths to data pins are timed.
+set_false_path -to [get_pins -hierarchical {*/RESETN */SETN}]

@@ -1,5 +1,4 @@
-# Constraints of one lgn_slice synthesized alone, in picoseconds as the ASAP7 libraries are.
-set clk_period 2222.0
+set clk_period 2222.0 ;# ps, the unit of the ASAP7 libraries
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup [expr 0.05 * $clk_period] [get_clocks clk]
@@ -34,6 +33,8 @@ lgn_budget [get_ports {mem_slice_*}] [get_ports {slice_mem_*}] 0.25 0.05
 lgn_budget [get_ports {regs_slice_*}] [get_ports {slice_regs_*}] 0.30 0.05
 
 # RESET
-# The slice reset comes from the top-level synchronizer and is not yet buffered before
-# placement, so only data pins are timed until CTS.
-set_false_path -from [get_ports rst_ni]
+# The slice reset is the synchronized reset from the top level, which is as far away as the
+# distributor. Recovery and removal at the asynchronous reset pins are left out until CTS
+# builds the reset tree along with the clock, so only the reset's paths to data pins are timed.
+lgn_budget [get_ports rst_ni] {} 0.30 0.05
+set_false_path -to [get_pins -hierarchical {*/RESETN */SETN}]

@@ -1,8 +1,4 @@
 #!/usr/bin/env python3
-"""Print the synthesis and timing figures of make synth, and fail on a missing or bad report.
-
-usage: syn/report.py SYN_BUILD_DIR
-"""
 import fnmatch
 import pathlib
 import re
@@ -10,323 +6,209 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 NUM_SLICES = 8
+SLICE_PREFIX = r"^g_slice\[\d+\]\.u_slice/"
 
-# Units, their RTL files and the instance that holds each (module name before the "$")
-UNITS = [
-    ("distributor", ["lgn_dist.sv", "lgn_dist_rsp.sv"], "top", "lgn_dist"),
-    ("registers", ["lgn_regs.sv", "lgn_regs_err.sv"], "top", "lgn_regs"),
-    ("ingress", ["lgn_ingress.sv", "lgn_ingress_credit.sv"], "slice", "lgn_ingress"),
-    ("tag pipeline", ["lgn_tag_pipe.sv", "lgn_tag_issue.sv", "lgn_tag_check.sv"], "slice",
-     "lgn_tag_pipe"),
-    ("replacement", ["lgn_repl.sv", "lgn_repl_part.sv", "lgn_repl_victim.sv"], "slice",
-     "lgn_repl"),
-    ("trackers with CAM", ["lgn_tracker.sv", "lgn_tracker_age.sv", "lgn_tracker_cam.sv",
-                           "lgn_tracker_entry.sv", "lgn_tracker_slot.sv"], "slice",
-     "lgn_tracker"),
-    ("tracker CAM", ["lgn_tracker_cam.sv"], "slice", "lgn_tracker_cam"),
-    ("data array", ["lgn_data_array.sv", "lgn_data_bank.sv"], "slice", "lgn_data_array"),
-    ("line buffer", ["lgn_line_buffer.sv"], "slice", "lgn_line_buffer"),
-    ("AXI master", ["lgn_axi_master.sv"], "slice", "lgn_axi_master"),
-    ("slice response", ["lgn_slice_resp.sv"], "slice", "lgn_slice_resp"),
-    ("maintenance", ["lgn_maint.sv"], "slice", "lgn_maint"),
-]
+# Top module of each unit and the RTL files of its subtree
+UNITS = {
+    "lgn_dist": ["lgn_dist*"],
+    "lgn_regs": ["lgn_regs*"],
+    "lgn_ingress": ["lgn_ingress*"],
+    "lgn_tag_pipe": ["lgn_tag_*", "lgn_repl*"],
+    "lgn_repl": ["lgn_repl*"],
+    "lgn_tracker": ["lgn_tracker*"],
+    "lgn_data_array": ["lgn_data_*"],
+    "lgn_line_buffer": ["lgn_line_buffer"],
+    "lgn_axi_master": ["lgn_axi_master"],
+    "lgn_slice_resp": ["lgn_slice_resp"],
+    "lgn_maint": ["lgn_maint"],
+}
 
 
-class ReportError(Exception):
-    pass
+def fail(message):
+    sys.exit(f"FAIL {message}")
+
+
+def section(lines, title, path):
+    """Lines from a '=== title ===' or '== title' line up to the next header."""
+    for index, line in enumerate(lines):
+        if line.strip("= ") == title:
+            end = next((i for i in range(index + 1, len(lines)) if lines[i].startswith("==")),
+                       len(lines))
+            return lines[index + 1:end]
+    fail(f"{path}: no section '{title}'")
 
 
 def read(path):
     if not path.is_file():
-        raise ReportError(f"missing report {path}")
+        fail(f"missing report {path}")
     return path.read_text().splitlines()
 
 
-# SYNTHESIS STATISTICS
-def parse_stat(path):
-    """Return {module: (cells, area, depth)} including submodules, in tree order, and
-    {cell type: (count, area)} of the whole design, from a Yosys stat report. The
-    hierarchy table gives the tree and the module sections give the local figures."""
-    lines = read(path)
-    number = r"[\d.]+(?:E[+-]\d+)?"
-    local_area = {}
-    local_cells = {}
-    module = None
+# SYNTHESIS
+def stat(path):
+    """Per-module cells and area with submodules, and the design's cell counts by type."""
+    lines = section(read(path), "design hierarchy", path)
+    modules, types, table = {}, {}, 0
     for line in lines:
-        match = re.match(r"^=== (.+) ===$", line)
-        if match:
-            module = match.group(1)
+        if not line.strip() or line.strip().startswith(("+", "|", "Chip area", "of which")) or \
+                line.strip() == "Area for cell type \\lgn_slice is unknown!":
+            table += not line.strip() and bool(modules)
             continue
-        match = re.match(rf"^\s+(\d+)\s+{number} cells$", line)
-        if match and module and module != "design hierarchy":
-            local_cells[module] = int(match.group(1))
-        match = re.match(r"^\s+Chip area for module '\\(.+)': ([\d.]+)$", line)
-        if match:
-            local_area[match.group(1)] = float(match.group(2))
-    try:
-        start = lines.index("=== design hierarchy ===")
-    except ValueError:
-        raise ReportError(f"{path}: no design hierarchy section")
-    index = start + 1
-    while index < len(lines) and not re.match(rf"^\s+\d+\s+{number} \S", lines[index]):
-        index += 1
-    tree = []
-    while index < len(lines) and lines[index].strip():
-        match = re.match(rf"^\s+(\d+)\s+{number} ( *)(\S+)$", lines[index])
+        match = re.match(r"^\s+(\d+|-)\s+([\d.E+-]+|-) ( *)(\S.*)$", line)
         if not match:
-            raise ReportError(f"{path}: cannot parse module line '{lines[index]}'")
-        module = match.group(3)
-        if module not in local_area or module not in local_cells:
-            raise ReportError(f"{path}: no local cell count or area for module {module}")
-        # the root and its children share the first column
-        depth = 0 if not tree else len(match.group(2)) // 2 + 1
-        tree.append((module, local_cells[module], depth))
-        index += 1
-    if not tree:
-        raise ReportError(f"{path}: empty module table")
-    modules = {}
-    for position, (module, cells, depth) in enumerate(tree):
-        area = local_area[module]
-        for below, below_cells, below_depth in tree[position + 1:]:
+            fail(f"{path}: cannot parse '{line}'")
+        if table == 0:
+            depth = len(match[3]) // 2 + bool(modules)
+            modules[match[4]] = (int(match[1]), float(match[2]), depth)
+        elif match[1] != "-":
+            types[match[4]] = int(match[1])
+    if not modules or "cells" not in types:
+        fail(f"{path}: no module or cell table")
+
+    # Yosys gives the root with its submodules but every other module alone.
+    rows = list(modules.items())
+    if rows[0][1][0] < sum(cells for _, (cells, _, _) in rows[1:]):
+        fail(f"{path}: the root has fewer cells than its submodules")
+    for index, (module, (cells, area, depth)) in enumerate(rows[1:], 1):
+        for _, (below_cells, below_area, below_depth) in rows[index + 1:]:
             if below_depth <= depth:
                 break
-            area += local_area[below]
-            cells += below_cells
+            cells, area = cells + below_cells, area + below_area
         modules[module] = (cells, area, depth)
-    types = {}
-    in_cells = False
-    for line in lines[index:]:
-        if re.match(rf"^\s+\d+\s+{number} cells$", line):
-            in_cells = True
-            continue
-        if in_cells:
-            match = re.match(rf"^\s+(\d+)\s+({number}|-)\s+(\S+)$", line)
-            if not match:
-                break
-            area = 0.0 if match.group(2) == "-" else float(match.group(2))
-            types[match.group(3)] = (int(match.group(1)), area)
-    if not types:
-        raise ReportError(f"{path}: no cell type table")
     return modules, types
 
 
-def short_name(module):
-    base, _, path = module.partition("$")
-    return (path or base), base
+def base(module):
+    """Source module of a kept instance, e.g. lgn_repl for lgn_repl$lgn_slice.u_tag_pipe.u_repl."""
+    return module.split("$")[0]
 
 
-def group_modules(modules, max_depth=2):
-    """Rows down to max_depth, with sibling instances of one module merged."""
+def module_rows(modules, max_depth):
+    """Rows down to max_depth, with sibling instances of one module summed into one row."""
     rows = []
-    parents = []
     for module, (cells, area, depth) in modules.items():
-        parents = parents[:depth] + [module]
         if depth > max_depth:
             continue
-        path, base = short_name(module)
-        parent = parents[depth - 1] if depth > 0 else None
-        if rows and rows[-1][0] == (parent, base) and depth > 0:
-            key, _, _, count, total_cells, total_area = rows[-1]
-            rows[-1] = (key, path, depth, count + 1, total_cells + cells, total_area + area)
+        if rows and depth > 0 and rows[-1][0] == (depth, base(module)):
+            _, _, count, total_cells, total_area = rows[-1]
+            rows[-1] = ((depth, base(module)), module, count + 1, total_cells + cells,
+                        total_area + area)
         else:
-            rows.append(((parent, base), path, depth, 1, cells, area))
-    return [(path, key[1], depth, count, cells, area)
-            for key, path, depth, count, cells, area in rows]
+            rows.append(((depth, base(module)), module, 1, cells, area))
+    for (depth, name), module, count, cells, area in rows:
+        label = f"{count} x {name}" if count > 1 else module.split(".")[-1] + f" ({name})"
+        yield cells, area, "  " * depth + label
 
 
-def count_lines(name):
-    path = ROOT / "rtl" / name
-    if not path.is_file():
-        raise ReportError(f"missing RTL file {path}")
-    count = 0
-    for line in path.read_text().splitlines():
-        text = line.strip()
-        if text and not text.startswith("//"):
-            count += 1
-    return count
+def rtl_lines(patterns):
+    files = [path for pattern in patterns for path in (ROOT / "rtl").glob(f"{pattern}.sv")]
+    if not files:
+        fail(f"no RTL file matches {patterns}")
+    return sum(1 for path in files for line in path.read_text().splitlines()
+               if line.strip() and not line.strip().startswith("//"))
 
 
 # TIMING
-def parse_sta(path):
-    """Return (worst slack, total negative slack, [(slack, start, end)]) of one corner."""
+def timing(path):
     lines = read(path)
-    if not lines or not re.match(r"^== \S+ corner \S+ (max|min)$", lines[0]):
-        raise ReportError(f"{path}: no corner header")
-    worst = None
-    tns = None
-    paths = []
-    section = None
-    for line in lines[1:]:
-        if line.startswith("== "):
-            section = line[3:]
-            continue
-        if section is None:
-            match = re.match(r"^worst slack (max|min) (-?[\d.]+|INF)$", line)
-            if match:
-                worst = float("inf") if match.group(2) == "INF" else float(match.group(2))
-                continue
-            match = re.match(r"^tns (max|min) (-?[\d.]+)$", line)
-            if match:
-                tns = float(match.group(2))
-                continue
-            if line.strip():
-                raise ReportError(f"{path}: cannot parse '{line}'")
-        elif section == "endpoints":
-            if not line.strip() or line.startswith("Startpoint") or set(line) == {"-"}:
+    head = section(lines, lines[0].strip("= ") if lines else "", path)
+    figures = {}
+    for line in head:
+        match = re.match(r"^(slice instances|worst slack (?:max|min)|tns (?:max|min)|"
+                         r"failing endpoints) (-?[\d.]+)$", line)
+        if not match:
+            fail(f"{path}: cannot parse '{line}'")
+        figures[match[1].split(" m")[0]] = float(match[2])
+    paths = {}
+    for name in ("worst", "failing"):
+        paths[name] = []
+        for line in section(lines, name, path):
+            if not line.strip() or line.startswith(("Startpoint", "---", "No paths found")):
                 continue
             match = re.match(r"^(\S+) \(\S+\)\s+(\S+) \(\S+\)\s+(-?[\d.]+)$", line)
             if not match:
-                raise ReportError(f"{path}: cannot parse path line '{line}'")
-            paths.append((float(match.group(3)), match.group(1), match.group(2)))
-    if worst is None or tns is None:
-        raise ReportError(f"{path}: missing worst slack or total negative slack")
-    if section != "end":
-        raise ReportError(f"{path}: report is cut short")
-    if not paths:
-        raise ReportError(f"{path}: no timing paths")
-    return worst, tns, paths
+                fail(f"{path}: cannot parse '{line}'")
+            paths[name].append((float(match[3]), match[1], match[2]))
+    section(lines, "end", path)
+    if len(figures) != 4 or not paths["worst"]:
+        fail(f"{path}: missing figures or paths")
+    if figures["failing endpoints"] != len(paths["failing"]):
+        fail(f"{path}: {len(paths['failing'])} failing paths listed, "
+             f"{figures['failing endpoints']:.0f} counted")
+    return figures, paths
 
 
-def collapse(paths):
-    """Merge the copies of one path in the eight slices, keeping the worst slack."""
-    merged = {}
-    for slack, start, end in paths:
-        key = (re.sub(r"g_slice\[\d\]", "g_slice[*]", start),
-               re.sub(r"g_slice\[\d\]", "g_slice[*]", end))
-        if key not in merged:
-            merged[key] = [slack, 0]
-        merged[key][0] = min(merged[key][0], slack)
-        merged[key][1] += 1
-    rows = [(slack, start, end, copies) for (start, end), (slack, copies) in merged.items()]
-    return sorted(rows)
-
-
-def read_known():
-    """Known timing issues, one 'setup|hold ENDPOINT_GLOB reason' a line."""
+def known_issues():
+    """One 'setup|hold ENDPOINT_GLOB WORST_SLACK_PS reason' a line."""
     path = ROOT / "syn" / "known_issues.txt"
-    known = []
+    issues = []
     for line in read(path):
-        text = line.strip()
-        if not text or text.startswith("#"):
+        fields = line.split(None, 3)
+        if not line.strip() or line.startswith("#"):
             continue
-        fields = text.split(None, 2)
-        if len(fields) < 3 or fields[0] not in ("setup", "hold"):
-            raise ReportError(f"{path}: cannot parse '{line}'")
-        known.append((fields[0], fields[1], fields[2]))
-    return known
-
-
-def check_negative(check, worst, tns, paths, known):
-    """Return the problems of one check: violating endpoints not listed as known."""
-    problems = []
-    listed = [glob for kind, glob, _ in known if kind == check]
-    violating = [row for row in paths if row[0] < 0]
-    for slack, start, end in violating:
-        if not any(fnmatch.fnmatchcase(end, glob) for glob in listed):
-            problems.append(f"{check} slack {slack:.1f} ps from {start} to {end} is not a known issue")
-    if (worst < 0 or tns < 0) and len(violating) == len(paths):
-        if not any(glob == "*" for glob in listed):
-            problems.append(f"{check}: every reported endpoint fails, so the list is incomplete")
-    return problems
+        if len(fields) < 4 or fields[0] not in ("setup", "hold") or \
+                not re.match(r"^-?[\d.]+$", fields[2]):
+            fail(f"{path}: cannot parse '{line}'")
+        issues.append((fields[0], fields[1], float(fields[2])))
+    return issues
 
 
 def main():
-    if len(sys.argv) != 2:
-        print(__doc__.strip(), file=sys.stderr)
-        return 2
     build = pathlib.Path(sys.argv[1])
     reports = build / "reports" / "asap7"
-    problems = []
-    try:
-        slice_modules, slice_types = parse_stat(reports / "lgn_slice" / "base" / "synth_stat.txt")
-        top_modules, top_types = parse_stat(reports / "lgn_llc_top" / "base" / "synth_stat.txt")
-        timing = [
-            ("setup of one slice, slow corner (WC)", "setup", parse_sta(build / "sta" / "slice_setup_wc.rpt")),
-            ("hold of one slice, fast corner (BC)", "hold", parse_sta(build / "sta" / "slice_hold_bc.rpt")),
-            ("setup of the top level with eight slice models, slow corner (WC)", "setup",
-             parse_sta(build / "sta" / "top_setup_wc.rpt")),
-            ("hold of the top level with eight slice models, fast corner (BC)", "hold",
-             parse_sta(build / "sta" / "top_hold_bc.rpt")),
-        ]
-        known = read_known()
+    slice_modules, slice_types = stat(reports / "lgn_slice" / "base" / "synth_stat.txt")
+    top_modules, top_types = stat(reports / "lgn_llc_top" / "base" / "synth_stat.txt")
+    issues = known_issues()
 
-        # MODULES
-        for title, modules in (("one slice", slice_modules),
-                               ("top level, slices excluded", top_modules)):
-            print(f"== cells and area per module, {title} (submodules included, "
-                  "instances of one module under one parent summed)")
-            print(f"{'cells':>9} {'area um2':>12}  module")
-            for path, base, depth, count, cells, area in group_modules(modules):
-                label = f"{count} x {base}" if count > 1 else f"{path} ({base})"
-                print(f"{cells:9d} {area:12.1f}  {'  ' * depth}{label}")
+    # MODULES
+    for title, modules in (("lgn_slice", slice_modules), ("lgn_llc without slices", top_modules)):
+        print(f"== cells and area per module, {title} (submodules included)")
+        print(f"{'cells':>9} {'area um2':>12}  instance (module)")
+        for cells, area, label in module_rows(modules, 2):
+            print(f"{cells:9d} {area:12.1f}  {label}")
 
-        # MACROS
-        print("== macros")
-        macro_total = 0
-        macro_area = 0.0
-        for cell, (count, area) in sorted(slice_types.items()):
-            if cell.startswith("fake"):
-                print(f"{count:6d} per slice, {count * NUM_SLICES:6d} in all  {cell}")
-                macro_total += count * NUM_SLICES
-                macro_area += area * NUM_SLICES
-        for cell, (count, area) in sorted(top_types.items()):
-            if cell.startswith("fake"):
-                print(f"{count:6d} at the top level  {cell}")
-                macro_total += count
-                macro_area += area
-        print(f"{macro_total:6d} macros, {macro_area:.3g} um2")
+    # MACROS
+    slice_macros = sum(count for cell, count in slice_types.items() if cell.startswith("fake"))
+    top_macros = sum(count for cell, count in top_types.items() if cell.startswith("fake"))
+    print("== macros")
+    print(f"{slice_macros} per slice, {top_macros} at the top, "
+          f"{NUM_SLICES * slice_macros + top_macros} in lgn_llc")
+    top_cells = top_types["cells"] - top_types.get("lgn_slice", 0)
+    print(f"cells: {slice_types['cells']} per slice, {top_cells} at the top, "
+          f"{NUM_SLICES * slice_types['cells'] + top_cells} in lgn_llc")
 
-        # TOTALS
-        slice_top = [m for m in slice_modules if short_name(m)[1] == "lgn_slice"]
-        llc_top = [m for m in top_modules if short_name(m)[1] == "lgn_llc"]
-        if len(slice_top) != 1 or len(llc_top) != 1:
-            raise ReportError("cannot find the lgn_slice and lgn_llc rows")
-        slice_cells, slice_area, _ = slice_modules[slice_top[0]]
-        top_cells, top_area, _ = top_modules[llc_top[0]]
-        print("== totals (cells include macros)")
-        print(f"one slice: {slice_cells} cells, {slice_area:.1f} um2")
-        print(f"top level without slices: {top_cells} cells, {top_area:.1f} um2")
-        print(f"lgn_llc: {top_cells + NUM_SLICES * slice_cells} cells, "
-              f"{top_area + NUM_SLICES * slice_area:.1f} um2")
+    # UNITS
+    print("== units")
+    print(f"{'RTL lines':>9} {'cells':>9}  unit")
+    for unit, files in UNITS.items():
+        cells = [cells for module, (cells, _, _) in {**slice_modules, **top_modules}.items()
+                 if base(module) == unit]
+        if len(cells) != 1:
+            fail(f"unit {unit} found {len(cells)} times in the module tables")
+        print(f"{rtl_lines(files):9d} {cells[0]:9d}  {unit}")
 
-        # UNITS
-        print("== units (cells per instance, RTL lines without blank and comment lines)")
-        for unit, files, side, base in UNITS:
-            modules = top_modules if side == "top" else slice_modules
-            rows = [cells for module, (cells, _, _) in modules.items()
-                    if short_name(module)[1] == base]
-            lines = sum(count_lines(name) for name in files)
-            if len(rows) != 1:
-                cells = "kept in its parent"
-            else:
-                cells = f"{rows[0]} cells"
-            print(f"{unit}: {lines} lines, {cells}")
+    # TIMING
+    failures = []
+    for name, check in (("slice_setup_wc", "setup"), ("slice_hold_bc", "hold"),
+                        ("top_setup_wc", "setup"), ("top_hold_bc", "hold")):
+        figures, paths = timing(build / "sta" / f"{name}.rpt")
+        expected = 0 if name.startswith("slice") else NUM_SLICES
+        if figures["slice instances"] != expected:
+            fail(f"{name}: {figures['slice instances']:.0f} slice instances, not {expected}")
+        print(f"== {name}")
+        print(f"worst slack {figures['worst slack']:.1f} ps, TNS {figures['tns']:.1f} ps, "
+              f"{figures['failing endpoints']:.0f} failing endpoints")
+        for slack, start, end in sorted(paths["worst"])[:10]:
+            print(f"{slack:9.1f}  {start} -> {end}")
+        for slack, start, end in paths["failing"]:
+            endpoint = re.sub(SLICE_PREFIX, "", end)
+            if not any(kind == check and fnmatch.fnmatchcase(endpoint, glob) and slack >= listed
+                       for kind, glob, listed in issues):
+                failures.append(f"{name}: {slack:.1f} ps from {start} to {end}")
 
-        # TIMING
-        for name, check, (worst, tns, paths) in timing:
-            print(f"== {name}")
-            print(f"worst slack {worst:.1f} ps, total negative slack {tns:.1f} ps")
-            rows = collapse(paths)
-            print(f"ten worst of {len(paths)} reported endpoints (copies in the eight slices merged):")
-            for slack, start, end, copies in rows[:10]:
-                print(f"{slack:9.1f}  {start} -> {end}" + (f"  (x{copies})" if copies > 1 else ""))
-            failing = {}
-            for slack, _, end in paths:
-                if slack < 0:
-                    unit = re.sub(r"g_slice\[\d\]", "g_slice[*]", end.split("/")[0])
-                    count, unit_worst = failing.get(unit, (0, 0.0))
-                    failing[unit] = (count + 1, min(unit_worst, slack))
-            for unit, (count, unit_worst) in sorted(failing.items(), key=lambda item: item[1][1]):
-                print(f"failing endpoints in {unit}: {count}, worst {unit_worst:.1f} ps")
-            problems += check_negative(check, worst, tns, paths, known)
-        for kind, glob, reason in known:
-            print(f"known {kind} issue {glob}: {reason}")
-    except ReportError as error:
-        print(f"FAIL {error}")
-        return 1
-    for problem in problems:
-        print(f"FAIL {problem}")
-    return 1 if problems else 0
+    for failure in failures:
+        print(f"FAIL not a known issue, or worse than listed: {failure}")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

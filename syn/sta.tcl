@@ -1,43 +1,51 @@
-# Timing of one synthesized netlist in one corner, run by make synth-sta.
-foreach name {LGN_LIBS LGN_NETLIST LGN_DESIGN LGN_SDC LGN_DELAY LGN_CORNER LGN_REPORT LGN_PATHS} {
+foreach name {LGN_LIBS LGN_NETLISTS LGN_DESIGN LGN_SDC LGN_DELAY LGN_REPORT LGN_PATHS LGN_PATH_COUNT} {
   if { ![info exists ::env($name)] || $::env($name) == "" } {
     puts "Error: $name is not set"
     exit 1
   }
 }
+set delay $::env(LGN_DELAY)
+set report $::env(LGN_REPORT)
 
+# DESIGN
+# The top-level netlist instances the slice netlist by name, so a missing slice is an
+# error here rather than a silent black box.
 foreach lib $::env(LGN_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(LGN_NETLIST)
-link_design $::env(LGN_DESIGN)
-read_sdc $::env(LGN_SDC)
-
-proc append_line { text } {
-  set report [open $::env(LGN_REPORT) a]
-  puts $report $text
-  close $report
+foreach netlist $::env(LGN_NETLISTS) {
+  read_verilog $netlist
 }
+link_design -no_black_boxes $::env(LGN_DESIGN)
+read_sdc -echo $::env(LGN_SDC)
 
 # SUMMARY
-set delay $::env(LGN_DELAY)
-set report [open $::env(LGN_REPORT) w]
-puts $report "== $::env(LGN_DESIGN) corner $::env(LGN_CORNER) $delay"
-close $report
-report_worst_slack -$delay -digits 1 >> $::env(LGN_REPORT)
-report_tns -$delay -digits 1 >> $::env(LGN_REPORT)
-append_line "== endpoints"
-report_checks -path_delay $delay -group_path_count 20000 -endpoint_path_count 1 \
-  -format summary -no_line_splits >> $::env(LGN_REPORT)
-append_line "== end"
+set file [open $report w]
+puts $file "== $::env(LGN_DESIGN) $delay"
+puts $file "slice instances [llength [get_cells -filter ref_name==lgn_slice *]]"
+close $file
+report_worst_slack -$delay -digits 1 >> $report
+report_tns -$delay -digits 1 >> $report
+
+set file [open $report a]
+puts $file "failing endpoints [sta::endpoint_violation_count $delay]"
+puts $file "== worst"
+close $file
+report_checks -path_delay $delay -group_path_count 10 -endpoint_path_count 1 \
+  -format summary -no_line_splits >> $report
+
+set file [open $report a]
+puts $file "== failing"
+close $file
+report_checks -path_delay $delay -slack_max 0 -group_path_count 10000000 \
+  -endpoint_path_count 1 -format summary -no_line_splits >> $report
+
+set file [open $report a]
+puts $file "== end"
+close $file
 
 # WORST PATHS IN FULL
-report_checks -path_delay $delay -group_path_count 10 -fields {fanout} -digits 1 \
-  -no_line_splits > $::env(LGN_PATHS)
-
-# The slice is timed once, and the top level sees it through this model.
-if { [info exists ::env(LGN_MODEL)] && $::env(LGN_MODEL) != "" } {
-  write_timing_model -library_name $::env(LGN_DESIGN)_$::env(LGN_CORNER) \
-    -cell_name $::env(LGN_DESIGN) $::env(LGN_MODEL)
-}
+report_checks -path_delay $delay -group_path_count $::env(LGN_PATH_COUNT) \
+  -endpoint_path_count 1 -fields {fanout input_pin net} -digits 1 -no_line_splits \
+  > $::env(LGN_PATHS)
 exit

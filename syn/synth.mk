@@ -2,7 +2,7 @@
 FLOW_HOME ?= /opt/orfs/flow
 STA ?= sta
 SYN_BUILD := $(abspath $(BUILD))/syn
-SYN_THREADS ?= 4
+SYN_THREADS ?= 3
 SYN_ORFS = env TMPDIR=/tmp NUM_CORES=$(SYN_THREADS) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_BUILD)
 SYN_RESULTS := $(SYN_BUILD)/results/asap7
@@ -11,16 +11,18 @@ SYN_SLICE_NETLIST := $(SYN_RESULTS)/lgn_slice/base/1_2_yosys.v
 SYN_TOP_NETLIST := $(SYN_RESULTS)/lgn_llc_top/base/1_2_yosys.v
 syn_libs = $(shell $(SYN_ORFS) LGN_PART=top print-$(1)_LIB_FILES | sed -n 's/^$(1)_LIB_FILES: //p')
 
-# One STA run: design, netlist, SDC, delay, corner, report name, extra Liberty, model to write
+# One STA run: design, netlists, SDC, delay, corner, report name, paths in full
 define syn_sta
-	LGN_LIBS="$(call syn_libs,$(5)) $(7)" LGN_NETLIST=$(2) LGN_DESIGN=$(1) LGN_SDC=$(abspath $(3)) \
-	LGN_DELAY=$(4) LGN_CORNER=$(5) LGN_REPORT=$(SYN_STA)/$(6).rpt LGN_PATHS=$(SYN_STA)/$(6)_paths.rpt \
-	LGN_MODEL=$(8) /usr/bin/time -v $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_STA)/$(6).log 2>&1
+	mkdir -p $(SYN_STA)
+	LGN_LIBS="$(call syn_libs,$(5))" LGN_NETLISTS="$(2)" LGN_DESIGN=$(1) LGN_SDC=$(abspath $(3)) \
+	LGN_DELAY=$(4) LGN_REPORT=$(SYN_STA)/$(6).rpt LGN_PATHS=$(SYN_STA)/$(6)_paths.rpt \
+	LGN_PATH_COUNT=$(7) /usr/bin/time -v $(STA) -no_init -no_splash -exit syn/sta.tcl \
+	> $(SYN_STA)/$(6).log 2>&1
 endef
 
-# The slice is synthesized and timed once. The top level is timed with the eight slices
-# as instances of a timing model written from the slice netlist in the same corner, and
-# setup is checked in the slow corner, hold in the fast one.
+# The top level is synthesized with the slice as a black box and timed with the slice
+# netlist linked into each of its eight instances. Setup is checked in the slow corner,
+# hold in the fast one.
 .PHONY: synth synth-slice synth-top synth-sta synth-sta-slice synth-sta-top synth-report
 
 synth: synth-slice synth-top
@@ -30,21 +32,22 @@ synth: synth-slice synth-top
 synth-slice:
 	$(SYN_ORFS) LGN_PART=slice synth
 
+# The top level stops at its netlist, because the flow's database step needs a LEF
+# abstract of the slice, which does not exist before the slice layout.
 synth-top:
-	$(SYN_ORFS) LGN_PART=top synth
+	$(SYN_ORFS) LGN_PART=top $(SYN_TOP_NETLIST)
 
 synth-sta:
 	$(MAKE) --no-print-directory synth-sta-slice
 	$(MAKE) --no-print-directory synth-sta-top
 
 synth-sta-slice:
-	mkdir -p $(SYN_STA)
-	$(call syn_sta,lgn_slice,$(SYN_SLICE_NETLIST),syn/lgn_slice.sdc,max,WC,slice_setup_wc,,$(SYN_STA)/lgn_slice_wc.lib)
-	$(call syn_sta,lgn_slice,$(SYN_SLICE_NETLIST),syn/lgn_slice.sdc,min,BC,slice_hold_bc,,$(SYN_STA)/lgn_slice_bc.lib)
+	$(call syn_sta,lgn_slice,$(SYN_SLICE_NETLIST),syn/lgn_slice.sdc,max,WC,slice_setup_wc,30)
+	$(call syn_sta,lgn_slice,$(SYN_SLICE_NETLIST),syn/lgn_slice.sdc,min,BC,slice_hold_bc,30)
 
 synth-sta-top:
-	$(call syn_sta,lgn_llc,$(SYN_TOP_NETLIST),syn/lgn_llc.sdc,max,WC,top_setup_wc,$(SYN_STA)/lgn_slice_wc.lib,)
-	$(call syn_sta,lgn_llc,$(SYN_TOP_NETLIST),syn/lgn_llc.sdc,min,BC,top_hold_bc,$(SYN_STA)/lgn_slice_bc.lib,)
+	$(call syn_sta,lgn_llc,$(SYN_TOP_NETLIST) $(SYN_SLICE_NETLIST),syn/lgn_llc.sdc,max,WC,top_setup_wc,30)
+	$(call syn_sta,lgn_llc,$(SYN_TOP_NETLIST) $(SYN_SLICE_NETLIST),syn/lgn_llc.sdc,min,BC,top_hold_bc,30)
 
 synth-report:
 	python3 syn/report.py $(SYN_BUILD)
