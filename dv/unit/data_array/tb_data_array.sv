@@ -9,6 +9,7 @@ module tb_data_array
   localparam int unsigned USED_WAYS = 4;
   localparam int unsigned TP_DELAY = 4;  // T0 to T4
   localparam int unsigned SEED = 7;
+  localparam longint unsigned CYCLE_LIMIT = 100_000;  // a passing run takes about 38,000
 
   logic clk_i = 1'b0;
   logic rst_ni;
@@ -40,7 +41,7 @@ module tb_data_array
   lgn_err_evt_t                   da_err_o;
 
   lgn_data_array #(
-      .SETS    (SETS)
+      .SETS(SETS)
   ) u_dut (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -596,12 +597,25 @@ module tb_data_array
     return name;
   endfunction
 
+  // CYCLE WATCHDOG
+  longint unsigned cycle_limit = CYCLE_LIMIT;
+  longint unsigned clock_count = 0;
+
+  always @(posedge clk_i) begin
+    clock_count++;
+    if (clock_count == cycle_limit) begin
+      $display("FAIL %s: cycle watchdog, no verdict after %0d cycles", test_name(), clock_count);
+      $finish;
+    end
+  end
+
   initial begin
     int unsigned seed;
     int unsigned start_beats;
     int unsigned start_cycle;
     seed = SEED;
     void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("CYCLES=%d", cycle_limit));
     void'($urandom(seed));
     errors = 0;
     cycle = 0;

@@ -7,6 +7,9 @@ module tb_line_buffer
 
   localparam int unsigned USED_TRK = 16;
   localparam int unsigned SEED = 3;
+  localparam int unsigned RESET_TRK = 5;
+  localparam int unsigned UNWRITTEN_TRK = 9;
+  localparam longint unsigned CYCLE_LIMIT = 100_000;  // a random run takes about 35,000
 
   typedef enum int {
     P_FREE,
@@ -59,8 +62,7 @@ module tb_line_buffer
   logic              [TRK_W-1:0] lbuf_trk_rsp_done_trk_o;
   lgn_err_evt_t                  lbuf_err_o;
 
-  lgn_line_buffer #(
-  ) u_dut (
+  lgn_line_buffer #() u_dut (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .ing_lbuf_alloc_valid_i    (ing_lbuf_alloc_valid_i),
@@ -563,48 +565,8 @@ module tb_line_buffer
     return name;
   endfunction
 
-  initial begin
-    int unsigned seed;
-    seed = SEED;
-    void'($value$plusargs("SEED=%d", seed));
-    void'($urandom(seed));
-    cycle = 0;
-    errors = 0;
-    beats_checked = 0;
-    allow_flips = 1'b0;
-    fill_valid_q = 1'b0;
-    da_req_valid_q = 1'b0;
-    axi_req_valid_q = 1'b0;
-    rsp_req_valid_q = 1'b0;
-    for (int trk = 0; trk < int'(USED_TRK); trk++) begin
-      phase[trk] = P_FREE;
-      outstanding[trk] = 0;
-      flipped[trk] = 1'b0;
-      for (int beat = 0; beat < NUM_BEATS; beat++) begin
-        flip_word[trk][beat]   = -1;
-        flip_double[trk][beat] = 1'b0;
-      end
-    end
-    ing_lbuf_alloc_valid_i = 1'b0;
-    ing_lbuf_wr_valid_i = 1'b0;
-    axi_lbuf_fill_valid_i = 1'b0;
-    da_lbuf_vic_valid_i = 1'b0;
-    da_lbuf_rd_valid_i = 1'b0;
-    axi_lbuf_rd_valid_i = 1'b0;
-    trk_lbuf_rsp_valid_i = 1'b0;
-    rsp_lbuf_ready_i = 1'b0;
-    axi_lbuf_rd_ready_i = 1'b0;
-    ing_lbuf_alloc_trk_i = '0;
-    ing_lbuf_wr_i = '0;
-    axi_lbuf_fill_i = '0;
-    da_lbuf_vic_i = '0;
-    da_lbuf_rd_i = '0;
-    axi_lbuf_rd_i = '0;
-    trk_lbuf_rsp_i = '0;
-    rst_ni = 1'b0;
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
-
+  // RANDOM TRAFFIC
+  task automatic random_test();
     repeat (30000) step();
     $display("traffic: %0d beats checked, %0d fills, %0d victims, %0d responses", beats_checked,
              fills_done, vics_done, rsps_done);
@@ -672,6 +634,275 @@ module tb_line_buffer
              ));
       end
     end
+  endtask
+
+  // DIRECTED TESTS
+  int unsigned directed_fill_done;
+  int unsigned directed_err_events;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && lbuf_trk_fill_done_valid_o) directed_fill_done++;
+    if (rst_ni && lbuf_err_o.valid) directed_err_events++;
+  end
+
+  task automatic quiet_inputs();
+    ing_lbuf_alloc_valid_i = 1'b0;
+    ing_lbuf_wr_valid_i = 1'b0;
+    axi_lbuf_fill_valid_i = 1'b0;
+    da_lbuf_vic_valid_i = 1'b0;
+    da_lbuf_rd_valid_i = 1'b0;
+    axi_lbuf_rd_valid_i = 1'b0;
+    trk_lbuf_rsp_valid_i = 1'b0;
+    axi_lbuf_rd_ready_i = 1'b1;
+    rsp_lbuf_ready_i = 1'b1;
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) begin
+      @(negedge clk_i);
+      cycle++;
+      quiet_inputs();
+    end
+  endtask
+
+  // Inputs are driven after the falling edge, and a handshake is taken at the rising edge
+  task automatic send_fill(input int unsigned trk, input int unsigned beat);
+    @(negedge clk_i);
+    cycle++;
+    quiet_inputs();
+    axi_lbuf_fill_valid_i = 1'b1;
+    axi_lbuf_fill_i = '0;
+    axi_lbuf_fill_i.trk = TRK_W'(trk);
+    axi_lbuf_fill_i.beat = BEAT_W'(beat);
+    axi_lbuf_fill_i.data = fill_data[trk][beat];
+    axi_lbuf_fill_i.poison = fill_poison[trk][beat];
+    axi_lbuf_fill_i.err = fill_err[trk][beat];
+    #1;
+    while (!lbuf_axi_fill_ready_o) begin
+      @(negedge clk_i);
+      cycle++;
+      #1;
+    end
+    @(negedge clk_i);
+    cycle++;
+    quiet_inputs();
+  endtask
+
+  task automatic ingress_write(input int unsigned trk, input int unsigned beat, input logic alloc);
+    ing_lbuf_alloc_valid_i = alloc;
+    ing_lbuf_alloc_trk_i = TRK_W'(trk);
+    ing_lbuf_wr_valid_i = 1'b1;
+    ing_lbuf_wr_i = '0;
+    ing_lbuf_wr_i.trk = TRK_W'(trk);
+    ing_lbuf_wr_i.beat = BEAT_W'(beat);
+    ing_lbuf_wr_i.data = ing_data[trk][beat];
+    ing_lbuf_wr_i.strb = ing_strb[trk][beat];
+    ing_lbuf_wr_i.poison = ing_poison[trk][beat];
+    ing_flag[trk][beat] = 1'b1;
+  endtask
+
+  task automatic read_beat(input int unsigned trk, input int unsigned beat,
+                           output lgn_lbuf_beat_t got);
+    @(negedge clk_i);
+    cycle++;
+    quiet_inputs();
+    axi_lbuf_rd_valid_i = 1'b1;
+    axi_lbuf_rd_i = '0;
+    axi_lbuf_rd_i.src = LB_REQ;
+    axi_lbuf_rd_i.trk = TRK_W'(trk);
+    axi_lbuf_rd_i.beat = BEAT_W'(beat);
+    #1;
+    while (!lbuf_axi_rd_ready_o) begin
+      @(negedge clk_i);
+      cycle++;
+      #1;
+    end
+    @(negedge clk_i);
+    cycle++;
+    quiet_inputs();
+    #1;
+    while (!lbuf_axi_rd_valid_o) begin
+      @(negedge clk_i);
+      cycle++;
+      #1;
+    end
+    got = lbuf_axi_rd_o;
+  endtask
+
+  // New contents of one tracker's lines in the model, without poison or fill errors
+  function automatic void new_line(input int unsigned trk);
+    for (int beat = 0; beat < NUM_BEATS; beat++) begin
+      ing_flag[trk][beat] = 1'b0;
+      ing_data[trk][beat] = rand_beat();
+      ing_strb[trk][beat] = {$urandom};
+      ing_poison[trk][beat] = 1'b0;
+      fill_data[trk][beat] = rand_beat();
+      fill_poison[trk][beat] = 1'b0;
+      fill_err[trk][beat] = 1'b0;
+    end
+  endfunction
+
+  // A fill completes only once both of its beats are in the request line, also when the
+  // tracker is allocated in the first cycle after a reset that cut the fill pipeline.
+  task automatic reset_fill_test();
+    lgn_lbuf_beat_t got;
+
+    // Fill that leaves beat 1 as the last one through the pipeline
+    new_line(RESET_TRK);
+    @(negedge clk_i);
+    quiet_inputs();
+    ing_lbuf_alloc_valid_i = 1'b1;
+    ing_lbuf_alloc_trk_i   = TRK_W'(RESET_TRK);
+    send_fill(RESET_TRK, 0);
+    send_fill(RESET_TRK, 1);
+    idle(20);
+    if (directed_fill_done != 1)
+      fail($sformatf("%0d fill done events, expected 1", directed_fill_done));
+
+    // Reset, then allocate in the first cycle after it
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    idle(2);
+    new_line(RESET_TRK);
+    directed_fill_done = 0;
+    rst_ni = 1'b1;
+    ing_lbuf_alloc_valid_i = 1'b1;
+    ing_lbuf_alloc_trk_i = TRK_W'(RESET_TRK);
+    @(negedge clk_i);
+    cycle++;
+    quiet_inputs();
+    ingress_write(RESET_TRK, 0, 1'b0);
+    idle(2);
+
+    send_fill(RESET_TRK, 0);
+    idle(20);
+    if (directed_fill_done != 0) fail("fill done before its second beat was written");
+    send_fill(RESET_TRK, 1);
+    idle(20);
+    if (directed_fill_done != 1)
+      fail($sformatf("%0d fill done events, expected 1", directed_fill_done));
+
+    for (int beat = 0; beat < NUM_BEATS; beat++) begin
+      lgn_lbuf_beat_t exp;
+      read_beat(RESET_TRK, beat, got);
+      exp = expected(RESET_TRK, LB_REQ, beat);
+      if (got.data != exp.data || got.strb != exp.strb || got.poison != exp.poison) begin
+        fail($sformatf(
+             "beat %0d after the reset: strb %h/%h data %s",
+             beat,
+             got.strb,
+             exp.strb,
+             got.data == exp.data ? "ok" : "differs"
+             ));
+      end
+    end
+    idle(10);
+    if (directed_err_events != 0) fail("error event without an injected flip");
+  endtask
+
+  // A write without allocation leaves a beat that ingress did not write and memory did not
+  // fill. Reading it gives clear strobes, no poison and no error event.
+  task automatic unwritten_beat_test();
+    lgn_lbuf_beat_t got;
+
+    // A first use leaves a valid code in both rows
+    new_line(UNWRITTEN_TRK);
+    @(negedge clk_i);
+    quiet_inputs();
+    ing_lbuf_alloc_valid_i = 1'b1;
+    ing_lbuf_alloc_trk_i   = TRK_W'(UNWRITTEN_TRK);
+    send_fill(UNWRITTEN_TRK, 0);
+    send_fill(UNWRITTEN_TRK, 1);
+    idle(20);
+
+    // Second use writes beat 0 only
+    new_line(UNWRITTEN_TRK);
+    @(negedge clk_i);
+    cycle++;
+    quiet_inputs();
+    ingress_write(UNWRITTEN_TRK, 0, 1'b1);
+    idle(4);
+
+    read_beat(UNWRITTEN_TRK, 1, got);
+    if (got.strb != '0 || got.poison != '0) begin
+      fail($sformatf("unwritten beat: strb %h poison %0b", got.strb, got.poison));
+    end
+    read_beat(UNWRITTEN_TRK, 0, got);
+    if (got.strb != ing_strb[UNWRITTEN_TRK][0] || got.poison != '0) begin
+      fail($sformatf(
+           "written beat: strb %h/%h poison %0b", got.strb, ing_strb[UNWRITTEN_TRK][0], got.poison
+           ));
+    end
+    for (int index = 0; index < STRB_W; index++) begin
+      if (ing_strb[UNWRITTEN_TRK][0][index] &&
+          got.data[index*8+:8] != ing_data[UNWRITTEN_TRK][0][index/8][(index%8)*8+:8]) begin
+        fail($sformatf("written beat byte %0d", index));
+      end
+    end
+    idle(10);
+    if (directed_err_events != 0) begin
+      fail($sformatf("%0d error events without an injected flip", directed_err_events));
+    end
+  endtask
+
+  // CYCLE WATCHDOG
+  longint unsigned cycle_limit = CYCLE_LIMIT;
+  longint unsigned clock_count = 0;
+
+  always @(posedge clk_i) begin
+    clock_count++;
+    if (clock_count == cycle_limit) begin
+      $display("FAIL %s: cycle watchdog, no verdict after %0d cycles", test_name(), clock_count);
+      $finish;
+    end
+  end
+
+  initial begin
+    int unsigned seed;
+    seed = SEED;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("CYCLES=%d", cycle_limit));
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    beats_checked = 0;
+    allow_flips = 1'b0;
+    fill_valid_q = 1'b0;
+    da_req_valid_q = 1'b0;
+    axi_req_valid_q = 1'b0;
+    rsp_req_valid_q = 1'b0;
+    for (int trk = 0; trk < int'(USED_TRK); trk++) begin
+      phase[trk] = P_FREE;
+      outstanding[trk] = 0;
+      flipped[trk] = 1'b0;
+      for (int beat = 0; beat < NUM_BEATS; beat++) begin
+        flip_word[trk][beat]   = -1;
+        flip_double[trk][beat] = 1'b0;
+      end
+    end
+    ing_lbuf_alloc_valid_i = 1'b0;
+    ing_lbuf_wr_valid_i = 1'b0;
+    axi_lbuf_fill_valid_i = 1'b0;
+    da_lbuf_vic_valid_i = 1'b0;
+    da_lbuf_rd_valid_i = 1'b0;
+    axi_lbuf_rd_valid_i = 1'b0;
+    trk_lbuf_rsp_valid_i = 1'b0;
+    rsp_lbuf_ready_i = 1'b0;
+    axi_lbuf_rd_ready_i = 1'b0;
+    ing_lbuf_alloc_trk_i = '0;
+    ing_lbuf_wr_i = '0;
+    axi_lbuf_fill_i = '0;
+    da_lbuf_vic_i = '0;
+    da_lbuf_rd_i = '0;
+    axi_lbuf_rd_i = '0;
+    trk_lbuf_rsp_i = '0;
+    rst_ni = 1'b0;
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    if (test_name() == "line_buffer_reset_fill") reset_fill_test();
+    else if (test_name() == "line_buffer_unwritten_beat") unwritten_beat_test();
+    else random_test();
 
     if (errors == 0) $display("PASS %s", test_name());
     else $display("FAIL %s: %0d errors", test_name(), errors);

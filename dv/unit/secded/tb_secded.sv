@@ -3,6 +3,7 @@ module tb_secded #(
     parameter int unsigned SETS = 16  // taken by the runner, unused here
 );
   localparam int unsigned NUM_SIZES = 4;
+  localparam longint unsigned STEP_LIMIT = 100_000;  // a passing run takes 16,726 steps
 
   logic        [NUM_SIZES-1:0] done;
   int unsigned                 errors[NUM_SIZES];
@@ -49,6 +50,16 @@ module tb_secded #(
     if (!$value$plusargs("TEST=%s", name)) name = "tb_secded";
     return name;
   endfunction
+
+  // STEP WATCHDOG
+  initial begin
+    longint unsigned step_limit;
+    step_limit = STEP_LIMIT;
+    void'($value$plusargs("CYCLES=%d", step_limit));
+    repeat (step_limit) #1;
+    $display("FAIL %s: step watchdog, no verdict after %0d steps", test_name(), step_limit);
+    $finish;
+  end
 
   initial begin
     int unsigned total;
