@@ -43,7 +43,7 @@ control_line() {
 
 # Table rows without comments and the header
 table_rows() {
-  grep -vE '^(#|id\t)' "$TABLE"
+  grep -vP '^(#|id\t)' "$TABLE"
 }
 
 draw() {
