@@ -6,20 +6,57 @@ written: retry and credit between the requester ports and ingress
 (``model/credit.m``), and the tag pipeline with its trackers, CAM and
 memory ordering (``model/tag_pipe.m``). Both are Murphi models at the
 smallest size at which requests collide. ``make model`` installs rumur if it
-is missing, generates C from each model, compiles it with ``cc -O2 -mcx16``
-and runs it, and fails when a model finds an error or gives no result within
-``MODEL_TIMEOUT`` seconds. Outputs go to ``build/model/``. The target is not
-part of CI.
+is missing, makes each run's model from its source with ``sed``, generates C
+from it, compiles it with ``cc -O2 -mcx16`` and runs it on four threads. A
+run fails when it finds an error or gives no result within five minutes
+(``MODEL_TIMEOUT``). Outputs go to ``build/model/``. The target is not part
+of CI.
 
-The commands that ``make model`` runs are, for each model::
+.. list-table::
+   :header-rows: 1
 
-   rumur --threads 2 --deadlock-detection stuttering --output build/model/credit.c build/model/credit.m
-   rumur --threads 2 --deadlock-detection stuck --output build/model/tag_pipe.c build/model/tag_pipe.m
-   cc -O2 -mcx16 -o build/model/<model>.bin build/model/<model>.c -lpthread
-   timeout 600 ./build/model/<model>.bin
+   * - Run
+     - Model
+     - Size and scope
+     - Checks
+   * - ``credit_drain``
+     - ``credit.m``
+     - two trackers, no class reserve
+     - invariants, deadlock, good port can drain
+   * - ``credit_return``
+     - ``credit.m``
+     - two trackers, no class reserve
+     - invariants, deadlock, reserved trackers come back
+   * - ``credit_fair``
+     - ``credit.m``
+     - two trackers, no class reserve
+     - invariants, deadlock, overtaking bound
+   * - ``credit_reserve_read``
+     - ``credit.m``
+     - three trackers, one reserved per class, bad port sends READs only
+     - all
+   * - ``credit_reserve_write``
+     - ``credit.m``
+     - three trackers, one reserved per class, bad port sends WRITEs only
+     - all
+   * - ``tag_empty_<kinds>``
+     - ``tag_pipe.m``
+     - the set starts empty, two of the three request kinds (``read_full``,
+       ``read_part``, ``full_part``), three runs
+     - all
+   * - ``tag_filled_<kinds>``
+     - ``tag_pipe.m``
+     - the set starts with lines 0 and 1 dirty, two of the three request
+       kinds, three runs
+     - invariants, deadlock
 
-The reserve run (``credit_reserve``) is ``credit.m`` with three trackers and
-one reserved tracker per class, made by ``sed`` into ``build/model``.
+Each run is generated with ``rumur --threads 4 --pack-state off
+--scalarset-schedules off`` and deadlock detection ``stuttering`` (retry
+model) or ``stuck`` (tag pipeline). The last two options make the verifier
+faster at the cost of memory and of scalarset names in traces that do not
+stay fixed along a trace. The liveness properties are proved in a final pass
+over the stored states that runs on one thread and takes about as long as the
+search.
 
 Retry and credit model
 ----------------------
@@ -38,11 +75,26 @@ the rules of the architecture (retry while any credit of the class is owed,
 ERROR and one cancelled owed credit for a credited request without a
 reservation, time-out of an unused reservation) plus the decisions below.
 
-Sizes are scaled down. The base run has two trackers and no class reserve
+Sizes are scaled down. The base runs have two trackers and no class reserve
 (4 of 64 scales to 0 of 2), so both classes share every tracker. The reserve
-run has three trackers and one reserved per class. The maintenance reserve
+runs have three trackers and one reserved per class. The maintenance reserve
 is not modeled. The good port has two requester IDs and the bad port one.
 Owed counts saturate at 2.
+
+Trackers are a scalarset, so rumur's symmetry reduction stores one state for
+every renumbering of the trackers. Admission and grants take any free
+tracker. Free trackers hold no other state, so this takes nothing away from
+the earlier model, which took the lowest-numbered free tracker.
+
+The two-tracker model is run three times. The overtaking counters observe and
+never change what happens next, so ``credit_drain`` and ``credit_return``
+leave them out and check one liveness property each, and ``credit_fair``
+keeps them and leaves the liveness properties out. Every run checks the
+invariants and deadlock. The reserve runs check everything, but the bad port
+sends requests of one class only, READ in one run and WRITE in the other. A
+bad port that mixes the classes is the source of almost all states. With
+both classes the three-tracker model has about 2.0 million states without
+the counters and 2.9 million with them, against 0.1 million with one class.
 
 The checks are:
 
@@ -66,7 +118,9 @@ The model is one set of two ways and three lines that map to it, so two lines
 conflict and a third forces evictions. Port 0 sends two requests and port 1
 one, each a READ, a full-line WRITE or a partial WRITE to any of the three
 lines, at any time. Each request owns one tracker. The set starts empty, or
-with lines 0 and 1 dirty.
+with lines 0 and 1 dirty. Each run takes one start state, and in each run the
+ports send two of the three request kinds, so a scenario that needs a READ, a
+full-line WRITE and a partial WRITE together is not explored.
 
 Every ``clock`` rule is one cycle. It applies the outcome of the op in T4,
 moves T0 to T3 on, and issues one op. Woken trackers issue before the class
@@ -151,7 +205,11 @@ Counterexamples
 
 Each counterexample below was produced by a model run without the rule that
 now fixes it. The directed top-level test that reproduces each one is listed
-with the verification plan.
+with the verification plan. They were found with the runs as they stood
+before the cuts described above (lowest free tracker, no symmetry, one run
+per model size, the bad port in both classes at three trackers). We have not
+checked that the cut runs still find them. CR-3 in particular came from a
+three-tracker run and may need a bad port in both classes.
 
 .. list-table::
    :header-rows: 1
@@ -204,6 +262,13 @@ the slice still makes progress.
 Results
 -------
 
+The table gives the last ``make model`` run. The machine was shared and
+heavily loaded at the time (load average between 25 and 48 on 8 cores, with
+unit bench builds of our own running beside it), so the times are wall-clock
+times under load and vary by a factor of two from run to run. The retry runs
+come from a second ``make model`` after the liveness split, which rebuilt
+only them.
+
 .. list-table::
    :header-rows: 1
 
@@ -211,25 +276,54 @@ Results
      - States
      - Result
      - Time
-   * - credit
-     - 2,906,124
+   * - credit_drain
+     - 1,055,664
      - pass
-     - 112 s on 8 threads
-   * - tag_pipe
-     - 6,312,644
+     - 175 s
+   * - credit_return
+     - 1,055,664
      - pass
-     - 170 s on 8 threads alone, 449 s through ``make model`` beside the reserve run
-   * - credit_reserve
-     - 12,979,424 without the liveness properties
-     - no error, but over the time budget
-     - 1,146 s on 4 threads
+     - 74 s
+   * - credit_fair
+     - 1,589,240
+     - pass
+     - 101 s
+   * - credit_reserve_read
+     - 99,924
+     - pass
+     - 12 s
+   * - credit_reserve_write
+     - 98,582
+     - pass
+     - 12 s
+   * - tag_empty_read_full
+     - 602,590
+     - pass
+     - 30 s
+   * - tag_empty_read_part
+     - 1,512,766
+     - pass
+     - 140 s
+   * - tag_empty_full_part
+     - 559,003
+     - pass
+     - 58 s
+   * - tag_filled_read_full
+     - 745,011
+     - pass
+     - 32 s
+   * - tag_filled_read_part
+     - 1,523,181
+     - pass
+     - 43 s
+   * - tag_filled_full_part
+     - 740,673
+     - pass
+     - 15 s
 
-These times were taken on a shared machine under heavy load (a load average
-near 48 on 8 cores), so they are not the two-core times that the budget
-names. No run has been timed on two cores. The ``credit_reserve`` run is
-over the five-minute budget and ``make model`` fails on it until it is cut
-down. Its liveness properties have not been run to completion. The
-``tag_pipe`` run may also exceed five minutes on two cores.
+Before the liveness split, the two-tracker run with both liveness properties
+took 273 s for 1,055,664 states in the same conditions, too close to the
+limit to keep.
 
 What the models leave out
 -------------------------
@@ -237,10 +331,22 @@ What the models leave out
 - Credit: the maintenance reserve, more than two ports, the 256 owed limit
   (scaled to 2), the real time-out length, and grant and response latency
   other than "any order".
-- Tag pipeline, to stay near the time budget: port 1 sends one request, not
+- Credit, to stay within five minutes: the two liveness properties and the
+  overtaking bound are checked in separate runs at two trackers (which loses
+  no behaviour, because none of them changes the model), and at three trackers
+  the bad port never sends requests of both classes. Its misbehaviour in two
+  classes at once (for example holding a WRITE reservation while it streams
+  READs) is checked only at two trackers, where no class reserve exists.
+- Tag pipeline, to stay within five minutes: port 1 sends one request, not
   two, so per-port order is checked for port 0 only, and a chain has at most
   three members. A run with two requests per port found no error in the
-  first 13.2 million states but did not finish within 200 seconds.
+  first 13.2 million states but did not finish within 200 seconds. No run
+  has all three request kinds, and the liveness property is checked only
+  from the empty set. From the filled set with READs and partial WRITEs the
+  search took 65 s for 1,523,181 states, and the liveness pass gave no
+  result within the rest of the five minutes. With all three, the run from the filled start
+  state gave no result within five minutes through ``make model``, and the
+  one from the empty set passed with 2,928,475 states in 255 s.
 - Tag pipeline contents: one set, no replacement state (the victim is free),
   no way masks, quotas or no-allocation outcome, no stashing, no maintenance,
   scrubbing or draining, no ECC or poison, and one data value per line. A

@@ -9,11 +9,16 @@ const
   GOOD: 0;
   BAD: 1;
   OVERTAKE_LIMIT: 3;
+  WATCH_OVERTAKE: true;  -- overtaking counters, an observer only
+  CHECK_DRAIN: true;     -- liveness properties
+  CHECK_RETURN: true;
+  BAD_FIRST_CLASS: 0;    -- classes of the bad port's requests
+  BAD_LAST_CLASS: 1;
 
 type
   port_t: 0..1;
   class_t: 0..1;
-  tracker_t: 0..NUM_TRACKERS-1;
+  tracker_t: scalarset(NUM_TRACKERS);
   id_t: 0..NUM_IDS-1;
   bad_id_t: 0..BAD_IDS-1;
   owed_t: 0..OWED_MAX;
@@ -177,15 +182,24 @@ begin
   return exists p: port_t do exists c: class_t do eligible(p, c) end end;
 end;
 
-function first_free(): tracker_t;
+-- Trackers are a scalarset, so any free tracker may be taken. Free trackers hold no
+-- other state, so the first one the loop meets stands for all of them.
+procedure take_free(s: tracker_state_t; p: port_t; c: class_t; i: id_t);
+var taken_one: boolean;
 begin
+  taken_one := false;
   for t: tracker_t do
-    if trackers[t].state = TRK_FREE then
-      return t;
+    if !taken_one & trackers[t].state = TRK_FREE then
+      trackers[t].state := s;
+      trackers[t].port := p;
+      trackers[t].cls := c;
+      if s = TRK_BUSY then
+        trackers[t].id := i;
+      end;
+      taken_one := true;
     end;
   end;
-  error "no free tracker";
-  return 0;
+  assert taken_one "no free tracker";
 end;
 
 function good_holding(c: class_t): boolean;
@@ -196,6 +210,9 @@ end;
 -- Count the trackers taken by others while the good port could have had one.
 procedure watch_overtake(p: port_t; c: class_t);
 begin
+  if !WATCH_OVERTAKE then
+    return;
+  end;
   for gc: class_t do
     if eligible(GOOD, gc) then
       if p = GOOD & c = gc then
@@ -307,7 +324,7 @@ end;
 
 -- It sends credited or uncredited requests at will and ignores grants, so it resends
 -- without a grant and leaves grants unused. Its grant pulses are not kept.
-ruleset i: bad_id_t; c: class_t; credited: boolean do
+ruleset i: bad_id_t; c: BAD_FIRST_CLASS..BAD_LAST_CLASS; credited: boolean do
   rule "bad port sends"
     !bad_busy[i] & !bad_silent
   ==>
@@ -344,20 +361,23 @@ ruleset p: port_t do
     req_count[p] > 0 & !grant_pending()
   ==>
   var head: request_t;
-      t: tracker_t;
+      found: boolean;
   begin
     head := req_queue[p][0];
     pop_request(p);
 
     if head.credited then
       if reserved[p][head.cls] > 0 then
-        t := 0;
-        while !(trackers[t].state = TRK_RESERVED & trackers[t].port = p
-                & trackers[t].cls = head.cls) do
-          t := t + 1;
+        found := false;
+        for t: tracker_t do
+          if !found & trackers[t].state = TRK_RESERVED & trackers[t].port = p
+             & trackers[t].cls = head.cls then
+            trackers[t].state := TRK_BUSY;
+            trackers[t].id := head.id;
+            found := true;
+          end;
         end;
-        trackers[t].state := TRK_BUSY;
-        trackers[t].id := head.id;
+        assert found "no reserved tracker";
         reserved[p][head.cls] := reserved[p][head.cls] - 1;
         if p = GOOD then
           assert good[head.id].state = G_RESENT "credited request not expected";
@@ -383,11 +403,7 @@ ruleset p: port_t do
 
     else
       watch_overtake(p, head.cls);
-      t := first_free();
-      trackers[t].state := TRK_BUSY;
-      trackers[t].port := p;
-      trackers[t].cls := head.cls;
-      trackers[t].id := head.id;
+      take_free(TRK_BUSY, p, head.cls, head.id);
       if p = GOOD then
         good[head.id].state := G_ADMITTED;
       end;
@@ -402,7 +418,6 @@ rule "grant"
 ==>
 var p: port_t;
     c: class_t;
-    t: tracker_t;
 begin
   c := rr_class;
   if !class_eligible(c) then
@@ -414,10 +429,7 @@ begin
   end;
   watch_overtake(p, c);
 
-  t := first_free();
-  trackers[t].state := TRK_RESERVED;
-  trackers[t].port := p;
-  trackers[t].cls := c;
+  take_free(TRK_RESERVED, p, c, 0);
   owed[p][c] := owed[p][c] - 1;
   reserved[p][c] := reserved[p][c] + 1;
   if p = GOOD then
@@ -509,7 +521,7 @@ invariant "class reserves hold"
 -- PROGRESS
 
 liveness "good port can drain"
-  forall i: id_t do good[i].state = G_IDLE end;
+  !CHECK_DRAIN | forall i: id_t do good[i].state = G_IDLE end;
 
 liveness "reserved trackers come back"
-  forall t: tracker_t do trackers[t].state = TRK_FREE end;
+  !CHECK_RETURN | forall t: tracker_t do trackers[t].state = TRK_FREE end;

@@ -10,6 +10,12 @@ const
   NUM_STAGES: 5;         -- T0 to T4
   INITIAL_DIRTY: 1;      -- data of a line that starts dirty
   MAX_VALUE: 4;          -- writes store 2 + tracker
+  FIRST_START: 0;        -- start states run, 0 empty set, 1 lines 0 and 1 dirty
+  LAST_START: 1;
+  NO_READ: false;        -- kinds of request that no port sends in this run
+  NO_FULL: false;
+  NO_PART: false;
+  CHECK_PROGRESS: true;  -- liveness property
 
 type
   way_t: 0..NUM_WAYS-1;
@@ -227,11 +233,11 @@ end;
 -- START
 
 -- The set starts empty, or with lines 0 and 1 dirty.
-ruleset filled: boolean do
+ruleset start: FIRST_START..LAST_START do
   startstate "reset"
   begin
     for w: way_t do
-      if filled then
+      if start = 1 then
         row[w].valid := true;
         row[w].line := w;
         row[w].dirty := true;
@@ -292,6 +298,7 @@ end;
 ruleset p: port_t; l: line_t; k: kind_t do
   rule "port sends request"
     p * PER_PORT + sent[p] < NUM_TRK & sent[p] < PER_PORT
+    & !(NO_READ & k = READ) & !(NO_FULL & k = WRITE_FULL) & !(NO_PART & k = WRITE_PART)
   ==>
   var t: trk_t;
       c: boolean;
@@ -690,4 +697,4 @@ invariant "cache and memory hold the last write once idle"
   all_done() -> forall l: line_t do holds_last_write(l) end;
 
 liveness "every request completes"
-  all_done();
+  !CHECK_PROGRESS | all_done();

@@ -116,7 +116,7 @@ run() {
   WORK=$(realpath -m "$1")
   export WORK
   local pattern=${2:-.}
-  local jobs=${MUTANT_JOBS:-4}
+  local jobs=${MUTANT_JOBS:-6}
   mkdir -p "$WORK"
   local start=$SECONDS
   local -a ids files numbers tests notes states
