@@ -127,6 +127,10 @@ module tb_tracker
   );
 
   // RUN STATE
+  // Loops over the trackers and ways use these variables as bounds, so that Verilator keeps
+  // them as loops. Unrolled, the bench's cycle loop alone is 13 MB of C++.
+  int trackers;
+  int ways;
   string test_name;
   int unsigned seed;
   longint cycle;
@@ -171,7 +175,9 @@ module tb_tracker
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     trace = $test$plusargs("TRACE");
     void'($urandom(seed));
-    cycle  = 0;
+    trackers = NUM_TRK;
+    ways = NUM_WAYS;
+    cycle = 0;
     errors = 0;
     budget = 100000;
     model_reset();

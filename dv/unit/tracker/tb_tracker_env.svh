@@ -140,7 +140,7 @@ endfunction
 
 function automatic logic [NUM_WAYS-1:0] model_busy_ways(input int unsigned set);
   logic [NUM_WAYS-1:0] busy;
-  for (int w = 0; w < NUM_WAYS; w++) busy[w] = tag_get(set, w).owner >= 0;
+  for (int w = 0; w < ways; w++) busy[w] = tag_get(set, w).owner >= 0;
   return busy;
 endfunction
 
@@ -240,7 +240,7 @@ function automatic void env_reset();
   class_turn   = 1'b0;
   for (int p = 0; p < NUM_PORTS; p++) next_rid[p] = 0;
   for (int s = 0; s < 5; s++) pipe[s].valid = 1'b0;
-  for (int t = 0; t < NUM_TRK; t++) begin
+  for (int t = 0; t < trackers; t++) begin
     entry_at[t]   = 0;
     free_late[t]  = 0;
     free_early[t] = -1;
@@ -295,7 +295,7 @@ function automatic void drive_inputs();
   // Ingress allocation
   alloc_now = 1'b0;
   if (stim.size() > 0 && stim[0].release_at <= cycle && chance(alloc_pct)) begin
-    for (int t = 0; t < NUM_TRK; t++) begin
+    for (int t = 0; t < trackers; t++) begin
       if (trk_ing_free_o[t] && state[t] == ST_FREE) free_list.push_back(t);
     end
     if (free_list.size() > 0) begin
@@ -450,7 +450,7 @@ function automatic void check_cam(input pipe_op_t op, input lgn_cam_rsp_t cam);
     if (op.snap_tail >= 0 && op.snap_tail_entry == op.issued + 1 && u == op.snap_tail)
       cover_cam_forward++;
   end else if (!has_entry[op.trk]) begin
-    for (int v = 0; v < NUM_TRK; v++) begin
+    for (int v = 0; v < trackers; v++) begin
       if (forward_from == 1 && entry_at[v] == op.issued + 1) continue;
       if (op.snap_alive[v] && entry_alive(v))
         fail($sformatf(
@@ -590,7 +590,7 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
   // Tags
   busy = model_busy_ways(set);
   dut_busy = trk_tp_busy_ways_o;
-  for (int w = 0; w < NUM_WAYS; w++) begin
+  for (int w = 0; w < ways; w++) begin
     entry = tag_get(set, w);
     if (busy[w] && !dut_busy[w])
       fail($sformatf(
@@ -606,7 +606,7 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
     else if (!busy[w] && dut_busy[w]) begin
       int owner;
       owner = -1;
-      for (int v = 0; v < NUM_TRK; v++)
+      for (int v = 0; v < trackers; v++)
       if (way[v] == w && set_of(
               attr[v].line
           ) == set && alloc_end_at[v] >= 0 && (alloc_end_at[v] >= cycle - 2 || install_done_at[v] <
@@ -618,7 +618,7 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
   end
 
   hit_way = -1;
-  for (int w = 0; w < NUM_WAYS; w++) begin
+  for (int w = 0; w < ways; w++) begin
     entry = tag_get(set, w);
     if (entry.valid && entry.line == op.line) hit_way = w;
   end
@@ -656,10 +656,10 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
 
   // Victim: the lowest invalid candidate, else a random one
   hit_way = -1;
-  for (int w = NUM_WAYS - 1; w >= 0; w--) if (candidates[w] && !tag_get(set, w).valid) hit_way = w;
+  for (int w = ways - 1; w >= 0; w--) if (candidates[w] && !tag_get(set, w).valid) hit_way = w;
   if (hit_way < 0) begin
     int list[$];
-    for (int w = 0; w < NUM_WAYS; w++) if (candidates[w]) list.push_back(w);
+    for (int w = 0; w < ways; w++) if (candidates[w]) list.push_back(w);
     hit_way = list[rand_below(list.size())];
   end
   entry = tag_get(set, hit_way);
@@ -730,7 +730,7 @@ function automatic void check_count(input string name, input int value, input lo
   int high;
   low  = 0;
   high = 0;
-  for (int t = 0; t < NUM_TRK; t++) begin
+  for (int t = 0; t < trackers; t++) begin
     if (attr[t].cls != cls) continue;
     if (state[t] != ST_FREE && cycle - alloc_at[t] >= 3) low++;
     if (state[t] != ST_FREE || cycle - freed_at[t] <= 3) high++;
@@ -791,7 +791,7 @@ function automatic void observe();
   if (trk_err_o.valid) on_err_event(trk_err_o);
 
   // Free flags and class counts
-  for (int t = 0; t < NUM_TRK; t++) begin
+  for (int t = 0; t < trackers; t++) begin
     if (trk_ing_free_o[t] && state[t] != ST_FREE && free_early[t] != age[t]) begin
       fail($sformatf("%s shown free in state %s", who(t), state[t].name()));
       free_early[t] = age[t];
@@ -874,7 +874,7 @@ function automatic logic test_finished();
       class_queue[0].size() == 0 && class_queue[1].size() == 0 && trk_ing_free_o == '1;
   for (int bank = 0; bank < NUM_BANKS; bank++) quiet &= bank_jobs[bank].size() == 0;
   for (int s = 0; s < 5; s++) quiet &= !pipe[s].valid;
-  for (int t = 0; t < NUM_TRK; t++) quiet &= state[t] == ST_FREE;
+  for (int t = 0; t < trackers; t++) quiet &= state[t] == ST_FREE;
   idle_cycles = quiet ? idle_cycles + 1 : 0;
   if (!quiet && cycle - last_progress > STALL_BOUND) begin
     fail($sformatf("no progress for %0d cycles", STALL_BOUND));

@@ -107,7 +107,7 @@ function automatic void model_reset();
   alloc_seq = 0;
   reads_outstanding = 0;
   reads_outstanding_max = 0;
-  for (int t = 0; t < NUM_TRK; t++) begin
+  for (int t = 0; t < trackers; t++) begin
     state[t] = ST_FREE;
     freed_at[t] = -100;
     alloc_at[t] = -100;
@@ -182,7 +182,7 @@ function automatic logic victim_live(input int t, input logic [LINE_ADDR_W-1:0] 
 endfunction
 
 function automatic int victim_holder(input logic [LINE_ADDR_W-1:0] line);
-  for (int t = 0; t < NUM_TRK; t++) if (victim_live(t, line)) return t;
+  for (int t = 0; t < trackers; t++) if (victim_live(t, line)) return t;
   return -1;
 endfunction
 
@@ -214,7 +214,7 @@ function automatic void complete_point(input int t);
 endfunction
 
 function automatic void release_links(input int t);
-  for (int v = 0; v < NUM_TRK; v++) begin
+  for (int v = 0; v < trackers; v++) begin
     if (link[v] != t || link_done[v]) continue;
     if (state[v] == ST_PARKED) begin
       link_done[v] = 1'b1;
@@ -242,7 +242,7 @@ endfunction
 function automatic void wake_set(input int unsigned set);
   int oldest;
   oldest = -1;
-  for (int v = 0; v < NUM_TRK; v++) begin
+  for (int v = 0; v < trackers; v++) begin
     if (state[v] != ST_SET_WAIT || set_of(attr[v].line) != set) continue;
     if (wake_from[v] < 0) wake_from[v] = cycle;
     if (oldest < 0 || age[v] < age[oldest]) oldest = v;
@@ -421,7 +421,7 @@ function automatic void on_wake(input int t, input lgn_tp_op_e op);
     try_free(link[t]);
   end
   if (state[t] == ST_SET_WAIT) begin
-    for (int v = 0; v < NUM_TRK; v++) begin
+    for (int v = 0; v < trackers; v++) begin
       if (v == t || state[v] != ST_SET_WAIT) continue;
       if (set_of(attr[v].line) != set_of(attr[t].line)) continue;
       if (age[v] < age[t] && wake_from[v] >= 0 && wake_from[v] <= wake_from[t] - 1)
@@ -577,7 +577,7 @@ function automatic void on_vic_done(input int t);
 endfunction
 
 function automatic int tracker_of(input logic [PORT_W-1:0] port, input logic [RID_W-1:0] rid);
-  for (int t = 0; t < NUM_TRK; t++) begin
+  for (int t = 0; t < trackers; t++) begin
     if (state[t] != ST_FREE && attr[t].port == port && attr[t].rid == rid) return t;
   end
   return -1;
@@ -656,7 +656,7 @@ function automatic void on_bdone(input lgn_mem_done_t done);
     wb_done[t] = 1'b1;
     wb_done_at[t] = cycle;
     line = vic_line[t];
-    for (int v = 0; v < NUM_TRK; v++) begin
+    for (int v = 0; v < trackers; v++) begin
       if (state[v] == ST_VIC_WAIT && link[v] == t && !link_done[v]) begin
         link_done[v] = 1'b1;
         allow_wake(v);
@@ -691,7 +691,7 @@ endfunction
 
 // PERIODIC CHECKS
 function automatic void check_deadlines();
-  for (int t = 0; t < NUM_TRK; t++) begin
+  for (int t = 0; t < trackers; t++) begin
     if (state[t] == ST_FREE || wake_by[t] == 0 || cycle < wake_by[t]) continue;
     fail($sformatf("%s in state %s not woken within %0d cycles", who(t), state[t].name(), WAKE_BOUND
          ));
@@ -711,12 +711,12 @@ endfunction
 function automatic int count_class(input logic cls);
   int count;
   count = 0;
-  for (int t = 0; t < NUM_TRK; t++) if (state[t] != ST_FREE && attr[t].cls == cls) count++;
+  for (int t = 0; t < trackers; t++) if (state[t] != ST_FREE && attr[t].cls == cls) count++;
   return count;
 endfunction
 
 function automatic void dump_state();
-  for (int t = 0; t < NUM_TRK; t++) begin
+  for (int t = 0; t < trackers; t++) begin
     if (state[t] == ST_FREE) continue;
     $display("DUMP %s state %s way %0d link %0d entry %0d done %0d fill %0d%0d%0d wb %0d%0d%0d%0d",
              who(t), state[t].name(), way[t], link[t], has_entry[t], completed[t], fill_need[t],

@@ -28,7 +28,7 @@ endfunction
 // Fill the ways that a partition may use with dirty lines, so misses evict
 function automatic void preload_set(input int unsigned set, input int unsigned first_tag,
                                     input logic [NUM_WAYS-1:0] ways);
-  for (int w = 0; w < NUM_WAYS; w++) begin
+  for (int w = 0; w < ways; w++) begin
     if (ways[w]) tag_preload(set, w, make_line(first_tag + w, set), 1'b1);
   end
 endfunction
