@@ -204,12 +204,13 @@ or when the case that it was written for is not reached.
    * - Test
      - Stimulus
    * - ``tracker_chains``
-     - Bursts of 6 to 10 reads, writes and stashes to one line, some resident.
+     - Bursts of 6 to 10 reads, writes and stashes to one line, some resident (DR-2,
+       and DR-3 for the resident lines).
    * - ``tracker_set_wait``
      - Lines of one set in partitions 13 and 14, with 10% failed fills (DR-4).
    * - ``tracker_cam_forward``
      - Two or three lookups of one line 1 to 6 cycles apart, and a lookup of a dirty
-       line 1 to 6 cycles after the miss that evicts it (DR-1 to DR-3).
+       line 1 to 6 cycles after the miss that evicts it (DR-1).
    * - ``tracker_writeback``
      - Reads and writes of lines just evicted, with write responses after 100 to 200
        cycles.
@@ -228,11 +229,11 @@ Only ``tracker_cam_forward`` leaves the outcome at T0 + 1 to the CAM. The other 
 forward it in the tag pipeline model as well and do not check that case, so that a
 fault there shows in one test.
 
-The documents leave some of the tracker's side of the protocol open, and the model
-accepts either choice where the ports stay correct:
+The documents leave some of the tracker's side of the protocol open. The model
+expects a lookup told REPLAY to take a line entry and go again after the tail that
+its CAM answer named, or at once when there is none. It accepts either choice in the
+cases below, because the ports stay correct with both:
 
-- a lookup told REPLAY takes a line entry and goes again after the tail that its CAM
-  answer named, or at once when there is none;
 - a way stops being busy when its install is queued or when it is written, and both
   points wake the set;
 - the ERROR of a failed fill may leave before the fill-fail op reaches T4;
@@ -244,6 +245,10 @@ accepts either choice where the ports stay correct:
 The bench does not drive maintenance trackers or maintenance outcomes, and it does
 not check ``trk_mt_wr_pending_o`` and ``trk_mt_alloc_busy_o``. Data, strobes and
 poison are not modelled, because they pass through the line buffer and data array.
+
+The bench took 10.5 minutes to build with four jobs on the shared build machine under
+a load near 34, and each test ran in 1 to 8 seconds (``dv/run_tests.sh``, build and
+test logs).
 
 Corner cases of the requirements:
 
