@@ -191,6 +191,9 @@ and architecture documents and checks each handshake of the tracker against it:
   its cause (of the set waiters, the oldest);
 - a tracker is shown free only once its response, write response, data array beats
   and victim readers are done, and within six cycles of that;
+- the maintenance flags show every allocation in flight and every write-back chosen or
+  outstanding, a cycle after its outcome at the latest, and drop within three cycles
+  of its end;
 - ``ERR_AXI_RRESP`` and ``ERR_AXI_BRESP`` once for every failed fill and write, with
   the line address, within 16 cycles.
 
@@ -242,9 +245,10 @@ cases below, because the ports stay correct with both:
 - the class counts may include the allocation of the cycle and lag a free by up to
   three cycles.
 
-The bench does not drive maintenance trackers or maintenance outcomes, and it does
-not check ``trk_mt_wr_pending_o`` and ``trk_mt_alloc_busy_o``. Data, strobes and
-poison are not modelled, because they pass through the line buffer and data array.
+The bench does not drive maintenance trackers or maintenance outcomes, and it accepts
+a write without allocation whether or not it shows in ``trk_mt_wr_pending_o``. Data,
+strobes and poison are not modelled, because they pass through the line buffer and
+data array.
 
 The bench took 10.5 minutes to build with four jobs on the shared build machine under
 a load near 34, and each test ran in 1 to 8 seconds (``dv/run_tests.sh``, build and

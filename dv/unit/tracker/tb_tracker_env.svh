@@ -804,6 +804,7 @@ function automatic void observe();
   end
   check_count("READ", trk_ing_busy_read_o, CLS_READ);
   check_count("WRITE", trk_ing_busy_write_o, CLS_WRITE);
+  check_maint_flags(trk_mt_alloc_busy_o, trk_mt_wr_pending_o);
   if (trk_ing_busy_maint_o != 0)
     fail($sformatf("maintenance count %0d with no maintenance tracker", trk_ing_busy_maint_o));
 

@@ -66,6 +66,7 @@ logic reader_counted[NUM_TRK];
 logic direct_write[NUM_TRK];
 logic direct_issued[NUM_TRK];
 logic direct_done[NUM_TRK];
+longint direct_done_at[NUM_TRK];
 logic direct_err[NUM_TRK];
 
 // Data array accesses
@@ -148,6 +149,7 @@ function automatic void clear_tracker(input int t);
   direct_write[t] = 1'b0;
   direct_issued[t] = 1'b0;
   direct_done[t] = 1'b0;
+  direct_done_at[t] = -100;
   direct_err[t] = 1'b0;
   hit_issued[t] = 1'b0;
   install_issued[t] = 1'b0;
@@ -664,6 +666,7 @@ function automatic void on_bdone(input lgn_mem_done_t done);
     end
   end else begin
     direct_done[t] = 1'b1;
+    direct_done_at[t] = cycle;
     direct_err[t] = done.err;
     line = attr[t].line;
     complete_point(t);
@@ -705,6 +708,32 @@ function automatic void check_deadlines();
            err_expect[index].info,
            EVENT_BOUND
            ));
+  end
+endfunction
+
+// Flags for maintenance: an allocation in flight, and a write-back chosen or outstanding.
+// Each may lag its cause by a cycle and its end by three, and an allocation may end when
+// its install is queued or when it is written. A write without allocation may or may not
+// count as pending.
+function automatic void check_maint_flags(input logic [NUM_TRK-1:0] alloc_flags,
+                                          input logic [NUM_TRK-1:0] write_flags);
+  logic settled;
+  logic recent;
+  for (int t = 0; t < trackers; t++) begin
+    settled = state[t] != ST_FREE && cycle > outcome_at[t] + 1;
+    recent = cycle - alloc_end_at[t] <= 3 || cycle - install_done_at[t] <= 3 ||
+        (install_issued[t] && install_done_at[t] < alloc_end_at[t]);
+    if (alloc_busy[t] && settled && !alloc_flags[t])
+      fail($sformatf("%s has an allocation in flight but no busy flag", who(t)));
+    if (alloc_flags[t] && !alloc_busy[t] && !recent && !(state[t] == ST_MISS && !settled))
+      fail($sformatf("%s shows an allocation in flight in state %s", who(t), state[t].name()));
+    recent = cycle - wb_done_at[t] <= 3 || cycle - direct_done_at[t] <= 3;
+    if (wb_need[t] && !wb_done[t] && settled && !write_flags[t])
+      fail($sformatf("%s has a write-back pending but no pending flag", who(t)));
+    if (write_flags[t] && !recent && !(state[t] != ST_FREE && !settled) &&
+        !(state[t] != ST_FREE && wb_need[t] && !wb_done[t]) &&
+        !(state[t] != ST_FREE && direct_write[t] && !direct_done[t]))
+      fail($sformatf("%s shows a memory write pending in state %s", who(t), state[t].name()));
   end
 endfunction
 
