@@ -250,9 +250,9 @@ a write without allocation whether or not it shows in ``trk_mt_wr_pending_o``. D
 strobes and poison are not modelled, because they pass through the line buffer and
 data array.
 
-The bench took 10.5 minutes to build with four jobs on the shared build machine under
-a load near 34, and each test ran in 1 to 8 seconds (``dv/run_tests.sh``, build and
-test logs).
+The bench took 6.6 to 10.5 minutes to build with four jobs on the shared build machine
+under a load of 28 to 34, and each test ran in 1 to 8 seconds (``dv/run_tests.sh``,
+build and test logs).
 
 Corner cases of the requirements:
 
