@@ -190,12 +190,19 @@ sets seed``, followed by ``known`` for a test that is expected to fail and ``cyc
 for a fixed cycle budget. A known test still runs and prints its verdict, but it does
 not fail the run.
 
-The eight slices of the top-level bench are meant to share one compiled model.
-``lgn_slice`` is a hierarchical block (``dv/lgn_sim.vlt``), verilated and compiled once.
-The generated top-level model still holds its own copy of the slice as well (835 files,
-316 MB of C++ at 512 sets), so the sharing does not work yet, and the build of the
-512-set bench took 13 minutes on eight mostly idle cores (``dv/run_tests.sh``, build
-log). Each hierarchical block has its own copy of every package, so the RAM models'
+The eight slices of the top-level bench share one compiled model. ``lgn_slice`` is a
+hierarchical block (``dv/lgn_sim.vlt``), verilated and compiled once as a library, and
+the top-level model reaches it through a small wrapper for each slice. Verilator 5.052
+puts the library in place of the slice only in a run that is given a hierarchical
+parameters file, and it writes such a file only for blocks with type parameters. Without
+one, the top-level run specialized ``lgn_slice`` again and compiled a full copy of it, so
+``dv/verilate_block.sh`` hands the top-level run an empty parameters file. The wrapper
+makes every output of a slice depend on every input, so the slice's responses and the
+distributor's pops look like a combinational loop at the top level. The bench build
+waives UNOPTFLAT for that reason, and Verilator settles the loop by evaluating it again.
+The lint targets see the whole design and still report real loops.
+
+Each hierarchical block has its own copy of every package, so the RAM models'
 bit-flip queue and the watchdog's dump request are kept in a small C file
 (``rtl/lib/lgn_sim_dpi.cpp``) that the RAM models, the checkers and the bench reach
 through DPI. A RAM model takes its slice number from its instance path
@@ -218,44 +225,66 @@ owed credits. These lines start with ``DUMP``. The runner's wall-clock limit (90
 under ``make test``) is a backstop only, and a test that it ends is reported as ``FAIL
 <name>: wall-clock limit``.
 
-The figures below were measured on the 8-core build machine while other jobs were
-running, so the times are upper bounds. They are for the flat build that compiled a copy
-of the slice for each of the eight slices. The same figures for the hierarchical build
-have not been measured yet, apart from the build time above and about 560 simulated
-cycles per second on one core (``req_owed_saturation``, 45,968 cycles in 82 s of CPU,
-with seven other tests running).
+The figures below were measured on the 8-core build machine while other jobs kept it
+loaded (a load average of about 30), so the times are upper bounds and only figures taken
+side by side compare well. The first column is the build of ``main`` before the fix, in
+which the top-level model held its own copy of the slice, and the second is the build
+that uses the shared slice block. Both compile the generated C++ with ``-Os``
+(``LGN_OPT_FAST``). The simulation rates were measured by running the two benches at the
+same time on the same test and seed. Cycles are the simulated time at ``$finish``
+divided by the 10 ps clock period, and seconds are the user CPU time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Figure
-     - Flat build
+     - Copy of the slice
+     - Shared slice block
      - Measured with
-   * - Top-level bench at 512 sets: verilation, whole build
-     - 222 s, 1,283 s (8 jobs)
-     - ``dv/run_tests.sh``, build log
-   * - Generated C++ of that bench
-     - 285 MB in 319 files
-     - ``dv/run_tests.sh``, build log
-   * - Verilator memory for that bench
-     - 3.2 GB
-     - ``dv/run_tests.sh``, build log
+   * - Generated C++ of the top-level model at 512 sets
+     - 438 files, 353 MB
+     - 155 files, 16 MB
+     - ``make test`` (``dv/run_tests.sh``), ``.cpp`` and ``.h`` files of the build folder
+   * - Generated C++ of the slice block at 512 sets
+     - 54 files, 49 MB
+     - 54 files, 49 MB
+     - the same, in ``Vlgn_slice_e``
+   * - Verilator run of the top-level model
+     - about 5 minutes, 3.6 GB resident
+     - 12 s, memory not measured
+     - ``make test``, times of the generated files and ``ps``
+   * - Whole build of the 512-set bench
+     - 34 minutes (8 jobs)
+     - 5.7 minutes (4 jobs) with the slice library taken from ccache, not measured from an empty cache
+     - ``make test``, times of the generated files
    * - ``rand_mix`` (seed 11), about 1,800 cycles on one core
-     - 5.4 s, about 330 cycles/s
-     - ``/usr/bin/time -v`` on the bench binary
+     - 7.9 s, about 230 cycles/s
+     - 4.6 s, about 390 cycles/s
+     - ``/usr/bin/time -v`` on the bench binary of ``make test``
+   * - ``req_owed_saturation`` (seed 114), its whole budget of 45,968 cycles on one core
+     - 189 s, about 240 cycles/s
+     - 108 s, about 430 cycles/s
+     - ``/usr/bin/time -v`` on the bench binary of ``make test``
    * - Lint of ``lgn_llc`` at 2048 sets
      - 388 s, 3.1 GB
+     - not measured again
      - ``make lint-llc`` without ``-fno-dfg``
    * - Elaboration check
      - 309 s, 6.0 GB
+     - not measured again
      - ``make elab``
 
-A profile of ``rand_mix`` (``perf record``) puts 26% of the time in the pair scan of
-``lgn_tracker_chk``, which compares every pair of the 64 trackers in every cycle, and
-most of the rest in the trackers' own logic, once for each slice. The lint of
-``lgn_llc`` runs Verilator's whole optimizer over the eight inlined slices, and its
-data-flow stages take about 140 s of the 388 s, so ``make lint`` leaves them out
+The shared block also simulates faster. We have not profiled why, and expect it is
+because the eight slices now run one copy of the slice's code instead of eight. Both rates stay well below the aim of 1,500 cycles per second. A profile of ``rand_mix``
+on the shared block (``perf record``) puts about half of the time in one function that
+updates the 64 tracker entries, their age matrix and the ingress credit state, about
+13% in the data array, about 9% in the tag pipeline and under 3% in the bench. On the
+build of ``main`` the pair scan of ``lgn_tracker_chk`` took about 3% and the other bound
+checkers under 1% each, so the rate is set by the design's own logic.
+
+The lint of ``lgn_llc`` runs Verilator's whole optimizer over the eight inlined slices,
+and its data-flow stages take about 140 s of the 388 s, so ``make lint`` leaves them out
 (``-fno-dfg``). The elaboration check flattens the eight slices, and ``read_slang``
 already lowers the processes that the script's ``proc`` then scans again for about
 40 s.
