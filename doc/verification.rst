@@ -275,6 +275,30 @@ divided by the 10 ps clock period, and seconds are the user CPU time.
      - not measured again
      - ``make elab``
 
+We then compared the optimization levels of the generated C++ on the shared block, again
+running the two benches side by side. ``-O2`` is now the default of ``LGN_OPT_FAST``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Figure
+     - ``-Os``
+     - ``-O2``
+     - Measured with
+   * - Whole build of the 512-set bench from an empty cache
+     - not measured
+     - 16.6 minutes (4 jobs)
+     - ``make test``, times of the generated files
+   * - ``rand_mix`` (seed 11), two runs
+     - 4.4 s and 4.7 s
+     - 3.8 s and 4.2 s
+     - ``/usr/bin/time -v`` on the bench binary of ``make test``
+   * - ``req_owed_saturation`` (seed 114), 45,968 cycles
+     - 100 s, about 460 cycles/s
+     - 88 s, about 520 cycles/s
+     - ``/usr/bin/time -v`` on the bench binary of ``make test``
+
 The shared block also simulates faster. We have not profiled why, and expect it is
 because the eight slices now run one copy of the slice's code instead of eight. Both rates stay well below the aim of 1,500 cycles per second. A profile of ``rand_mix``
 on the shared block (``perf record``) puts about half of the time in one function that

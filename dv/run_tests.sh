@@ -48,8 +48,9 @@ if command -v ccache >/dev/null 2>&1; then
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
-# Optimization of the simulation model's code
-opt_fast=${LGN_OPT_FAST:--Os}
+# Optimization of the simulation model's code. With the slice compiled once, -O2 runs
+# the tests faster than Verilator's default of -Os for a small cost in build time.
+opt_fast=${LGN_OPT_FAST:--O2}
 
 # Fault-injection store shared by every RAM model
 fault_store=rtl/lib/lgn_sim_dpi.cpp
