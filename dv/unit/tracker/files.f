@@ -10,6 +10,8 @@ rtl/lgn_tracker_age.sv
 rtl/lgn_tracker_cam.sv
 rtl/lgn_tracker_slot.sv
 rtl/lgn_tracker_entry.sv
+rtl/lgn_tracker_issue.sv
+rtl/lgn_tracker_err.sv
 rtl/lgn_tracker.sv
 rtl/chk/lgn_fifo_chk.sv
 rtl/chk/lgn_rr_arb_chk.sv
