@@ -521,6 +521,9 @@ class lgn_test_maint extends lgn_test_checked;
                count,
                info
                ));
+        // The next step in the same set reads its tag row again, so the entry is flipped
+        // again only once the scrubber has moved on
+        env.wait_cycles(4 * SCRUB_TEST_PERIOD);
         env.regs.clear_record(1, slice);
         if (seen_at.size() < 3) flip_tag(slice, int'(info[51:8]), 0, 5);
         start = env.cycle;
