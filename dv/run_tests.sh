@@ -190,12 +190,19 @@ run_one() {
 export -f run_one
 export build test_timeout
 
-for ((index = 0; index < count; index++)); do
-  rm -f "$build/logs/${names[index]}.status"
-  if [ "${built[${keys[index]}]}" = ok ]; then
-    printf '%s %s %s %s %s\n' "$index" "${names[index]}" "${seeds[index]}" \
-      "${binaries[index]}" "${budgets[index]:--}"
-  fi
+# The full-size tests are the longest, so they start first.
+for pass in top_2048 other; do
+  for ((index = 0; index < count; index++)); do
+    case "${keys[index]}" in
+      top_2048) [ "$pass" = top_2048 ] || continue ;;
+      *) [ "$pass" = other ] || continue ;;
+    esac
+    rm -f "$build/logs/${names[index]}.status"
+    if [ "${built[${keys[index]}]}" = ok ]; then
+      printf '%s %s %s %s %s\n' "$index" "${names[index]}" "${seeds[index]}" \
+        "${binaries[index]}" "${budgets[index]:--}"
+    fi
+  done
 done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
 passed=0
