@@ -22,7 +22,8 @@ endef
 
 # The top level is synthesized with the slice as a black box and timed with the slice
 # netlist linked into each of its eight instances. Setup is checked in the slow corner,
-# hold in the fast one.
+# hold in the fast one. One slice takes OpenSTA about 2 GB, and the top level with eight
+# is expected to need about 14 GB, so synth-sta-top needs a machine of that size.
 .PHONY: synth synth-slice synth-top synth-sta synth-sta-slice synth-sta-top synth-report
 
 synth: synth-slice synth-top
