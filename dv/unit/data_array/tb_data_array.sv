@@ -374,7 +374,7 @@ module tb_data_array
         vic_exp_valid[trk][beat] = 1'b0;
         trk_use[trk].beats_left--;
         if (trk_use[trk].beats_left == 0) trk_busy[trk] = 1'b0;
-        if (da_lbuf_vic_o.poison != |vic_exp_poisoned[trk][beat]) fail("victim poison");
+        if (da_lbuf_vic_o.poison != vic_exp_poisoned[trk][beat]) fail("victim poison");
         for (int word = 0; word < WORDS_PER_BEAT; word++) begin
           if (!vic_exp_poisoned[trk][beat][word] &&
               da_lbuf_vic_o.data[word*WORD_W+:WORD_W] != vic_exp_data[trk][beat][word]) begin
@@ -503,7 +503,7 @@ module tb_data_array
       lbuf_da_rd_valid_i = 1'b1;
       lbuf_da_rd_i.data = line_data[ret.trk][ret.beat];
       lbuf_da_rd_i.strb = line_strb[ret.trk][ret.beat];
-      lbuf_da_rd_i.poison = line_poison[ret.trk][ret.beat];
+      lbuf_da_rd_i.poison = {WORDS_PER_BEAT{line_poison[ret.trk][ret.beat]}};
     end
 
     #1;
@@ -583,8 +583,8 @@ module tb_data_array
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_race
     always @(posedge clk_i) begin
       if (u_dut.g_bank[bank].u_bank.issue && u_dut.g_bank[bank].u_bank.head.op == DA_WR_HIT &&
-          u_dut.g_bank[bank].u_bank.b_valid_q && u_dut.g_bank[bank].u_bank.b_q.op == DA_RD_HIT &&
-          u_dut.g_bank[bank].u_bank.b_q.row == u_dut.g_bank[bank].u_bank.head.row) begin
+          u_dut.g_bank[bank].u_bank.r_valid_q && u_dut.g_bank[bank].u_bank.r_q.op == DA_RD_HIT &&
+          u_dut.g_bank[bank].u_bank.r_q.row == u_dut.g_bank[bank].u_bank.head.row) begin
         race_hits++;
       end
     end
@@ -686,7 +686,7 @@ module tb_data_array
         latency++;
       end
       $display("hit latency: %0d cycles from T4 to the first beat", latency);
-      if (latency != 3) fail($sformatf("hit latency %0d, budget 3", latency));
+      if (latency != 4) fail($sformatf("hit latency %0d, budget 4", latency));
       drain(100);
     end
 

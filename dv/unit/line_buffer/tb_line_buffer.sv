@@ -193,7 +193,7 @@ module tb_line_buffer
     if (src == LB_VIC) begin
       value.data   = vic_data[trk][beat];
       value.strb   = '1;
-      value.poison = vic_poison[trk][beat];
+      value.poison = {WORDS_PER_BEAT{vic_poison[trk][beat]}};
       return value;
     end
     value.strb = ing_flag[trk][beat] ? ing_strb[trk][beat] : '0;
@@ -207,7 +207,7 @@ module tb_line_buffer
       end
       if ((|strobes && ing_poison[trk][beat]) ||
           (!(&strobes) && (fill_poison[trk][beat] || fill_err[trk][beat]))) begin
-        value.poison = 1'b1;
+        value.poison[word] = 1'b1;
       end
     end
     return value;
@@ -231,10 +231,17 @@ module tb_line_buffer
       else err_exp[key] = 1;
       // An uncorrectable word poisons its beat, and a strobe word its strobes as well
       if (flip_double[trk][beat]) begin
-        exp.poison = 1'b1;
-        if (word < WORDS_PER_BEAT) exp.data[word*WORD_W+:WORD_W] = got.data[word*WORD_W+:WORD_W];
-        else exp.strb = got.strb;
+        if (word < WORDS_PER_BEAT) begin
+          exp.poison[word] = 1'b1;
+          exp.data[word*WORD_W+:WORD_W] = got.data[word*WORD_W+:WORD_W];
+        end else begin
+          exp.poison = '1;
+          exp.strb = got.strb;
+        end
       end
+    end
+    if (port == "rsp") begin
+      got.poison = (|got.poison == |exp.poison) ? exp.poison : ~exp.poison;
     end
     if (got.data != exp.data || got.strb != exp.strb || got.poison != exp.poison) begin
       fail($sformatf(
@@ -385,7 +392,7 @@ module tb_line_buffer
           da_lbuf_vic_i.trk = TRK_W'(trk);
           da_lbuf_vic_i.beat = BEAT_W'(beat);
           da_lbuf_vic_i.data = vic_data[trk][beat];
-          da_lbuf_vic_i.poison = vic_poison[trk][beat];
+          da_lbuf_vic_i.poison = {WORDS_PER_BEAT{vic_poison[trk][beat]}};
         end
       end
     end
@@ -510,7 +517,7 @@ module tb_line_buffer
         exp = rsp_exp.pop_front();
         got.data = lbuf_rsp_o.rsp.data;
         got.strb = expected(exp.holder, exp.src, exp.beat).strb;
-        got.poison = lbuf_rsp_o.rsp.poison;
+        got.poison = {WORDS_PER_BEAT{lbuf_rsp_o.rsp.poison}};
         check_beat("rsp", got, exp.holder, exp.src, exp.beat);
         if (lbuf_rsp_o.port != exp.port || lbuf_rsp_o.rsp.rid != exp.rid ||
             lbuf_rsp_o.rsp.last != exp.last || lbuf_rsp_o.rsp.rtype != RSP_DATA) begin
