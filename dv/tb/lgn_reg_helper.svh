@@ -133,6 +133,7 @@ class lgn_reg_helper;
     done = 0;
     do begin
       read_checked(lgn_pkg::REG_MAINT_STATUS, status);
+      lgn_report::maint_polls++;
       // Every later step of a test waits on the command, so the test ends here
       if (lgn_report::cycle - start > limit) begin
         lgn_report::fail($sformatf("maintenance command not done within %0d cycles", limit));

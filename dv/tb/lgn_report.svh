@@ -7,6 +7,7 @@ class lgn_report;
   longint
   stall_cycles = 0;  // cycles in which a port held rsp_ready low with a response offered
   static longint latency_bound = 0;  // the specification's L, as seen so far
+  static longint unsigned maint_polls = 0;  // MAINT_STATUS reads while a command is awaited
   static bit tracing;  // +TRACE_LINE given
   static logic [lgn_pkg::LINE_ADDR_W-1:0] trace_line;
 

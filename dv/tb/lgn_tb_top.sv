@@ -118,7 +118,9 @@ module lgn_tb_top;
   // A fixed budget is given by +CYCLES. Otherwise the budget follows the test's traffic:
   // it ends twice the specification's response bound after the last accepted response or
   // completed memory transaction, so a test runs as long as it makes progress and a hang
-  // ends within 2T cycles. RETRY responses are not progress.
+  // ends within 2T cycles. RETRY responses are not progress. A full walk over 2048 sets
+  // can take longer than 2T with no memory traffic, so while the bench waits on a
+  // maintenance command its own limit (maint_limit) decides instead.
   import "DPI-C" function void lgn_dump_set(input int value);
 
   function automatic longint unsigned accepted_requests(lgn_env env);
@@ -148,7 +150,7 @@ module lgn_tb_top;
       @(posedge clk);
       cycles++;
       if (fixed_budget == 0 && cycles % 64 == 0) begin
-        seen = accepted_requests(env) + memory_transactions(env);
+        seen = accepted_requests(env) + memory_transactions(env) + lgn_report::maint_polls;
         if (seen != progress || budget == 0) begin
           progress = seen;
           budget   = cycles + 2 * response_bound();
