@@ -36,7 +36,7 @@ Units
      - legality checks, tracker admission, retry and credit, class queues, write beats
        into the line buffer
    * - Tag pipeline
-     - ``lgn_tag_pipe``, ``lgn_tag_issue``, ``lgn_tag_check``
+     - ``lgn_tag_pipe``, ``lgn_tag_issue``, ``lgn_tag_check``, ``lgn_tag_outcome``
      - issue arbitration, one lookup per cycle, SECDED on tags, set hazards, outcome
    * - Replacement
      - ``lgn_repl``, ``lgn_repl_part``, ``lgn_repl_victim``
@@ -44,7 +44,7 @@ Units
        hit-gap learning, intervals, way masks, quotas, occupancy, counters
    * - Trackers
      - ``lgn_tracker``, ``lgn_tracker_entry``, ``lgn_tracker_cam``, ``lgn_tracker_age``,
-       ``lgn_tracker_slot``
+       ``lgn_tracker_slot``, ``lgn_tracker_issue``, ``lgn_tracker_err``
      - 64 trackers, address CAM, same-line chains, set waiters, wake-up, memory
        request scheduling
    * - Data array
@@ -118,8 +118,11 @@ data array, the requested beats are returned from the line buffer, and the chain
 the tracker is woken.
 
 A tracker is free again when its response has been handed to the slice response unit,
-its memory write has had its B, and no other tracker still has to read its victim
-line.
+its memory write has had its B, no other tracker still has to read its victim line, and
+its AXI error event, if it has one, has been sent. A B is registered as a one-hot
+vector before it reaches the 64 entries, so a victim entry lasts until one cycle after
+its B. Each tracker keeps one pending bit per AXI error kind, and a round-robin sends one
+event per cycle, so no event is lost and the AXI channels never wait for the records.
 
 Hazards and forwarding
 ----------------------
@@ -138,7 +141,9 @@ or hanging.
   every reissue, so a later request to its line chains behind it rather than
   overtaking it. A reissue ignores its own entry.
 - When a tracker is told to wait on a link whose entry has ended since the lookup, it
-  reissues at once instead of waiting for a wake that will not come.
+  reissues at once instead of waiting for a wake that will not come. A parked tracker
+  wakes one cycle after its link's entry ends, and no tracker can join behind an entry
+  in its last cycle, so no wake is missed.
 - Busy ways (an allocation in flight) never hit, are never victims, and are skipped by
   maintenance and scrubbing. The busy-way test at T4 uses the tracker state of that
   cycle, and every end of an allocation wakes its set, oldest waiter first.
@@ -244,12 +249,12 @@ Hit latency
      - 2
    * - ingress check and tracker admission
      - 1
-   * - class queue to issue
-     - 1
+   * - class queue to issue, and the issue register in front of the tag RAM
+     - 2
    * - tag pipeline T1 to T4
      - 4
-   * - bank queue and SRAM read
-     - 2
+   * - bank queue, registered macro request and SRAM read
+     - 3
    * - SECDED correction
      - 1
    * - slice response queue
@@ -257,7 +262,12 @@ Hit latency
    * - port arbitration and output register
      - 2
    * - total (the specification's limit is 16)
-     - 14
+     - 16
+
+The issue register and the registered macro request were added for timing at 450 MHz.
+``perf_hit_latency`` measures 14 cycles, two below this total, as it measured 12 against
+14 before both were added. We have not reconciled the table with the measurement cycle
+by cycle.
 
 Bandwidth and miss throughput
 -----------------------------

@@ -242,8 +242,10 @@ corruption, hang or lost response. The findings below are the ones it could show
      - With ``SCRUB.PERIOD`` = P and no contention, the scrub counter is held at zero in
        the cycle its step is staged, so steps come every P + 1 cycles.
      - minor
-     - Not fixed yet. It is listed in the README's known issues.
-     - no test yet
+     - The counter restarts in the cycle a step is staged, so an uncontended scrubber
+       steps every P cycles, and P = 1 works.
+     - ``scrub_period`` (directed test of the period), an assertion in the maintenance
+       checker
    * - MR-2
      - A drain meets a line of its partition whose fill is still outstanding. The walk
        revisits the way once the fill installs and evicts it, while the partitioning
@@ -257,5 +259,6 @@ corruption, hang or lost response. The findings below are the ones it could show
        outcomes earlier links its revisit to its own, free tracker, so the revisit
        runs at once and costs one more lookup.
      - performance
-     - None yet. The lookup is repeated at most until the tracker state catches up.
-     - no test yet
+     - The revisit links to the tracker of the allocation two outcomes back.
+     - an assertion in the tag pipeline checker (a step that meets a busy way links to
+       another tracker); no directed test

@@ -23,7 +23,13 @@ if ! grep -q -- "--hierarchical-child" "$args"; then
   if grep -q -- "--hierarchical-block" "$args" && ! grep -q -- "--hierarchical-params-file" "$args"; then
     params="$args.params.v"
     : >"$params"
-    exec verilator -f "$args" --hierarchical-params-file "$params"
+    # With --build the top-level run would compile the block library itself, in the
+    # same folder as the generated makefile's own build of it, and the two can leave a
+    # partial archive. The top-level run only generates its C++ and the generated
+    # makefile builds and links everything after it.
+    top_args="$args.top"
+    sed 's/"--binary"/"--main" "--exe" "--timing"/' "$args" >"$top_args"
+    exec verilator -f "$top_args" --hierarchical-params-file "$params"
   fi
   exec verilator "$@"
 fi
