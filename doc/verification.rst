@@ -313,7 +313,15 @@ one, the top-level run specialized ``lgn_slice`` again and compiled a full copy 
 makes every output of a slice depend on every input, so the slice's responses and the
 distributor's pops look like a combinational loop at the top level. The bench build
 waives UNOPTFLAT for that reason, and Verilator settles the loop by evaluating it again.
-The lint targets see the whole design and still report real loops.
+The lint targets see the whole design and still report real loops. The top-level run
+only generates its C++ (``--binary`` is replaced by ``--main --exe --timing`` in its
+argument file), and the generated makefile then compiles the block library and links
+the bench. With ``--build`` in the top-level run, the block library was compiled twice
+in one folder at the same time, and the 2048-set link once failed on a partial archive.
+
+On an otherwise idle 8-core machine, ``.ci/run`` on a fresh clone took 967 s: the two
+top-level benches built from an empty cache side by side with ``make lint`` and then
+``make elab``, and all 139 tests of the lists.
 
 Each hierarchical block has its own copy of every package, so the RAM models'
 bit-flip queue and the watchdog's dump request are kept in a small C file
@@ -329,7 +337,10 @@ A cycle watchdog in ``lgn_tb_top`` gives every test its own verdict. By default 
 budget ends 2T cycles after the last accepted response or completed memory
 transaction, where T is the response bound of the specification with the L and S seen
 so far. A test that keeps making progress runs on, and a hang ends within 2T cycles.
-RETRY responses do not count as progress. A list line with ``cycles=N`` sets a fixed
+RETRY responses do not count as progress, and neither does a full walk, which at 2048
+sets can run longer than 2T with no memory traffic. While the bench waits for a
+maintenance command, its own limit for the command (``maint_limit`` in
+``lgn_reg_helper.svh``) ends a hung walk instead. A list line with ``cycles=N`` sets a fixed
 budget instead (``+CYCLES=N``). When the budget runs out, the test prints ``TEST FAILED:
 cycle budget``, each port's sent, accepted, retried and outstanding counts, and, from the
 bound checkers inside every slice, the trackers that are not free (state, line, way,

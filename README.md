@@ -112,15 +112,15 @@ test` on the design as landed (eight cores).
 | Hit bandwidth, one-beat reads into one slice | at least 0.90 beats per cycle | 1.000 (2048 sets) | `make test` (perf_hit_bandwidth_one_slice) |
 | Miss throughput, 160-cycle memory, clean victims | one fill every 4 cycles (0.25) | 0.271 fills per cycle on the lowest slice (2048 sets) | `make test` (perf_miss_throughput_clean) |
 | Miss throughput, dirty victims | one fill every 4 cycles (0.25) | 0.276 fills per cycle on the lowest slice (2048 sets) | `make test` (perf_miss_throughput_dirty) |
-| Isolation beside a full-rate streamer, no way masks | at least 90% of solo hit rate | 100% at 2048 sets, @@ISO512@@ at 512 sets | `make test` (perf_isolation, perf_isolation_512) |
+| Isolation beside a full-rate streamer, no way masks | at least 90% of solo hit rate | 100% at 2048 sets, 90.6% at 512 sets | `make test` (perf_isolation, perf_isolation_512) |
 | Isolation with a pause in the reuse partition | at least 90% of solo hit rate | 98.4% (2048 sets) | `make test` (perf_isolation_pause) |
 
 | Check | Result | Make target |
 |---|---|---|
-| Top-level tests | @@TOP@@ | `make test` |
-| Performance tests | @@PERF@@ | `make test` |
-| Unit benches | @@UNIT@@ | `make test` |
-| CI | @@CI@@ | `.ci/run` |
+| Top-level tests | 89 of 90 pass (89 tests at 512 sets, `rand_long` at 2048); `ecc_tag_double_busy_alone` is a known issue | `make test` |
+| Performance tests | 8 of 8 pass | `make test` |
+| Unit benches | 36 of 41 pass: replacement 18, registers 5, data array 3, line buffer 5, SECDED 1, trackers 4 of 9 (the other five are known issues) | `make test` |
+| CI | passes in 967 s (lint, elab and the 139 tests above) on eight cores, against a limit of 30 minutes | `.ci/run` |
 | Mutants with a test (data array and line buffer rows) | 13 killed, 2 waived (M23, M27), before the data path's last changes (see known issues) | `make mutants` |
 | One slice at 2048 sets, ASAP7 | 637,039 cells, 364 macros | `make synth-slice` |
 | Its timing at 450 MHz | setup WNS -1,499.6 ps, TNS -2,761,249 ps over 4,254 endpoints; hold WNS -1.0 ps (macro write data, ideal clocks) | `make synth-sta-slice` |
@@ -161,7 +161,6 @@ its reason. Tests named here are marked `known` in their list.
 - `ecc_tag_double_busy_alone` fails: a busy tag entry that turns uncorrectable with no
   lookup of its set before the install is lost with its written data. A fix needs an
   install operation through the tag pipeline that rewrites the way whole.
-- `scrub_period`: @@SCRUB@@
 - Error events of one burst are sent round-robin, one per cycle and source, so a burst of
   more than about 13 pending events breaks the specification's 16 cycles from event to
   record (found by reading, not run).
