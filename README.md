@@ -125,6 +125,7 @@ test` on the design as landed (eight cores).
 | One slice at 2048 sets, ASAP7 | 637,039 cells, 364 macros | `make synth-slice` |
 | Its timing at 450 MHz | setup WNS -1,499.6 ps, TNS -2,761,249 ps over 4,254 endpoints; hold WNS -1.0 ps (macro write data, ideal clocks) | `make synth-sta-slice` |
 | Top level without the slices | 164,299 cells; alone, setup WNS -308.4 ps on the APB read paths | `make synth-top` |
+| Top level with all eight slice netlists at 450 MHz | setup WNS -1,499.6 ps, TNS -22,063,462 ps over 33,818 endpoints; hold WNS -1.0 ps | `make synth-sta-top` |
 | Protocol models | 11 runs, each under five minutes, no error (`doc/models.rst`) | `make model` |
 
 Cells of one slice by unit (`make synth-slice`): trackers with their CAM 210,240, slice
@@ -146,10 +147,12 @@ its reason. Tests named here are marked `known` in their list.
   (-871.3 ps), the ingress credit total (-84.8 ps), and at the top level the APB read
   decode (-308.4 ps). Closing the first needs the outcome registered in the tracker and
   one more forwarded outcome in the tag pipeline.
-- The eight slices have not been timed together: OpenSTA needs about 2 GB per slice
-  netlist, so `make synth-sta-top` needs about 14 GB, which this machine could not spare.
-  A run with one slice netlist linked and seven left as black boxes found no failing
-  path between the top level and a slice. `make pnr` is not written.
+- The eight slices timed together (`make synth-sta-top`, the top netlist with the slice
+  netlist in all eight instances, 10 minutes and 16.7 GB for setup) fail setup by the
+  same 1,499.6 ps, TNS -22,063,462 ps over 33,818 endpoints. Every failing path lies
+  inside one slice or is an APB read path of the top level; none crosses between the
+  top level and a slice. Hold at the fast corner is -1.0 ps over 76,256 endpoints, the macro write-data flops of `syn/known_issues.txt` with ideal clocks. `make synth-report` was not run. `make pnr` is not
+  written.
 - `tracker_cam_forward` (tracker unit bench) fails: a CAM lookup misses the entry made
   by the outcome one cycle after the lookup's T0, which the architecture's hazard rules
   say the T2 answer reflects. The top-level tests have not shown a fault from it.
