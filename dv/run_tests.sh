@@ -8,7 +8,8 @@
 # top-level bench or "unit/<dir>" for a unit bench in dv/unit/<dir> (files.f and a file
 # "top" naming its top module). cycles=N sets the top-level bench's cycle budget in place
 # of its default. Each bench is built once per sets value and shared by every list.
-# LGN_DESIGN_F may name another file list for the design.
+# LGN_DESIGN_F may name another file list for the design. LGN_BUILD_ONLY=1 builds the
+# benches and runs no test.
 set -u
 
 if [ $# -lt 1 ]; then
@@ -175,6 +176,15 @@ for key in "${build_keys[@]}"; do
   esac
   if [ $status -eq 0 ] && [ -x "$binary" ]; then built[$key]=ok; else built[$key]=fail; fi
 done
+
+if [ "${LGN_BUILD_ONLY:-0}" = 1 ]; then
+  failed_builds=0
+  for key in "${build_keys[@]}"; do
+    echo "BUILD ${built[$key]} $key"
+    [ "${built[$key]}" = ok ] || failed_builds=$((failed_builds + 1))
+  done
+  exit $((failed_builds > 0))
+fi
 
 # RUNS
 # Tests run in parallel, one process each, and are reported in list order.
