@@ -9,7 +9,8 @@
 # "top" naming its top module). cycles=N sets the top-level bench's cycle budget in place
 # of its default. Each bench is built once per sets value and shared by every list.
 # LGN_DESIGN_F may name another file list for the design. LGN_BUILD_ONLY=1 builds the
-# benches and runs no test.
+# benches and runs no test. LGN_SKIP_BUILD=1 runs the tests on the benches already built
+# in BUILD_DIR.
 set -u
 
 if [ $# -lt 1 ]; then
@@ -158,6 +159,11 @@ top_jobs=$jobs
 
 declare -A build_pids
 for key in "${build_keys[@]}"; do
+  if [ "${LGN_SKIP_BUILD:-0}" = 1 ]; then
+    true &
+    build_pids[$key]=$!
+    continue
+  fi
   case "$key" in
     top_*) build_top "${key#top_}" "$top_jobs" & ;;
     unit_*)
