@@ -1286,7 +1286,10 @@ share the one request record.
 - ``COUNT`` counts every event logged into the record, including the first, and
   saturates at 0xFFFF. ``OVERFLOW`` rises with the second event.
 - Several events for one record in one cycle are all counted. The one captured is from
-  the lowest slice, then the lowest source in that slice.
+  the lowest slice, then the lowest source in that slice. The sources of a slice rank in
+  this order: ingress, tag pipeline, trackers, data array, line buffer, AXI master and
+  maintenance. A refused register write ranks after every slice. Which of several events
+  of one source in one cycle is captured is not specified.
 - A write of 1 to ``VALID`` clears the whole record (``VALID``, ``OVERFLOW``, ``COUNT``,
   ``CODE`` and ``INFO``). An event in the same cycle as the clear is captured as the
   first event of the cleared record. Writes to the other status bits are ignored.

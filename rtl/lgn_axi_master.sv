@@ -149,13 +149,10 @@ module lgn_axi_master
   // STRAY RESPONSES
   logic                              r_stray;
   logic                              b_stray;
-  logic                              r_stray_pend_q;
-  logic                              b_stray_pend_q;
+  logic                              r_stray_q;
+  logic                              b_stray_q;
   logic           [    AXI_ID_W-1:0] r_stray_id_q;
   logic           [    AXI_ID_W-1:0] b_stray_id_q;
-  logic                              err_turn_q;
-  logic                              send_r_stray;
-  logic                              send_b_stray;
 
   // READ ADDRESS
   always_comb begin
@@ -299,7 +296,7 @@ module lgn_axi_master
 
   // READ DATA
   // A beat matches only after its AR handshake and within the burst length.
-  assign axi_mem_r_ready_o = r_in_ready && !r_stray_pend_q;
+  assign axi_mem_r_ready_o = r_in_ready;
   assign r_fire = mem_axi_r_valid_i && axi_mem_r_ready_o;
   assign r_match = rd_live_q[mem_axi_r_i.id];
   assign r_stray = r_fire && !r_match;
@@ -333,7 +330,7 @@ module lgn_axi_master
 
   // WRITE RESPONSE
   // A B matches only after the AW handshake and the last W beat of its ID.
-  assign axi_mem_b_ready_o = !b_stray_pend_q;
+  assign axi_mem_b_ready_o = 1'b1;
   assign b_fire = mem_axi_b_valid_i && axi_mem_b_ready_o;
   assign b_match = wr_live_q[mem_axi_b_i.id] && wr_aw_q[mem_axi_b_i.id] && wr_w_q[mem_axi_b_i.id];
   assign b_stray = b_fire && !b_match;
@@ -398,49 +395,43 @@ module lgn_axi_master
   end
 
   // STRAY RESPONSES
-  // The channel stays stalled while its event waits, so no stray goes unlogged.
-  assign send_r_stray = r_stray_pend_q && (!b_stray_pend_q || !err_turn_q);
-  assign send_b_stray = b_stray_pend_q && !send_r_stray;
-
+  // A stray R beat and a stray B can arrive in one cycle, and both go to the uncorrectable
+  // record, so they leave as one event with one extra and the R beat is captured. Neither
+  // channel waits for the event port.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_stray_pend_q <= 1'b0;
-      r_stray_id_q   <= '0;
-    end else if (r_stray || send_r_stray) begin
-      r_stray_pend_q <= r_stray;
-      if (r_stray) begin
-        r_stray_id_q <= mem_axi_r_i.id;
-      end
+      r_stray_q <= 1'b0;
+      b_stray_q <= 1'b0;
+    end else if (r_stray || b_stray || r_stray_q || b_stray_q) begin
+      r_stray_q <= r_stray;
+      b_stray_q <= b_stray;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_stray_pend_q <= 1'b0;
-      b_stray_id_q   <= '0;
-    end else if (b_stray || send_b_stray) begin
-      b_stray_pend_q <= b_stray;
-      if (b_stray) begin
-        b_stray_id_q <= mem_axi_b_i.id;
-      end
+      r_stray_id_q <= '0;
+    end else if (r_stray) begin
+      r_stray_id_q <= mem_axi_r_i.id;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_turn_q <= 1'b0;
-    end else if (send_r_stray || send_b_stray) begin
-      err_turn_q <= send_r_stray;
+      b_stray_id_q <= '0;
+    end else if (b_stray) begin
+      b_stray_id_q <= mem_axi_b_i.id;
     end
   end
 
   always_comb begin
     axi_err_o = '0;
-    if (send_r_stray) begin
+    if (r_stray_q) begin
       axi_err_o.valid = 1'b1;
       axi_err_o.code  = ERR_AXI_STRAY_R;
       axi_err_o.info  = ERR_INFO_W'(r_stray_id_q);
-    end else if (send_b_stray) begin
+      axi_err_o.extra = ERR_EXTRA_W'(b_stray_q);
+    end else if (b_stray_q) begin
       axi_err_o.valid = 1'b1;
       axi_err_o.code  = ERR_AXI_STRAY_B;
       axi_err_o.info  = ERR_INFO_W'(b_stray_id_q);

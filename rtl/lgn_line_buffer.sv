@@ -48,7 +48,8 @@ module lgn_line_buffer
     output lgn_slice_rsp_t                lbuf_rsp_o,
     output logic                          lbuf_trk_rsp_done_valid_o,
     output logic              [TRK_W-1:0] lbuf_trk_rsp_done_trk_o,
-    output lgn_err_evt_t                  lbuf_err_o
+    output lgn_err_evt_t                  lbuf_err_o,                 // uncorrectable events
+    output lgn_err_evt_t                  lbuf_ce_err_o               // correctable events
 );
   localparam int unsigned NUM_LB_BANKS = 4;  // request beat 0 and 1, victim beat 0 and 1
   localparam int unsigned LB_BANK_W = 2;
@@ -60,8 +61,6 @@ module lgn_line_buffer
   localparam int unsigned READER_FILL = 3;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned ERR_DEPTH = 2;
-  localparam int unsigned ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
   localparam int unsigned WORD_SEL_W = 3;  // word 4 is the strobe word
 
   typedef struct packed {
@@ -169,22 +168,17 @@ module lgn_line_buffer
   logic [TRK_W-1:0] vic_done_trk_q;
 
   // ERROR EVENTS
-  logic [NUM_READERS-1:0] err_new;
-  lgn_err_evt_t [NUM_READERS-1:0] err_new_evt;
-  logic [NUM_READERS-1:0] err_queue_valid;
-  lgn_err_evt_t [NUM_READERS-1:0] err_queue_head;
-  logic [NUM_READERS-1:0][ERR_COUNT_W-1:0] err_queue_count;
-  logic [NUM_READERS-1:0] err_room;
+  logic [NUM_READERS-1:0] err_ue;
+  logic [NUM_READERS-1:0] err_ce;
+  logic [NUM_READERS-1:0][ERR_INFO_W-1:0] err_info;
   logic [NUM_READERS-1:0][WORD_SEL_W-1:0] d_err_word;
-  logic [NUM_READERS-1:0] err_gnt;
-  logic [LB_BANK_W-1:0] err_idx;
-  logic err_any;
+  lgn_err_evt_t ue_evt;
+  lgn_err_evt_t ce_evt;
 
   // Ready of the output queues, watched by the bound checker because credits guarantee room
   /* verilator lint_off UNUSEDSIGNAL */
   logic axi_ready;
   logic rsp_ready;
-  logic [NUM_READERS-1:0] err_queue_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [LB_BANK_W-1:0] bank_of(input lgn_lb_kind_e src,
@@ -329,8 +323,7 @@ module lgn_line_buffer
   always_comb begin
     for (int bank = 0; bank < NUM_LB_BANKS; bank++) begin
       for (int reader = 0; reader < NUM_READERS; reader++) begin
-        bank_req[bank][reader] = reader_req[reader] && err_room[reader] &&
-            int'(reader_bank[reader]) == bank;
+        bank_req[bank][reader] = reader_req[reader] && int'(reader_bank[reader]) == bank;
       end
     end
   end
@@ -702,53 +695,46 @@ module lgn_line_buffer
   assign lbuf_trk_vic_done_trk_o    = vic_done_trk_q;
 
   // ERROR EVENTS
-  // Each reader queues its events, and a reader is granted only while its queue has room
-  // for the read already in flight and the next one, so no event is ever dropped.
+  // Each read gives at most one event, and the four readers can find errors in one cycle.
+  // The events of a cycle leave on two ports, one for each record, as the lowest reader's
+  // event with the others in extra, so no read waits for the event ports.
   always_comb begin
     for (int reader = 0; reader < NUM_READERS; reader++) begin
-      logic [ LB_BANK_W-1:0] bank;
-      logic [WORD_SEL_W-1:0] word;
+      logic [LB_BANK_W-1:0] bank;
       bank = d_bank_q[reader];
-      word = d_err_word[reader];
-      err_new[reader] = d_valid_q[reader] && (d_ce[reader] || d_ue[reader]);
-      err_new_evt[reader] = '0;
-      err_new_evt[reader].valid = 1'b1;
-      err_new_evt[reader].code = d_ue[reader] ? ERR_LBUF_UE : ERR_LBUF_CE;
-      err_new_evt[reader].info = ERR_INFO_W'({word, bank[0], bank[1], d_row_q[reader]});
+      err_ue[reader] = d_valid_q[reader] && d_ue[reader];
+      err_ce[reader] = d_valid_q[reader] && d_ce[reader] && !d_ue[reader];
+      err_info[reader] = ERR_INFO_W'({d_err_word[reader], bank[0], bank[1], d_row_q[reader]});
     end
   end
 
-  for (genvar reader = 0; reader < NUM_READERS; reader++) begin : g_err_queue
-    lgn_fifo #(
-        .WIDTH($bits(lgn_err_evt_t)),
-        .DEPTH(ERR_DEPTH)
-    ) u_err_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (err_new[reader]),
-        .in_ready_o (err_queue_ready[reader]),
-        .in_data_i  (err_new_evt[reader]),
-        .out_valid_o(err_queue_valid[reader]),
-        .out_ready_i(err_gnt[reader]),
-        .out_data_o (err_queue_head[reader]),
-        .count_o    (err_queue_count[reader])
-    );
-
-    assign err_room[reader] = 32'(err_queue_count[reader]) + 32'(d_valid_q[reader]) < ERR_DEPTH;
+  always_comb begin
+    ue_evt = '0;
+    ce_evt = '0;
+    for (int reader = NUM_READERS - 1; reader >= 0; reader--) begin
+      if (err_ue[reader]) begin
+        ue_evt.extra = ue_evt.valid ? ue_evt.extra + 1'b1 : '0;
+        ue_evt.valid = 1'b1;
+        ue_evt.code  = ERR_LBUF_UE;
+        ue_evt.info  = err_info[reader];
+      end
+      if (err_ce[reader]) begin
+        ce_evt.extra = ce_evt.valid ? ce_evt.extra + 1'b1 : '0;
+        ce_evt.valid = 1'b1;
+        ce_evt.code  = ERR_LBUF_CE;
+        ce_evt.info  = err_info[reader];
+      end
+    end
   end
 
-  lgn_rr_arb #(
-      .NUM(NUM_READERS)
-  ) u_err_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (err_queue_valid),
-      .advance_i  (err_any),
-      .gnt_o      (err_gnt),
-      .gnt_idx_o  (err_idx),
-      .gnt_valid_o(err_any)
-  );
-
-  assign lbuf_err_o = err_any ? err_queue_head[err_idx] : '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lbuf_err_o    <= '0;
+      lbuf_ce_err_o <= '0;
+    end else if (ue_evt.valid || ce_evt.valid || lbuf_err_o.valid || lbuf_ce_err_o.valid) begin
+      lbuf_err_o    <= ue_evt;
+      lbuf_ce_err_o <= ce_evt;
+    end
+  end
 
 endmodule

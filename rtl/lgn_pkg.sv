@@ -216,11 +216,15 @@ package lgn_pkg;
   } lgn_err_code_e;
 
   localparam int unsigned ERR_INFO_W = ADDR_W;
+  localparam int unsigned ERR_EXTRA_W = 2;
 
+  // A source that finds several events for one record in a cycle sends the first with the
+  // number of the others in extra. The record counts them all and captures only the first.
   typedef struct packed {
     logic valid;
     lgn_err_code_e code;
     logic [ERR_INFO_W-1:0] info;  // byte address, or {set, way} for array errors
+    logic [ERR_EXTRA_W-1:0] extra;  // further events of the same record in this cycle
   } lgn_err_evt_t;
 
   // Error sources inside a slice, one event port each
@@ -228,10 +232,11 @@ package lgn_pkg;
   localparam int unsigned ERR_SRC_TP = 1;
   localparam int unsigned ERR_SRC_TRK = 2;
   localparam int unsigned ERR_SRC_DA = 3;
-  localparam int unsigned ERR_SRC_LBUF = 4;
+  localparam int unsigned ERR_SRC_LBUF = 4;  // line buffer uncorrectable events
   localparam int unsigned ERR_SRC_AXI = 5;
   localparam int unsigned ERR_SRC_MT = 6;
-  localparam int unsigned NUM_ERR_SRC = 7;
+  localparam int unsigned ERR_SRC_LBUF_CE = 7;  // line buffer correctable events
+  localparam int unsigned NUM_ERR_SRC = 8;
 
   // SLICE REQUEST AND RESPONSE
   typedef struct packed {

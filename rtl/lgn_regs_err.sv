@@ -24,7 +24,8 @@ module lgn_regs_err
 );
 
   localparam int unsigned NUM_EVENTS = NUM_SLICES * NUM_ERR_SRC + 1;
-  localparam int unsigned INC_W = $clog2(NUM_EVENTS + 1);
+  localparam int unsigned WEIGHT_W = ERR_EXTRA_W + 1;
+  localparam int unsigned INC_W = $clog2(NUM_EVENTS * (1 << ERR_EXTRA_W) + 1);
   localparam int unsigned SUM_W = REC_COUNT_W + 1;
   localparam int unsigned REC_REQ = 0;
   localparam logic [REC_COUNT_W-1:0] COUNT_MAX = '1;
@@ -46,9 +47,11 @@ module lgn_regs_err
   end
 
   // STAGE 2: PER RECORD COUNT AND FIRST EVENT
-  // Events of one cycle are counted with a popcount, and the one with the lowest slice and
-  // source index is the candidate for the first-error fields.
+  // Each event weighs one plus its extra events. The weights of one cycle are summed, and
+  // the event with the lowest slice and source index is the candidate for the first-error
+  // fields.
   logic [NUM_RECORDS-1:0][NUM_EVENTS-1:0] hit;
+  logic [NUM_EVENTS-1:0][WEIGHT_W-1:0] weight;
   logic [NUM_RECORDS-1:0][INC_W-1:0] inc;
   lgn_err_code_e [NUM_RECORDS-1:0] first_code;
   logic [NUM_RECORDS-1:0][ERR_INFO_W-1:0] first_info;
@@ -57,6 +60,12 @@ module lgn_regs_err
   lgn_err_code_e [NUM_RECORDS-1:0] first_code_q;
   logic [NUM_RECORDS-1:0][ERR_INFO_W-1:0] first_info_q;
   logic [NUM_RECORDS-1:0][SLICE_W-1:0] first_slice_q;
+
+  always_comb begin
+    for (int ev = 0; ev < NUM_EVENTS; ev++) begin
+      weight[ev] = WEIGHT_W'(event_q[ev].extra) + WEIGHT_W'(1);
+    end
+  end
 
   always_comb begin
     hit = '0;
@@ -82,7 +91,7 @@ module lgn_regs_err
       first_info[rec] = '0;
       first_slice[rec] = '0;
       for (int ev = 0; ev < NUM_EVENTS; ev++) begin
-        inc[rec] = inc[rec] + INC_W'(hit[rec][ev]);
+        inc[rec] = inc[rec] + (hit[rec][ev] ? INC_W'(weight[ev]) : INC_W'(0));
       end
       for (int ev = NUM_EVENTS - 1; ev >= 0; ev--) begin
         if (hit[rec][ev]) begin

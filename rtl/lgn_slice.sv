@@ -366,7 +366,8 @@ module lgn_slice
       .lbuf_rsp_o                (lbuf_rsp),
       .lbuf_trk_rsp_done_valid_o (lbuf_trk_rsp_done_valid),
       .lbuf_trk_rsp_done_trk_o   (lbuf_trk_rsp_done_trk),
-      .lbuf_err_o                (slice_regs_err_o[ERR_SRC_LBUF])
+      .lbuf_err_o                (slice_regs_err_o[ERR_SRC_LBUF]),
+      .lbuf_ce_err_o             (slice_regs_err_o[ERR_SRC_LBUF_CE])
   );
 
   lgn_axi_master u_axi_master (

@@ -33,7 +33,10 @@ module lgn_axi_master_chk
     input logic                                 lbuf_data_fire,
     input logic                                 desc_valid,
     input lgn_lbuf_beat_t                       lbuf_axi_rd_i,
-    input logic                                 w_fire
+    input logic                                 w_fire,
+    input logic                                 r_stray,
+    input logic                                 b_stray,
+    input lgn_err_evt_t                         axi_err_o
 );
 
   // POISON
@@ -149,6 +152,20 @@ module lgn_axi_master_chk
       axi_lbuf_fill_o
   )));
 
+  // STRAY RESPONSES
+  a_stray_logged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (r_stray || b_stray) |=> axi_err_o.valid &&
+      (32'(axi_err_o.extra) + 1 == 32'($past(
+      r_stray
+  )) + 32'($past(
+      b_stray
+  ))));
+
+  a_no_event_without_stray :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(r_stray || b_stray) |=> !axi_err_o.valid);
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
@@ -178,5 +195,8 @@ bind lgn_axi_master lgn_axi_master_chk u_lgn_axi_master_chk (
     .lbuf_data_fire       (lbuf_data_fire),
     .desc_valid           (desc_valid),
     .lbuf_axi_rd_i        (lbuf_axi_rd_i),
-    .w_fire               (w_fire)
+    .w_fire               (w_fire),
+    .r_stray              (r_stray),
+    .b_stray              (b_stray),
+    .axi_err_o            (axi_err_o)
 );

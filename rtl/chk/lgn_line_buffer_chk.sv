@@ -37,7 +37,11 @@ module lgn_line_buffer_chk
     input logic f1_valid,
     input logic f1_did_read,
     input logic f1_fill_bad,
-    input logic [BEAT_CODE_W+STRB_CODE_W-1:0] f1_code
+    input logic [BEAT_CODE_W+STRB_CODE_W-1:0] f1_code,
+    input logic [3:0] err_ue,
+    input logic [3:0] err_ce,
+    input lgn_err_evt_t lbuf_err_o,
+    input lgn_err_evt_t lbuf_ce_err_o
 );
   // POISON
   // A read returns exactly the poisoned or uncorrectable words of its row as poisoned, and
@@ -205,6 +209,21 @@ module lgn_line_buffer_chk
       axi_lbuf_fill_i
   ));
 
+  // ERROR EVENTS
+  a_ue_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lbuf_err_o.valid == ($past(
+      err_ue
+  ) != '0) && (!lbuf_err_o.valid || 32'(lbuf_err_o.extra) + 1 == $countones(
+      $past(err_ue)
+  )));
+
+  a_ce_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lbuf_ce_err_o.valid == ($past(
+      err_ce
+  ) != '0) && (!lbuf_ce_err_o.valid || 32'(lbuf_ce_err_o.extra) + 1 == $countones(
+      $past(err_ce)
+  )));
+
 endmodule
 
 bind lgn_line_buffer lgn_line_buffer_chk u_lgn_line_buffer_chk (
@@ -243,5 +262,9 @@ bind lgn_line_buffer lgn_line_buffer_chk u_lgn_line_buffer_chk (
     .f1_valid(f1_valid_q),
     .f1_did_read(f1_did_read_q),
     .f1_fill_bad(f1_q.poison || f1_q.err),
-    .f1_code(f1_code)
+    .f1_code(f1_code),
+    .err_ue(err_ue),
+    .err_ce(err_ce),
+    .lbuf_err_o(lbuf_err_o),
+    .lbuf_ce_err_o(lbuf_ce_err_o)
 );

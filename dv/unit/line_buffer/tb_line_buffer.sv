@@ -61,6 +61,7 @@ module tb_line_buffer
   logic                          lbuf_trk_rsp_done_valid_o;
   logic              [TRK_W-1:0] lbuf_trk_rsp_done_trk_o;
   lgn_err_evt_t                  lbuf_err_o;
+  lgn_err_evt_t                  lbuf_ce_err_o;
 
   lgn_line_buffer #() u_dut (
       .clk_i                     (clk_i),
@@ -97,7 +98,8 @@ module tb_line_buffer
       .lbuf_rsp_o                (lbuf_rsp_o),
       .lbuf_trk_rsp_done_valid_o (lbuf_trk_rsp_done_valid_o),
       .lbuf_trk_rsp_done_trk_o   (lbuf_trk_rsp_done_trk_o),
-      .lbuf_err_o                (lbuf_err_o)
+      .lbuf_err_o                (lbuf_err_o),
+      .lbuf_ce_err_o             (lbuf_ce_err_o)
   );
 
   // MODEL
@@ -168,6 +170,8 @@ module tb_line_buffer
   int unsigned rsps_done;
   int unsigned ce_events;
   int unsigned ue_events;
+  int unsigned ce_extra;  // events counted in extra, whose info is not sent
+  int unsigned ue_extra;
   logic allow_flips;
 
   function automatic void fail(input string msg);
@@ -236,7 +240,7 @@ module tb_line_buffer
           exp.data[word*WORD_W+:WORD_W] = got.data[word*WORD_W+:WORD_W];
         end else begin
           exp.poison = '1;
-          exp.strb = got.strb;
+          exp.strb   = got.strb;
         end
       end
     end
@@ -553,17 +557,26 @@ module tb_line_buffer
         phase[trk] = P_VREADY;
       end
     end
-    if (lbuf_err_o.valid) begin
-      logic [ERR_INFO_W+4:0] key;
-      key = {lbuf_err_o.code, lbuf_err_o.info};
-      if (err_seen.exists(key)) err_seen[key]++;
-      else err_seen[key] = 1;
-      if (lbuf_err_o.code == ERR_LBUF_CE) ce_events++;
-      else if (lbuf_err_o.code == ERR_LBUF_UE) ue_events++;
-      else fail("error code");
-      if (!allow_flips) fail("error event without an injected flip");
-    end
+    if (lbuf_err_o.valid) seen_event(lbuf_err_o, ERR_LBUF_UE);
+    if (lbuf_ce_err_o.valid) seen_event(lbuf_ce_err_o, ERR_LBUF_CE);
   endtask
+
+  function automatic void seen_event(input lgn_err_evt_t evt, input lgn_err_code_e port_code);
+    logic [ERR_INFO_W+4:0] key;
+    key = {evt.code, evt.info};
+    if (err_seen.exists(key)) err_seen[key]++;
+    else err_seen[key] = 1;
+    if (evt.code != port_code)
+      fail($sformatf("error code %0d on the port of code %0d", evt.code, port_code));
+    if (evt.code == ERR_LBUF_CE) begin
+      ce_events += 1 + evt.extra;
+      ce_extra += evt.extra;
+    end else if (evt.code == ERR_LBUF_UE) begin
+      ue_events += 1 + evt.extra;
+      ue_extra += evt.extra;
+    end
+    if (!allow_flips) fail("error event without an injected flip");
+  endfunction
 
   // The runner names the test with +TEST
   function automatic string test_name();
@@ -618,16 +631,37 @@ module tb_line_buffer
     $display("flips: %0d correctable and %0d uncorrectable events", ce_events, ue_events);
     if (ce_events == 0) fail("no correctable event after single flips");
     if (ue_events == 0) fail("no uncorrectable event after double flips");
-    foreach (err_exp[key]) begin
-      if (!err_seen.exists(key) || err_seen[key] != err_exp[key]) begin
+    // Every expected event is sent with its info, or counted in the extra of another
+    // event of the same cycle and code.
+    begin
+      int unsigned ce_missing;
+      int unsigned ue_missing;
+      ce_missing = 0;
+      ue_missing = 0;
+      foreach (err_exp[key]) begin
+        int unsigned seen;
+        seen = err_seen.exists(key) ? err_seen[key] : 0;
+        if (seen > err_exp[key]) begin
+          fail($sformatf(
+               "error code %0d info %0h: %0d events, expected %0d",
+               key[ERR_INFO_W+:5],
+               key[ERR_INFO_W-1:0],
+               seen,
+               err_exp[key]
+               ));
+        end else if (key[ERR_INFO_W+:5] == ERR_LBUF_CE) begin
+          ce_missing += err_exp[key] - seen;
+        end else begin
+          ue_missing += err_exp[key] - seen;
+        end
+      end
+      if (ce_missing != ce_extra || ue_missing != ue_extra) begin
         fail($sformatf(
-             "error code %0d info %0h: %0d events, expected %0d",
-             key[ERR_INFO_W+:5],
-             key[ERR_INFO_W-1:0],
-             err_seen.exists(
-                 key
-             ) ? err_seen[key] : 0,
-             err_exp[key]
+             "events without info: %0d correctable and %0d uncorrectable, extra %0d and %0d",
+             ce_missing,
+             ue_missing,
+             ce_extra,
+             ue_extra
              ));
       end
     end
@@ -649,7 +683,7 @@ module tb_line_buffer
 
   always @(posedge clk_i) begin
     if (rst_ni && lbuf_trk_fill_done_valid_o) directed_fill_done++;
-    if (rst_ni && lbuf_err_o.valid) directed_err_events++;
+    if (rst_ni && (lbuf_err_o.valid || lbuf_ce_err_o.valid)) directed_err_events++;
   end
 
   task automatic quiet_inputs();

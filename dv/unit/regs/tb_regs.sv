@@ -132,7 +132,8 @@ module tb_regs
       model[rec].info  = event_in.info;
       model[rec].slice = slice;
     end
-    if (model[rec].count < 'hFFFF) model[rec].count++;
+    model[rec].count += 1 + event_in.extra;
+    if (model[rec].count > 'hFFFF) model[rec].count = 'hFFFF;
     if (model[rec].count > 1) model[rec].overflow = 1'b1;
     if (rec == 0) irq_model[0] = 1'b1;
     else if (rec % 2 == 1) irq_model[1] = 1'b1;
@@ -245,6 +246,7 @@ module tb_regs
     value.valid = 1'b1;
     value.code  = codes[rand_below(codes.size())];
     value.info  = {$urandom, $urandom};
+    value.extra = rand_below(4) == 0 ? ERR_EXTRA_W'(rand_below(1 << ERR_EXTRA_W)) : '0;
     return value;
   endfunction
 
@@ -390,11 +392,61 @@ module tb_regs
       read_reg(record_addr(rec) + 4, info_lo);
       if (status == '0) begin
         if (delta >= 0) fail($sformatf("event %0d cycles after the clear was lost", delta));
-      end else if (status != {1'b1, 1'b0, 1'b0, ERR_TAG_UE, 8'd0, 16'd1} ||
+      end else if (status != {1'b1, sent.extra != '0, 1'b0, ERR_TAG_UE, 8'd0, 16'(1 + sent.extra)} ||
                    info_lo != sent.info[31:0]) begin
         fail($sformatf("event %0d cycles from the clear: status %h", delta, status));
       end else if (delta <= -16) begin
         fail($sformatf("event %0d cycles before the clear survived it", -delta));
+      end
+      clear_record(rec);
+      idle(EVENT_WAIT);
+    end
+  endtask
+
+  // Events from one source every cycle, each with its index as info, and a clear in the
+  // middle. The cleared record must hold exactly the events from one index on, with that
+  // index captured, so the event that meets the clear is neither lost nor counted twice.
+  task automatic test_clear_stream();
+    localparam int unsigned STREAM = 48;
+    codes = {ERR_DATA_CE};
+    for (int round = 0; round < 12; round++) begin
+      logic [APB_DATA_W-1:0] status;
+      logic [APB_DATA_W-1:0] info_lo;
+      logic error;
+      int unsigned rec;
+      int unsigned slice;
+      int unsigned first;
+      slice = rand_below(NUM_SLICES);
+      rec   = 1 + 2 * slice;
+      fork
+        begin
+          repeat (10 + round) @(negedge clk_i);
+          write_reg(record_addr(rec), 32'h8000_0000, error);
+        end
+        begin
+          for (int index = 0; index < int'(STREAM); index++) begin
+            lgn_err_evt_t sent;
+            @(negedge clk_i);
+            sent = '0;
+            sent.valid = 1'b1;
+            sent.code = ERR_DATA_CE;
+            sent.info = ERR_INFO_W'(index + 1);
+            slice_err[slice][ERR_SRC_DA] = sent;
+          end
+          @(negedge clk_i);
+          slice_err = '0;
+        end
+      join
+      irq_model[1] = 1'b1;
+      idle(EVENT_WAIT);
+      read_reg(record_addr(rec), status);
+      read_reg(record_addr(rec) + 4, info_lo);
+      first = info_lo;
+      if (first == 0 || first > STREAM || status[15:0] != 16'(STREAM + 1 - first) ||
+          status[31:24] != {1'b1, STREAM + 1 - first > 1, 1'b0, ERR_DATA_CE}) begin
+        fail($sformatf("clear in a stream: status %h, first event %0d", status, first));
+      end else if (first < 10 + round || first > 10 + round + EVENT_WAIT) begin
+        fail($sformatf("clear at event %0d kept events from %0d on", 10 + round, first));
       end
       clear_record(rec);
       idle(EVENT_WAIT);
@@ -561,6 +613,7 @@ module tb_regs
 
     if (name == "regs_records" || name == "tb_regs") test_records();
     if (name == "regs_clear_race" || name == "tb_regs") test_clear_race();
+    if (name == "regs_clear_stream" || name == "tb_regs") test_clear_stream();
     if (name == "regs_interrupts" || name == "tb_regs") begin
       // Events of every kind before the interrupt checks
       codes = {ERR_REQ_PART, ERR_TAG_CE};
