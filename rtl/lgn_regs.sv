@@ -48,7 +48,7 @@ module lgn_regs
   localparam int unsigned IRQ_CE = 1;
   localparam int unsigned IRQ_UE = 2;
   localparam int unsigned IRQ_MAINT_DONE = 3;
-  localparam int unsigned CNT_TIMEOUT = 60;  // the specification allows 64 cycles
+  localparam int unsigned CNT_TIMEOUT = 56;  // the specification allows 64 cycles
   localparam int unsigned CNT_TIMER_W = $clog2(CNT_TIMEOUT + 1);
   localparam logic [QUOTA_W-1:0] QUOTA_LIMIT = '1;
   localparam logic [31:0] GEOMETRY_VALUE = {
@@ -116,8 +116,13 @@ module lgn_regs
   // ACCESS
   logic access;
   logic cnt_read;
-  logic done;
+  logic take;
   logic wr;
+  logic resp_valid_q;
+  logic [APB_DATA_W-1:0] resp_rdata;
+  logic resp_slverr;
+  logic [APB_DATA_W-1:0] resp_rdata_q;
+  logic resp_slverr_q;
   sel_e sel;
   logic [PART_W-1:0] sel_part;
   logic [$clog2(NUM_RECORDS)-1:0] sel_rec;
@@ -241,29 +246,50 @@ module lgn_regs
 
   // HANDSHAKE
   // PREADY stays low until the logic has left reset, so an access that starts during reset
-  // completes with wait states. A CNT_DATA read waits for the slice.
-  assign access = apb_regs_psel_i && apb_regs_penable_i && alive_q;
+  // completes with wait states. Every access completes with one wait state and a response
+  // from flops, because the APB inputs arrive too late for the decode and read multiplexer
+  // to reach the outputs in the same cycle. A CNT_DATA read waits for the slice.
+  assign access = apb_regs_psel_i && apb_regs_penable_i && alive_q && !resp_valid_q;
   assign cnt_read = (sel == SEL_CNT_DATA) && !apb_regs_pwrite_i;
-  assign done = access && (!cnt_read || (cnt_state_q == CNT_DONE));
-  assign wr = done && apb_regs_pwrite_i;
+  assign take = access && (!cnt_read || (cnt_state_q == CNT_DONE));
+  assign wr = take && apb_regs_pwrite_i;
 
   always_comb begin
-    regs_apb_pready_o  = done;
-    regs_apb_prdata_o  = '0;
-    regs_apb_pslverr_o = 1'b0;
-    if (done) begin
-      if (cnt_read) begin
-        regs_apb_prdata_o  = cnt_value_q;
-        regs_apb_pslverr_o = cnt_err_q;
-      end else if (sel == SEL_NONE) begin
-        regs_apb_pslverr_o = 1'b1;
-      end else if (apb_regs_pwrite_i) begin
-        regs_apb_pslverr_o = refuse;
-      end else begin
-        regs_apb_prdata_o = read_data;
-      end
+    resp_rdata  = '0;
+    resp_slverr = 1'b0;
+    if (cnt_read) begin
+      resp_rdata  = cnt_value_q;
+      resp_slverr = cnt_err_q;
+    end else if (sel == SEL_NONE) begin
+      resp_slverr = 1'b1;
+    end else if (apb_regs_pwrite_i) begin
+      resp_slverr = refuse;
+    end else begin
+      resp_rdata = read_data;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_valid_q <= 1'b0;
+    end else if (take || resp_valid_q) begin
+      resp_valid_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_rdata_q  <= '0;
+      resp_slverr_q <= 1'b0;
+    end else if (take || resp_valid_q) begin
+      resp_rdata_q  <= take ? resp_rdata : '0;
+      resp_slverr_q <= take && resp_slverr;
+    end
+  end
+
+  assign regs_apb_pready_o  = resp_valid_q;
+  assign regs_apb_prdata_o  = resp_rdata_q;
+  assign regs_apb_pslverr_o = resp_slverr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -491,7 +517,7 @@ module lgn_regs
           end
         end
         default: begin
-          if (!apb_regs_psel_i || done) begin
+          if (!apb_regs_psel_i || take) begin
             cnt_state_q <= CNT_IDLE;
           end
         end
@@ -514,6 +540,7 @@ module lgn_regs
       refused_evt_q.valid <= wr && refuse;
       refused_evt_q.code  <= ERR_REG_REFUSED;
       refused_evt_q.info  <= ERR_INFO_W'({wdata, apb_regs_paddr_i});
+      refused_evt_q.extra <= '0;
     end
   end
 

@@ -47,6 +47,10 @@ module lgn_regs_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       regs_apb_pready_o |-> apb_regs_psel_i && apb_regs_penable_i);
 
+  // A response lasts one cycle, so the next access phase is not taken as completed
+  a_ready_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) regs_apb_pready_o |=> !regs_apb_pready_o);
+
   a_slverr_with_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) regs_apb_pslverr_o |-> regs_apb_pready_o);
 
