@@ -11,19 +11,23 @@ TOP_F := rtl/lgn_llc.f
 SIM_F := rtl/lgn_sim.f
 LINT_VLT := rtl/lint/verilator.vlt
 
-.PHONY: all ci lint lint-llc lint-slice lint-sim lint-slang test elab model synth pnr mutants clean
+.PHONY: all ci lint lint-llc lint-sim lint-slang lint-slang-llc lint-slang-sim test elab model synth pnr mutants clean
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # LINT
-# Each shipped configuration and the simulation build (design and bound checkers) are
-# linted once, side by side. Verilator's lint runs its whole optimizer; -fno-dfg leaves out
-# the data-flow optimizer, which reports nothing and takes a third of the time. Without the
-# other optimizations, false combinational loops would be reported, so they stay on.
+# The shipped top (lgn_llc at 2048 sets) and the simulation build (lgn_llc at 512 sets with
+# the bound checkers) are each linted once by Verilator and once by slang, side by side.
+# lgn_llc hands lgn_slice nothing but SETS, so the simulation build lints the shipped
+# 512-set slice as well, and no run of its own repeats that work. A signal that only a
+# checker reads is still reported as unused by the 2048-set run, which has no checkers.
+# Verilator's lint runs its whole optimizer; -fno-dfg leaves out the data-flow optimizer,
+# which reports nothing and takes a third of the time. Without the other optimizations,
+# false combinational loops would be reported, so they stay on.
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -fno-dfg $(LINT_VLT)
-LINT_RUNS := lint-llc lint-slice lint-sim lint-slang
+LINT_RUNS := lint-llc lint-sim lint-slang-llc lint-slang-sim
 
 lint:
 	$(MAKE) --no-print-directory -j$(words $(LINT_RUNS)) -O $(LINT_RUNS)
@@ -31,15 +35,15 @@ lint:
 lint-llc:
 	$(VERILATOR_LINT) -f $(TOP_F) --top-module lgn_llc -GSETS=2048
 
-lint-slice:
-	$(VERILATOR_LINT) -f $(TOP_F) --top-module lgn_slice -GSETS=512
-
 lint-sim:
 	$(VERILATOR_LINT) -f $(TOP_F) -f $(SIM_F) --top-module lgn_llc -GSETS=512
 
-lint-slang:
+lint-slang: lint-slang-llc lint-slang-sim
+
+lint-slang-llc:
 	$(SLANG) -q -f $(TOP_F) --top lgn_llc -G SETS=2048
-	$(SLANG) -q -f $(TOP_F) --top lgn_slice -G SETS=512
+
+lint-slang-sim:
 	$(SLANG) -q -f $(TOP_F) -f $(SIM_F) --top lgn_llc -G SETS=512
 
 # TESTS
