@@ -99,6 +99,18 @@ class lgn_ref_model;
     entry.poison[word] = 1'b1;
   endfunction
 
+  // A write-back that left before a double-bit flip reached its victim line carried the
+  // word clean
+  function void clear_word_poison(line_addr_t line, int unsigned word);
+    lgn_line entry = line_of(line);
+    entry.poison[word] = 1'b0;
+  endfunction
+
+  // An uncorrectable word of a line buffer beat poisons that word of the line
+  function void poison_buffer_word(line_addr_t line, int unsigned beat, int unsigned word);
+    poison_word(line, beat * 4 + word);
+  endfunction
+
   function bit event_in_window(lgn_tb_request request);
     if (!event_log.exists(request.line())) return 1'b0;
     foreach (event_log[request.line()][index]) begin

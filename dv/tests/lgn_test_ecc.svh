@@ -222,10 +222,20 @@ class lgn_test_ecc extends lgn_test_checked;
       "rand_poison_flips": set_budget(8 * 60 / 2, 0, 2000);
       "req_owed_saturation", "req_credit": set_budget(120, 0, 4000);
       "req_rsv_timeout": set_budget(120, 0, 4096 + 4000);
+      "ecc_lbuf_victim_single", "ecc_lbuf_victim_double": set_budget(40, 0, 1000);
+      "ecc_lbuf_request": set_budget(40, 0, 1000);
+      "ecc_drain_over_quota": set_budget(40, 2, 4000);
+      "ecc_stash_rresp": set_budget(120, 0, 4000);
+      "ecc_tag_busy_long": set_budget(24, 0, 6000);
+      "ecc_tag_busy_dirty", "ecc_tag_busy_failed_fill": set_budget(48, 0, 1000);
+      "ecc_tag_busy_waiters": set_budget(64, 0, 1000);
+      "ecc_tag_busy_walk": set_budget(24, 1, 2000);
+      "ecc_tag_busy_scrub": set_budget(24, 0, 8 * env.sets + 2000);
       default: set_budget(40, 0, 1000);
     endcase
     env.wait_ready();
     env.regs.clear_all_records();
+    if (variant.substr(0, 3) == "ecc_") env.regs.irq_enable(32'h7);
     case (variant)
       "ecc_single_bit_race": single_bit_race();
       "ecc_double_bit_partial_write": double_bit_partial_write();
@@ -253,6 +263,17 @@ class lgn_test_ecc extends lgn_test_checked;
       "req_owed_saturation": req_owed_saturation();
       "req_rsv_timeout": req_rsv_timeout();
       "record_all_slices": record_all_slices();
+      "ecc_lbuf_victim_single": buffer_victim(1'b0);
+      "ecc_lbuf_victim_double": buffer_victim(1'b1);
+      "ecc_lbuf_request": buffer_request();
+      "ecc_drain_over_quota": drain_over_quota();
+      "ecc_stash_rresp": stash_rresp();
+      "ecc_tag_busy_long": tag_busy_long();
+      "ecc_tag_busy_dirty": tag_busy_dirty();
+      "ecc_tag_busy_waiters": tag_busy_waiters();
+      "ecc_tag_busy_failed_fill": tag_busy_failed_fill();
+      "ecc_tag_busy_walk": tag_busy_walk();
+      "ecc_tag_busy_scrub": tag_busy_scrub();
       default: fail($sformatf("unknown error test %s", variant));
     endcase
     read_back_all();
@@ -1080,5 +1101,629 @@ class lgn_test_ecc extends lgn_test_checked;
     env.regs.irq_clear(32'hF);
     expect_irq_status(32'h0, 32'hF, "interrupt status after the clear");
     expect_irq_error_line(1'b0, "error interrupt after the clear");
+  endtask
+  // LINE BUFFER
+  function void flip_buffer(int unsigned slice, int unsigned tracker, int unsigned bank,
+                            int unsigned word, int unsigned bit_index);
+    int unsigned position = (word < 4) ? word * 72 + bit_index : 288 + bit_index;
+    env.flip(lgn_fault_pkg::ram_id(slice, lgn_fault_pkg::RAM_LBUF, bank), tracker, position);
+  endfunction
+
+  // Word 4 is the strobe word, kind 1 the victim line
+  static function longint buffer_info(int unsigned tracker, int unsigned kind, int unsigned beat,
+                                      int unsigned word);
+    return longint'(tracker) | longint'(kind << 6) | longint'(beat << 7) | longint'(word << 8);
+  endfunction
+
+  // IRQ_STATUS bits 2 to 0 and the error line, then clear the bits
+  task expect_error_irq(data_t bits, string what);
+    expect_irq_status(bits, 32'h7, what);
+    expect_irq_error_line(1'b1, what);
+    env.regs.irq_clear(32'h7);
+    expect_irq_error_line(1'b0, {what, ", after the clear"});
+  endtask
+
+  // Record holds a first event of the given code and info and at least some events
+  task expect_record_at_least(int unsigned which, int unsigned slice, string what,
+                              lgn_err_code_e code, longint info, int unsigned least,
+                              output int unsigned count);
+    bit valid;
+    lgn_err_code_e seen;
+    logic [51:0] seen_info;
+    env.regs.read_record(which, slice, valid, seen, count, seen_info);
+    if (!valid || seen != code || seen_info != 52'(info) || count < least)
+      fail($sformatf(
+           "%s: valid %0b code %0d count %0d info %h, expected %s with info %h and at least %0d events",
+           what,
+           valid,
+           seen,
+           count,
+           seen_info,
+           code.name(),
+           52'(info),
+           least
+           ));
+  endtask
+
+  // A dirty victim waits in its tracker's victim line behind stalled AW and W channels, and
+  // reads of the line are served from there. Either way the W channel may have taken the
+  // beat before the flip, so the last read of the record decides what memory must hold.
+  task buffer_victim(bit double_bit);
+    int unsigned slice = double_bit ? 6 : 7;
+    int unsigned set = double_bit ? 22 : 21;
+    int unsigned which = double_bit ? 2 : 1;
+    lgn_err_code_e code = double_bit ? ERR_LBUF_UE : ERR_LBUF_CE;
+    line_addr_t victim;
+    lgn_tb_request evictor;
+    lgn_tb_request request;
+    int unsigned tracker;
+    int unsigned fills_before;
+    int unsigned count;
+
+    fill_set(0, slice, set, NUM_WAYS, 0, 1'b1);
+    env.mem[slice].aw_ready_percent = 0;
+    env.mem[slice].w_ready_percent = 0;
+    evictor = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, NUM_WAYS)), 63, 0);
+    env.port[0].send(evictor);
+    while (!env.mem[slice].vif.aw_valid) env.wait_cycles(1);
+    env.wait_cycles(1);
+    victim  = env.mem[slice].vif.aw.addr[ADDR_W-1:OFFSET_W];
+    tracker = int'(env.mem[slice].vif.aw.id);
+    expect_response(evictor, RSP_DATA, "read that evicted a dirty line");
+    env.wait_cycles(40);
+
+    flip_buffer(slice, tracker, 3, 2, 13);
+    if (double_bit) begin
+      flip_buffer(slice, tracker, 3, 2, 40);
+      env.model.poison_buffer_word(victim, 1, 2);
+    end
+    env.wait_cycles(2);
+
+    // Served from the victim line, so no fill
+    fills_before = env.mem[slice].reads_of(victim);
+    read(1, victim, 0, request);
+    if (env.mem[slice].reads_of(victim) != fills_before)
+      fail("read of the line under write-back was filled from memory");
+    if (request.rpoison[0] || request.rpoison[1] != double_bit)
+      fail($sformatf(
+           "read of the victim line with poison %0b %0b, expected 0 %0b",
+           request.rpoison[0],
+           request.rpoison[1],
+           double_bit
+           ));
+    settle();
+    env.regs.check_record(which, slice, "record after a read of the victim line", int'(code), 1,
+                          buffer_info(tracker, 1, 1, 2), 0);
+    env.regs.check_record(3 - which, slice, "other record of the slice", -1, 0);
+    expect_error_irq(double_bit ? 32'h4 : 32'h2, "interrupt after the victim line read");
+
+    // The stored word is not rewritten, so a second read finds it again
+    request = lgn_tb_request::make_read(lgn_env::addr_of(victim, 32), 31, 0);
+    env.port[2].execute(request);
+    settle();
+    env.regs.check_record(which, slice, "record after a second read of the victim line", int'(code),
+                          2, buffer_info(tracker, 1, 1, 2), 1);
+
+    env.mem[slice].aw_ready_percent = 100;
+    env.mem[slice].w_ready_percent  = 100;
+    wait_slice_idle(slice);
+    settle();
+    expect_record_at_least(which, slice, "record after the write-back", code, buffer_info(
+                           tracker, 1, 1, 2), 2, count);
+    if (count > 3)
+      fail($sformatf("%0d events for two reads and one write-back of the beat", count));
+    if (count == 2 && double_bit) begin
+      lgn_report::info("write-back took beat 1 before the flip");
+      env.model.clear_word_poison(victim, 6);
+    end
+    expect_writes(victim, 1, "victim line");
+    memory_matches(victim, "written-back victim line");
+  endtask
+
+  // A partial write miss holds its write data in its request line while the fill is held.
+  // Round 0 flips one bit in two words of beat 0 and in a check bit of beat 1, round 1 a
+  // strobe bit of a byte outside the range, round 2 two bits of one written word.
+  task buffer_request();
+    int unsigned slice = 5;
+    for (int unsigned round = 0; round < 3; round++) begin
+      int unsigned set = 23 + round;
+      line_addr_t line = env.line_in(slice, set, 0);
+      lgn_tb_request writer;
+      lgn_tb_request request;
+      int unsigned reads_before = env.mem[slice].reads;
+      int unsigned tracker;
+      int unsigned count;
+      int unsigned which = (round == 2) ? 2 : 1;
+      bit valid;
+      lgn_err_code_e code;
+      logic [51:0] info;
+
+      env.regs.clear_all_records();
+      env.mem[slice].hold_reads = 1;
+      writer = lgn_tb_request::make_write(lgn_env::addr_of(line, 8), 47, 0);
+      env.port[0].send(writer);
+      while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
+      tracker = env.mem[slice].last_ar_id;
+      env.wait_cycles(5);
+      case (round)
+        0: begin
+          flip_buffer(slice, tracker, 0, 1, 7);
+          flip_buffer(slice, tracker, 0, 3, 20);
+          flip_buffer(slice, tracker, 1, 2, 70);
+        end
+        1: flip_buffer(slice, tracker, 0, 4, 5);
+        default: begin
+          flip_buffer(slice, tracker, 0, 2, 3);
+          flip_buffer(slice, tracker, 0, 2, 50);
+        end
+      endcase
+      env.wait_cycles(2);
+      env.mem[slice].hold_reads = 0;
+      expect_response(writer, RSP_ACK, "partial write with a flipped request line");
+      if (round == 2) env.model.poison_buffer_word(line, 0, 2);
+      wait_slice_idle(slice);
+      settle();
+
+      env.regs.read_record(which, slice, valid, code, count, info);
+      case (round)
+        0: begin
+          if (!valid || code != ERR_LBUF_CE || count < 2 || (info != 52'(buffer_info(
+                  tracker, 0, 0, 1
+              )) && info != 52'(buffer_info(
+                  tracker, 0, 1, 2
+              ))))
+            fail($sformatf(
+                 "correctable record valid %0b code %0d count %0d info %h, expected ERR_LBUF_CE of beat 0 word 1 or beat 1 word 2, once per beat read",
+                 valid,
+                 code,
+                 count,
+                 info
+                 ));
+        end
+        1: begin
+          if (!valid || code != ERR_LBUF_CE || count < 1 || info != 52'(buffer_info(
+                  tracker, 0, 0, 4
+              )))
+            fail($sformatf(
+                 "correctable record valid %0b code %0d count %0d info %h, expected ERR_LBUF_CE of the strobe word",
+                 valid,
+                 code,
+                 count,
+                 info
+                 ));
+        end
+        default: begin
+          if (!valid || code != ERR_LBUF_UE || count < 1 || info != 52'(buffer_info(
+                  tracker, 0, 0, 2
+              )))
+            fail($sformatf(
+                 "uncorrectable record valid %0b code %0d count %0d info %h, expected ERR_LBUF_UE of beat 0 word 2",
+                 valid,
+                 code,
+                 count,
+                 info
+                 ));
+        end
+      endcase
+      env.regs.check_record(3 - which, slice, $sformatf("round %0d other record", round), -1, 0);
+      expect_error_irq((round == 2) ? 32'h4 : 32'h2, $sformatf("round %0d interrupt", round));
+
+      // The merged line is in the data array; a poisoned word there is never logged
+      read_expect(1, line, 1'b1, "line merged from a flipped request line");
+      if (round == 2) begin
+        lgn_tb_request clean = lgn_tb_request::make_write(lgn_env::addr_of(line, 16), 7, 0);
+        settle();
+        env.regs.check_record(2, slice, "uncorrectable record after reading the poisoned word",
+                              int'(ERR_LBUF_UE), int'(count));
+        env.port[0].execute(clean);
+        read(1, line, 0, request);
+        if (request.rpoison[0]) fail("beat still poisoned after its poisoned word was written");
+      end
+    end
+  endtask
+
+  // DRAIN
+  // A double-bit tag error on a valid way whose replacement entry fails parity leaves the
+  // occupancy one above the lines held. A drain to quota 3 still reaches its quota. A drain
+  // to quota 0 evicts every line, ends its pass one line over and logs the partition.
+  task drain_over_quota();
+    int unsigned slice = 3;
+    int unsigned set = 40;
+    int unsigned part = 5;
+    data_t value;
+    bit slverr;
+    longint start;
+    bit valid;
+    lgn_err_code_e code;
+    int unsigned count;
+    logic [51:0] info;
+
+    fill_set(0, slice, set, 4, part, 1'b0);
+    fill_set(0, slice, set + 1, 2, part, 1'b1);
+    expect_counter(slice, CNT_OCC, part, 6, "occupancy of six lines");
+
+    flip_tag(slice, set, 1, 2);
+    flip_tag(slice, set, 1, 5);
+    flip_repl(slice, set, 1 * 10 + 2);
+    env.wait_cycles(2);
+    read_expect(1, env.line_in(slice, set, 0), 1'b1, "line of way 0", part);
+    settle();
+    env.regs.check_record(2, slice, "uncorrectable record", int'(ERR_TAG_UE), 1, way_info(set, 1),
+                          0);
+    env.regs.check_record(1, slice, "correctable record, one event per row", -1, 0);
+    expect_counter(slice, CNT_OCC, part, 6,
+                   "occupancy after losing a way whose replacement entry failed parity");
+    expect_error_irq(32'h4, "interrupt after the tag error");
+    env.regs.clear_record(2, slice);
+
+    // Quota 3: the walk evicts ways 0, 2 and 3 of the first set and stops at the quota
+    env.regs.set_quota(part, 3, slverr);
+    if (slverr) fail("quota 3 refused");
+    env.regs.end_interval();
+    start = env.cycle;
+    do begin
+      read_counter(slice, CNT_OCC, part, value);
+      if (env.cycle - start > env.regs.maint_limit()) begin
+        fail($sformatf("drain to quota 3 left occupancy %0d", value));
+        break;
+      end
+    end while (value > 3);
+    env.wait_cycles(2000);
+    expect_counter(slice, CNT_OCC, part, 3, "occupancy after the drain to quota 3");
+    env.regs.check_record(2, slice, "record after a drain that reached its quota", -1, 0);
+    for (int unsigned k = 0; k < 2; k++)
+      read_expect(1, env.line_in(slice, set + 1, k), 1'b1, "line left by the drain", part);
+    for (int unsigned k = 0; k < 4; k++)
+      read_expect(1, env.line_in(slice, set, k), 1'b0, "line evicted by the drain", 0);
+
+    // Quota 0: both real lines go and the occupancy stays at 1
+    env.regs.set_quota(part, 0, slverr);
+    if (slverr) fail("quota 0 refused");
+    env.regs.end_interval();
+    start = env.cycle;
+    do begin
+      env.regs.read_record(2, slice, valid, code, count, info);
+      if (env.cycle - start > env.regs.maint_limit()) begin
+        fail("drain to quota 0 logged nothing");
+        break;
+      end
+    end while (!valid);
+    settle();
+    env.regs.check_record(2, slice, "record after a drain that ended over quota",
+                          int'(ERR_DRAIN_OVER_QUOTA), 1, longint'(part), 0);
+    env.regs.check_record(1, slice, "correctable record after the drains", -1, 0);
+    expect_counter(slice, CNT_OCC, part, 1, "occupancy after the drain to quota 0");
+    expect_error_irq(32'h4, "interrupt after the drain");
+    wait_slice_idle(slice);
+    for (int unsigned k = 0; k < 2; k++) begin
+      expect_writes(env.line_in(slice, set + 1, k), 1, "dirty line drained");
+      memory_matches(env.line_in(slice, set + 1, k), "dirty line drained");
+      read_expect(1, env.line_in(slice, set + 1, k), 1'b0, "line evicted by the second drain", 0);
+    end
+
+    // A quota above the occupancy makes no drain
+    env.regs.set_quota(part, 32'h7FFF_FFFF, slverr);
+    env.regs.end_interval();
+    env.wait_cycles(500);
+    env.regs.check_record(2, slice, "record after the quota was raised", int'(ERR_DRAIN_OVER_QUOTA),
+                          1);
+  endtask
+
+  // STASH FILL ERROR
+  // 58 held reads take every tracker that the READ class may use (64 less the WRITE and
+  // maintenance reserves), so a tracker that was never freed shows as a RETRY among them,
+  // and the 59th read must be retried
+  task expect_trackers_free(int unsigned slice, int unsigned first_set);
+    lgn_tb_request held[$];
+    lgn_tb_request extra;
+    int unsigned retried_before[NUM_PORTS];
+    int unsigned retried = 0;
+    longint start = env.cycle;
+    foreach (env.port[index]) retried_before[index] = env.port[index].retried;
+    env.mem[slice].hold_reads = 1;
+    for (int unsigned index = 0; index < 58; index++) begin
+      lgn_tb_request request = lgn_tb_request::make_read(
+          lgn_env::addr_of(env.line_in(slice, first_set + index / 4, index % 4)), 63, 0
+      );
+      env.port[4+index%2].send(request);
+      held.push_back(request);
+    end
+    foreach (held[index]) begin
+      while (held[index].accept_cycle < 0 && env.cycle - start < 4000) env.wait_cycles(1);
+    end
+    env.wait_cycles(100);
+    foreach (env.port[index]) retried += env.port[index].retried - retried_before[index];
+    if (retried != 0) fail($sformatf("%0d of 58 reads into an idle slice retried", retried));
+
+    extra =
+        lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, first_set + 15, 0)), 63, 0);
+    env.port[6].send(extra);
+    while (env.port[6].retried == retried_before[6] && env.cycle - start < 8000) env.wait_cycles(1);
+    if (env.port[6].retried == retried_before[6])
+      fail("59th read admitted past the reserves, so the tracker check above proves nothing");
+    env.mem[slice].hold_reads = 0;
+    foreach (held[index]) expect_response(held[index], RSP_DATA, "read of the tracker check");
+    expect_response(extra, RSP_DATA, "retried read of the tracker check");
+    wait_slice_idle(slice);
+  endtask
+
+  // A partial STASH that allocates fails its fill while a read, a write and another STASH
+  // wait on its line. Only the STASH gets ERROR, and the reader allocates the line afresh.
+  task stash_rresp();
+    int unsigned slice = 2;
+    int unsigned set = 44;
+    int unsigned part = 4;
+    line_addr_t line = env.line_in(slice, set, 0);
+    lgn_tb_request stash;
+    lgn_tb_request waiting[3];
+    lgn_tb_request other;
+    int unsigned reads_before = env.mem[slice].reads;
+
+    env.regs.set_stash_enable(part, 1'b1);
+    env.regs.end_interval();
+    env.mem[slice].hold_reads = 1;
+    env.mem[slice].error_next_reads = 1;
+    stash = lgn_tb_request::make_stash(lgn_env::addr_of(line, 4), 20, part);
+    env.port[0].send(stash);
+    while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
+
+    waiting[0] = lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0);
+    waiting[1] = lgn_tb_request::make_write(lgn_env::addr_of(line, 40), 7, 0);
+    waiting[2] = lgn_tb_request::make_stash(lgn_env::addr_of(line, 48), 15, part);
+    foreach (waiting[index]) begin
+      env.port[1+index].send(waiting[index]);
+      env.wait_cycles(10);
+    end
+    other = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, 1)), 63, 0);
+    env.port[4].send(other);
+    env.wait_cycles(60);
+    env.mem[slice].hold_reads = 0;
+
+    expect_response(stash, RSP_ERROR, "STASH whose fill failed");
+    expect_response(waiting[0], RSP_DATA, "read waiting on the failed fill");
+    expect_response(waiting[1], RSP_ACK, "write waiting on the failed fill");
+    expect_response(waiting[2], RSP_ACK, "STASH waiting on the failed fill");
+    expect_response(other, RSP_DATA, "read of another line of the set");
+    wait_slice_idle(slice);
+    settle();
+    env.regs.check_record(2, slice, "record after the failed STASH fill", int'(ERR_AXI_RRESP), 1,
+                          longint'(lgn_env::addr_of(line)), 0);
+    env.regs.check_record(1, slice, "correctable record", -1, 0);
+    expect_error_irq(32'h4, "interrupt after the failed fill");
+    expect_counter(slice, CNT_OCC, part, 0, "occupancy of the STASH partition");
+    expect_counter(slice, CNT_OCC, 0, 2, "occupancy of the readers");
+    read_expect(5, line, 1'b1, "line allocated by the waiting read");
+    expect_trackers_free(slice, 300);
+  endtask
+
+  // TAG ENTRY OF A BUSY WAY
+  // Hold the fills of a slice and start a partial write miss into an empty set, so way 0 is
+  // busy when this returns
+  task start_held_write(int unsigned slice, line_addr_t line, int unsigned port,
+                        output lgn_tb_request writer);
+    int unsigned reads_before = env.mem[slice].reads;
+    env.mem[slice].hold_reads = 1;
+    writer = lgn_tb_request::make_write(lgn_env::addr_of(line, 12), 9, 0);
+    env.port[port].send(writer);
+    while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
+    env.wait_cycles(5);
+  endtask
+
+  function void flip_tag_double(int unsigned slice, int unsigned set, int unsigned way);
+    flip_tag(slice, set, way, 0);
+    flip_tag(slice, set, way, 3);
+  endfunction
+
+  // The flip comes 1500 cycles into a held fill and the fill goes on for 3000 more, with
+  // hits in the next set and a miss in the same set meanwhile
+  task tag_busy_long();
+    int unsigned slice = 1;
+    int unsigned set = 110;
+    line_addr_t line = env.line_in(slice, set, 0);
+    lgn_tb_request writer;
+    lgn_tb_request other;
+    int unsigned count;
+    int unsigned reads_before;
+    fill_set(0, slice, set + 1, 2, 0, 1'b0);
+    start_held_write(slice, line, 0, writer);
+    env.wait_cycles(1500);
+    flip_tag_double(slice, set, 0);
+    env.wait_cycles(1500);
+    for (int unsigned k = 0; k < 2; k++)
+      read_expect(1, env.line_in(slice, set + 1, k), 1'b1, "hit beside the held fill");
+    reads_before = env.mem[slice].reads;
+    other = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, 1)), 63, 0);
+    env.port[2].send(other);
+    while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
+    env.wait_cycles(1500);
+    settle();
+    expect_record_at_least(2, slice, "uncorrectable record", ERR_TAG_UE, way_info(set, 0), 1,
+                           count);
+    env.mem[slice].hold_reads = 0;
+    expect_response(writer, RSP_ACK, "write whose busy tag entry failed");
+    expect_response(other, RSP_DATA, "read beside it");
+    wait_slice_idle(slice);
+    read_expect(3, line, 1'b1, "line whose busy tag entry was rebuilt");
+    read_expect(3, env.line_in(slice, set, 1), 1'b1, "line beside it");
+    expect_counter(slice, CNT_OCC, 0, 4, "occupancy");
+    env.regs.check_record(1, slice, "correctable record", -1, 0);
+    expect_error_irq(32'h4, "interrupt");
+  endtask
+
+  // A write miss into a full set of dirty lines: the way is busy with a write-back and a
+  // held fill when its tag entry fails, and a hit in the set reads the row
+  task tag_busy_dirty();
+    int unsigned slice = 2;
+    int unsigned set = 120;
+    line_addr_t line = env.line_in(slice, set, NUM_WAYS);
+    line_addr_t victim;
+    int unsigned way = NUM_WAYS;
+    int unsigned writes_before;
+    lgn_tb_request writer;
+    int unsigned count;
+    fill_set(0, slice, set, NUM_WAYS, 0, 1'b1);
+    writes_before = env.mem[slice].writes;
+    start_held_write(slice, line, 0, writer);
+    while (env.mem[slice].writes == writes_before) env.wait_cycles(1);
+    victim = env.mem[slice].last_aw_line;
+    for (int unsigned k = 0; k < NUM_WAYS; k++) if (env.line_in(slice, set, k) == victim) way = k;
+    if (way == NUM_WAYS) begin
+      fail($sformatf("write-back of line %h, which is not a line of the set", victim));
+      return;
+    end
+    flip_tag_double(slice, set, way);
+    env.wait_cycles(2);
+    read_expect(1, env.line_in(slice, set, (way + 5) % NUM_WAYS), 1'b1, "hit in the set");
+    env.wait_cycles(200);
+    settle();
+    expect_record_at_least(2, slice, "uncorrectable record", ERR_TAG_UE, way_info(set, way), 1,
+                           count);
+    expect_writes(victim, 1, "dirty victim");
+    memory_matches(victim, "dirty victim written back");
+    env.mem[slice].hold_reads = 0;
+    expect_response(writer, RSP_ACK, "write whose busy tag entry failed");
+    wait_slice_idle(slice);
+    read_expect(2, line, 1'b1, "line whose busy tag entry was rebuilt");
+    expect_counter(slice, CNT_OCC, 0, NUM_WAYS, "occupancy");
+    read_expect(3, victim, 1'b0, "victim line");
+    env.regs.check_record(1, slice, "correctable record", -1, 0);
+    expect_error_irq(32'h4, "interrupt");
+  endtask
+
+  // Every way of a set busy, two set waiters, and a read and a write chained on the line of
+  // way 3 when its tag entry fails
+  task tag_busy_waiters();
+    int unsigned slice = 3;
+    int unsigned set = 130;
+    lgn_tb_request fills[NUM_WAYS];
+    lgn_tb_request waiters[2];
+    lgn_tb_request chain[2];
+    int unsigned reads_before = env.mem[slice].reads;
+    int unsigned count;
+    env.mem[slice].hold_reads = 1;
+    foreach (fills[k]) begin
+      fills[k] = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, k)), 63, 0);
+      env.port[0].send(fills[k]);
+      env.wait_cycles(4);
+    end
+    while (env.mem[slice].reads < reads_before + NUM_WAYS) env.wait_cycles(1);
+    env.wait_cycles(5);
+    flip_tag_double(slice, set, 3);
+    env.wait_cycles(2);
+
+    waiters[0] =
+        lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, NUM_WAYS)), 63, 0);
+    waiters[1] = lgn_tb_request::make_write(
+        lgn_env::addr_of(env.line_in(slice, set, NUM_WAYS + 1), 20), 9, 0);
+    chain[0] = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, 3)), 63, 0);
+    chain[1] = lgn_tb_request::make_write(lgn_env::addr_of(env.line_in(slice, set, 3), 40), 7, 0);
+    env.port[4].send(waiters[0]);
+    env.port[5].send(waiters[1]);
+    env.port[6].send(chain[0]);
+    env.port[7].send(chain[1]);
+    env.wait_cycles(200);
+    settle();
+    expect_record_at_least(2, slice, "uncorrectable record", ERR_TAG_UE, way_info(set, 3), 1,
+                           count);
+    env.mem[slice].hold_reads = 0;
+    foreach (fills[k]) expect_response(fills[k], RSP_DATA, $sformatf("fill of way %0d", k));
+    expect_response(waiters[0], RSP_DATA, "read waiting for the set");
+    expect_response(waiters[1], RSP_ACK, "write waiting for the set");
+    expect_response(chain[0], RSP_DATA, "read chained on way 3");
+    expect_response(chain[1], RSP_ACK, "write chained on way 3");
+    wait_slice_idle(slice);
+    expect_counter(slice, CNT_OCC, 0, NUM_WAYS, "occupancy");
+    env.regs.check_record(1, slice, "correctable record", -1, 0);
+    expect_error_irq(32'h4, "interrupt");
+  endtask
+
+  // The fill of the busy way fails: ERROR, the way ends invalid and the write is lost
+  task tag_busy_failed_fill();
+    int unsigned slice = 5;
+    int unsigned set = 140;
+    line_addr_t line = env.line_in(slice, set, 0);
+    lgn_tb_request writer;
+    lgn_tb_request other;
+    int unsigned reads_before;
+    int unsigned count;
+    env.mem[slice].error_next_reads = 1;
+    start_held_write(slice, line, 0, writer);
+    flip_tag_double(slice, set, 0);
+    env.wait_cycles(2);
+    reads_before = env.mem[slice].reads;
+    other = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, 1)), 63, 0);
+    env.port[1].send(other);
+    while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
+    settle();
+    expect_record_at_least(2, slice, "uncorrectable record before the fill", ERR_TAG_UE, way_info(
+                           set, 0), 1, count);
+    env.mem[slice].hold_reads = 0;
+    expect_response(writer, RSP_ERROR, "write whose fill failed on a failed busy entry");
+    expect_response(other, RSP_DATA, "read beside it");
+    wait_slice_idle(slice);
+    settle();
+    expect_record_at_least(2, slice, "uncorrectable record after the fill", ERR_TAG_UE, way_info(
+                           set, 0), count + 1, count);
+    expect_counter(slice, CNT_OCC, 0, 1, "occupancy after the failed fill");
+    read_expect(2, line, 1'b0, "line whose fill failed");
+    read_expect(2, env.line_in(slice, set, 1), 1'b1, "line beside it");
+    expect_counter(slice, CNT_OCC, 0, 2, "occupancy after the refill");
+    env.regs.check_record(1, slice, "correctable record", -1, 0);
+    expect_error_irq(32'h4, "interrupt");
+  endtask
+
+  // A clean of every line starts while the way is busy with a failed entry; the walk passes
+  // the set, returns to the way after the fill and writes the line back
+  task tag_busy_walk();
+    int unsigned slice = 6;
+    int unsigned set = 3;
+    line_addr_t line = env.line_in(slice, set, 0);
+    lgn_tb_request writer;
+    int unsigned count;
+    bit slverr;
+    bit done;
+    start_held_write(slice, line, 0, writer);
+    flip_tag_double(slice, set, 0);
+    env.wait_cycles(2);
+    env.regs.start_maintenance(MT_OP_CLEAN, MT_SCOPE_ALL, 0, '0, slverr);
+    if (slverr) fail("clean of every line refused");
+    env.wait_cycles(1000);
+    settle();
+    expect_record_at_least(2, slice, "uncorrectable record", ERR_TAG_UE, way_info(set, 0), 1,
+                           count);
+    env.mem[slice].hold_reads = 0;
+    expect_response(writer, RSP_ACK, "write whose busy tag entry failed");
+    env.regs.wait_maintenance(env.regs.maint_limit(), done);
+    expect_writes(line, 1, "line cleaned after its fill");
+    memory_matches(line, "line cleaned after its fill");
+    read_expect(1, line, 1'b1, "line whose busy tag entry was rebuilt");
+    expect_counter(slice, CNT_OCC, 0, 1, "occupancy");
+    env.regs.check_record(1, slice, "correctable record", -1, 0);
+    expect_error_irq(32'h4, "interrupt");
+  endtask
+
+  // The patrol scrub passes the set twice while the way is busy with a failed entry
+  task tag_busy_scrub();
+    int unsigned slice = 7;
+    int unsigned set = 5;
+    line_addr_t line = env.line_in(slice, set, 0);
+    lgn_tb_request writer;
+    int unsigned count;
+    start_held_write(slice, line, 0, writer);
+    flip_tag_double(slice, set, 0);
+    env.wait_cycles(2);
+    env.regs.set_scrub(4);
+    env.wait_cycles(8 * env.sets + 500);
+    env.regs.set_scrub(0);
+    settle();
+    expect_record_at_least(2, slice, "uncorrectable record", ERR_TAG_UE, way_info(set, 0), 1,
+                           count);
+    env.mem[slice].hold_reads = 0;
+    expect_response(writer, RSP_ACK, "write whose busy tag entry failed");
+    wait_slice_idle(slice);
+    read_expect(1, line, 1'b1, "line whose busy tag entry was rebuilt");
+    expect_counter(slice, CNT_OCC, 0, 1, "occupancy");
+    env.regs.check_record(1, slice, "correctable record", -1, 0);
+    expect_error_irq(32'h4, "interrupt");
   endtask
 endclass

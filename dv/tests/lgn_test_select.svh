@@ -67,6 +67,13 @@ function automatic lgn_test lgn_select_test(string name);
       hazard = new(name, name);
       test   = hazard;
     end
+    "ecc_lbuf_victim_single", "ecc_lbuf_victim_double", "ecc_lbuf_request",
+        "ecc_drain_over_quota", "ecc_stash_rresp", "ecc_tag_busy_long", "ecc_tag_busy_dirty",
+        "ecc_tag_busy_waiters", "ecc_tag_busy_failed_fill", "ecc_tag_busy_walk",
+        "ecc_tag_busy_scrub": begin
+      ecc  = new(name, name);
+      test = ecc;
+    end
     default: test = null;
   endcase
 `ifdef LGN_PERF_TESTS
