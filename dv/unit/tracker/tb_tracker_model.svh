@@ -74,6 +74,9 @@ logic hit_issued[NUM_TRK];
 logic install_issued[NUM_TRK];
 int da_beats_left[NUM_TRK];
 
+// Error events not sent yet
+int events_owed[NUM_TRK];
+
 // Response
 logic lbuf_rsp_given[NUM_TRK];
 logic rsp_given[NUM_TRK];
@@ -90,6 +93,7 @@ typedef struct {
   lgn_err_code_e code;
   logic [ERR_INFO_W-1:0] info;
   longint at;
+  int trk;
   logic seen;
 } err_expect_t;
 err_expect_t err_expect[$];
@@ -157,6 +161,7 @@ function automatic void clear_tracker(input int t);
   lbuf_rsp_given[t] = 1'b0;
   rsp_given[t] = 1'b0;
   rsp_complete[t] = 1'b0;
+  events_owed[t] = 0;
   outcome_at[t] = 0;
 endfunction
 
@@ -255,7 +260,7 @@ endfunction
 function automatic void try_free(input int t);
   logic done;
   if (state[t] == ST_FREE) return;
-  done = rsp_complete[t] && readers[t] == 0 && da_beats_left[t] == 0;
+  done = rsp_complete[t] && readers[t] == 0 && da_beats_left[t] == 0 && events_owed[t] == 0;
   if (wb_need[t]) done &= wb_done[t] && vic_captured[t];
   if (direct_write[t]) done &= direct_done[t];
   if (fill_need[t] && fill_issued[t]) done &= fill_done[t];
@@ -626,13 +631,16 @@ function automatic void on_rsp(input lgn_slice_rsp_t rsp);
 endfunction
 
 // BENCH EVENTS INTO THE DUT
-function automatic void expect_err(input lgn_err_code_e code, input logic [LINE_ADDR_W-1:0] line);
+function automatic void expect_err(input lgn_err_code_e code, input logic [LINE_ADDR_W-1:0] line,
+                                   input int t);
   err_expect_t entry;
   entry.code = code;
+  entry.trk  = t;
   entry.info = ERR_INFO_W'({line, 6'b0});
   entry.at   = cycle;
   entry.seen = 1'b0;
   err_expect.push_back(entry);
+  events_owed[t]++;
 endfunction
 
 function automatic void on_fill_done(input lgn_mem_done_t done);
@@ -643,7 +651,7 @@ function automatic void on_fill_done(input lgn_mem_done_t done);
   fill_err[t]  = done.err;
   reads_outstanding--;
   open_lines[attr[t].line]--;
-  if (done.err) expect_err(ERR_AXI_RRESP, attr[t].line);
+  if (done.err) expect_err(ERR_AXI_RRESP, attr[t].line, t);
   if (state[t] == ST_MISS && done.err) wake_by[t] = cycle + WAKE_BOUND;
   if (state[t] == ST_NO_ALLOC) complete_point(t);
   try_free(t);
@@ -672,7 +680,7 @@ function automatic void on_bdone(input lgn_mem_done_t done);
     complete_point(t);
   end
   open_lines[line]--;
-  if (done.err) expect_err(ERR_AXI_BRESP, line);
+  if (done.err) expect_err(ERR_AXI_BRESP, line, t);
   try_free(t);
 endfunction
 
@@ -686,6 +694,8 @@ function automatic void on_err_event(input lgn_err_evt_t evt);
         err_expect[index].info == evt.info) begin
       err_expect[index].seen = 1'b1;
       found = 1'b1;
+      events_owed[err_expect[index].trk]--;
+      try_free(err_expect[index].trk);
       break;
     end
   end

@@ -224,7 +224,7 @@ function automatic void configure_test(input string name);
       bresp_err_pct = 4;
       replay_pct = 3;
       random_sets = 6;
-      random_tags = 10;
+      random_tags = 14;
       random_left = 1500;
       for (int set = 0; set < random_sets; set++) preload_set(set, 0, 16'h00ff);
       budget = 150000;
