@@ -132,6 +132,7 @@ module lgn_regs
 
   // ERROR RECORDS
   logic [NUM_RECORDS-1:0] rec_clear;
+  logic [NUM_RECORDS-1:0] rec_clear_q;
   logic [NUM_RECORDS-1:0] rec_valid;
   logic [NUM_RECORDS-1:0] rec_overflow;
   lgn_err_code_e [NUM_RECORDS-1:0] rec_code;
@@ -533,6 +534,16 @@ module lgn_regs
     end
   end
 
+  // The clear reaches the record one cycle after the write is decoded, at the edge that
+  // completes the access, because the decode leaves no time for the count update.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_clear_q <= '0;
+    end else if ((rec_clear != '0) || (rec_clear_q != '0)) begin
+      rec_clear_q <= rec_clear;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refused_evt_q <= '0;
@@ -549,7 +560,7 @@ module lgn_regs
       .rst_ni          (rst_ni),
       .slice_regs_err_i(slice_regs_err_i),
       .regs_err_i      (refused_evt_q),
-      .rec_clear_i     (rec_clear),
+      .rec_clear_i     (rec_clear_q),
       .rec_valid_o     (rec_valid),
       .rec_overflow_o  (rec_overflow),
       .rec_code_o      (rec_code),
