@@ -9,6 +9,7 @@ module tb_line_buffer
   localparam int unsigned SEED = 3;
   localparam int unsigned RESET_TRK = 5;
   localparam int unsigned UNWRITTEN_TRK = 9;
+  localparam int unsigned PRIORITY_TRK = 12;
   localparam longint unsigned CYCLE_LIMIT = 100_000;  // a random run takes about 35,000
 
   typedef enum int {
@@ -681,9 +682,13 @@ module tb_line_buffer
   int unsigned directed_fill_done;
   int unsigned directed_err_events;
 
+  lgn_err_evt_t directed_events[$];
+
   always @(posedge clk_i) begin
     if (rst_ni && lbuf_trk_fill_done_valid_o) directed_fill_done++;
     if (rst_ni && (lbuf_err_o.valid || lbuf_ce_err_o.valid)) directed_err_events++;
+    if (rst_ni && lbuf_err_o.valid) directed_events.push_back(lbuf_err_o);
+    if (rst_ni && lbuf_ce_err_o.valid) directed_events.push_back(lbuf_ce_err_o);
   end
 
   task automatic quiet_inputs();
@@ -886,6 +891,94 @@ module tb_line_buffer
     end
   endtask
 
+  // One read of a beat with flips in several words gives one event: the lowest
+  // uncorrectable word, else the lowest correctable word, with the strobe word as word 4.
+  // A poisoned word gives none, and one more flip in it makes it uncorrectable.
+  typedef struct {
+    string name;
+    logic poison;
+    int unsigned flips[$];  // bit indices in the row, two in one word make it uncorrectable
+    logic expect_event;
+    lgn_err_code_e code;
+    int unsigned word;
+  } priority_case_t;
+
+  priority_case_t cases[$];
+
+  function automatic void add_case(
+      input string name, input logic poison, input int unsigned flip_count,
+      input int unsigned flip_0, input int unsigned flip_1, input int unsigned flip_2,
+      input int unsigned flip_3, input lgn_err_code_e code, input int unsigned word);
+    priority_case_t one;
+    int unsigned bits[4];
+    bits = '{flip_0, flip_1, flip_2, flip_3};
+    one.name = name;
+    one.poison = poison;
+    for (int index = 0; index < int'(flip_count); index++) one.flips.push_back(bits[index]);
+    one.expect_event = code != ERR_NONE;
+    one.code = code;
+    one.word = word;
+    cases.push_back(one);
+  endfunction
+
+  task automatic err_priority_test();
+    lgn_lbuf_beat_t got;
+    add_case("two correctable words", 1'b0, 2, 2 * DATA_CODE_W + 5, DATA_CODE_W + 70, 0, 0,
+             ERR_LBUF_CE, 1);
+    add_case("uncorrectable above correctable", 1'b0, 3, 3, 3 * DATA_CODE_W + 9,
+             3 * DATA_CODE_W + 40, 0, ERR_LBUF_UE, 3);
+    add_case("two uncorrectable words", 1'b0, 4, 3 * DATA_CODE_W + 1, 3 * DATA_CODE_W + 2,
+             2 * DATA_CODE_W + 7, 2 * DATA_CODE_W + 66, ERR_LBUF_UE, 2);
+    add_case("correctable strobe word and data word", 1'b0, 2, BEAT_CODE_W + 3,
+             2 * DATA_CODE_W + 11, 0, 0, ERR_LBUF_CE, 2);
+    add_case("correctable strobe word alone", 1'b0, 1, BEAT_CODE_W + 20, 0, 0, 0, ERR_LBUF_CE,
+             WORDS_PER_BEAT);
+    add_case("uncorrectable strobe word", 1'b0, 3, BEAT_CODE_W + 3, BEAT_CODE_W + 35, 17, 0,
+             ERR_LBUF_UE, WORDS_PER_BEAT);
+    add_case("poisoned words", 1'b1, 0, 0, 0, 0, 0, ERR_NONE, 0);
+    add_case("poisoned word with one flip", 1'b1, 1, DATA_CODE_W + 12, 0, 0, 0, ERR_LBUF_UE, 1);
+
+    foreach (cases[index]) begin
+      logic [ERR_INFO_W-1:0] info;
+      new_line(PRIORITY_TRK);
+      ing_strb[PRIORITY_TRK][0]   = '1;
+      ing_poison[PRIORITY_TRK][0] = cases[index].poison;
+      @(negedge clk_i);
+      cycle++;
+      quiet_inputs();
+      ingress_write(PRIORITY_TRK, 0, 1'b1);
+      idle(2);
+      foreach (cases[index].flips[flip]) begin
+        lgn_fault_pkg::flip(lgn_fault_pkg::ram_id(0, lgn_fault_pkg::RAM_LBUF, 0), PRIORITY_TRK,
+                            cases[index].flips[flip]);
+      end
+      idle(2);
+      directed_events.delete();
+      read_beat(PRIORITY_TRK, 0, got);
+      idle(4);
+      info = ERR_INFO_W'(PRIORITY_TRK) | (ERR_INFO_W'(cases[index].word) << 8);
+      if (!cases[index].expect_event) begin
+        if (directed_events.size() != 0) begin
+          fail($sformatf("%s: %0d events, expected none", cases[index].name, directed_events.size()
+               ));
+        end
+      end else if (directed_events.size() != 1) begin
+        fail($sformatf("%s: %0d events, expected one", cases[index].name, directed_events.size()));
+      end else if (directed_events[0].code != cases[index].code ||
+                   directed_events[0].info != info || directed_events[0].extra != '0) begin
+        fail($sformatf(
+             "%s: code %0d info %0h extra %0d, expected code %0d info %0h",
+             cases[index].name,
+             directed_events[0].code,
+             directed_events[0].info,
+             directed_events[0].extra,
+             cases[index].code,
+             info
+             ));
+      end
+    end
+  endtask
+
   // CYCLE WATCHDOG
   longint unsigned cycle_limit = CYCLE_LIMIT;
   longint unsigned clock_count = 0;
@@ -943,6 +1036,7 @@ module tb_line_buffer
 
     if (test_name() == "line_buffer_reset_fill") reset_fill_test();
     else if (test_name() == "line_buffer_unwritten_beat") unwritten_beat_test();
+    else if (test_name() == "line_buffer_err_priority") err_priority_test();
     else random_test();
 
     if (errors == 0) $display("PASS %s", test_name());
