@@ -11,6 +11,7 @@ module tb_tracker
   localparam int unsigned EVENT_BOUND = 16;  // cycles from a failed access to its error event
   localparam int unsigned FAIL_TAG = 3000;  // every access to a tag from here fails
   localparam int unsigned STALL_BOUND = 3000;  // cycles without a handshake before a hang is called
+  localparam int unsigned RESET_QUIET = 40;  // cycles without allocation after the second reset
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -186,9 +187,20 @@ module tb_tracker
 
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
-    repeat (2) @(negedge clk_i);
 
     forever begin
+      // Second reset: inputs idle, every tracker and the bench's neighbours emptied
+      if (cycle == reset_at) begin
+        note("reset");
+        for (int t = 0; t < trackers; t++) if (state[t] != ST_FREE) cover_reset_busy++;
+        rst_ni = 1'b0;
+        model_reset();
+        env_clear();
+        repeat (3) @(negedge clk_i);
+        rst_ni = 1'b1;
+        alloc_from = cycle + RESET_QUIET;
+      end
+
       drive_inputs();
       #1;
       decide_outcome();

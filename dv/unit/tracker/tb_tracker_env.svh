@@ -18,6 +18,34 @@ int unsigned bresp_err_pct;
 int unsigned replay_pct;
 int unsigned forward_from;  // first cycle after T0 whose outcome the bench pipeline forwards
 logic [NUM_WAYS-1:0] eligible[NUM_PARTS];
+logic ready_phases;  // readies in stretches of stall, pulses and full rate
+longint reset_at;  // second reset in the middle of the run, -1 when none
+longint alloc_from;  // no allocation before this cycle
+
+// OUTPUT CHANNELS
+typedef enum int {
+  CH_AXI_RD,
+  CH_AXI_WR,
+  CH_LBUF,
+  CH_DA,
+  CH_RSP,
+  CH_COUNT
+} channel_e;
+
+typedef logic [$bits(lgn_slice_rsp_t)+$bits(lgn_lbuf_rsp_req_t)+$bits(lgn_da_req_t)-1:0] payload_t;
+
+int unsigned phase_left[CH_COUNT];
+int unsigned phase_kind[CH_COUNT];
+int unsigned phase_period[CH_COUNT];
+logic looked_up;  // a CAM answer was due since the last reset
+logic held[CH_COUNT];  // offered and not taken in the last cycle
+payload_t held_payload[CH_COUNT];
+int unsigned cover_stall[CH_COUNT];
+int unsigned cover_long_stall[CH_COUNT];
+int unsigned stall_run[CH_COUNT];
+int unsigned cover_handshake[CH_COUNT];
+int unsigned cover_back_to_back[CH_COUNT];
+logic taken_last[CH_COUNT];
 
 // STIMULUS
 typedef struct {
@@ -217,6 +245,9 @@ longint free_late[NUM_TRK];
 longint free_early[NUM_TRK];
 
 function automatic void env_reset();
+  ready_phases = 1'b0;
+  reset_at = -1;
+  alloc_from = 0;
   issue_pct = 90;
   alloc_pct = 80;
   rd_ready_pct = 80;
@@ -237,9 +268,41 @@ function automatic void env_reset();
   eligible[13] = 16'h0003;
   eligible[14] = 16'h0001;
   eligible[15] = 16'h0000;
-  class_turn   = 1'b0;
   for (int p = 0; p < NUM_PORTS; p++) next_rid[p] = 0;
+  for (int ch = 0; ch < CH_COUNT; ch++) begin
+    phase_left[ch] = 0;
+    cover_stall[ch] = 0;
+    cover_long_stall[ch] = 0;
+    cover_handshake[ch] = 0;
+    cover_back_to_back[ch] = 0;
+  end
+  env_clear();
+endfunction
+
+// Bench state that a reset of the trackers empties
+function automatic void env_clear();
+  class_turn = 1'b0;
+  looked_up  = 1'b0;
   for (int s = 0; s < 5; s++) pipe[s].valid = 1'b0;
+  for (int cls = 0; cls < NUM_CLASSES; cls++) class_queue[cls].delete();
+  read_jobs.delete();
+  write_jobs.delete();
+  vic_jobs.delete();
+  rsp_jobs.delete();
+  for (int bank = 0; bank < NUM_BANKS; bank++) bank_jobs[bank].delete();
+  past_outs.delete();
+  for (int ch = 0; ch < CH_COUNT; ch++) begin
+    held[ch] = 1'b0;
+    stall_run[ch] = 0;
+    taken_last[ch] = 1'b0;
+  end
+  alloc_now = 1'b0;
+  out_valid_now = 1'b0;
+  fill_now = 1'b0;
+  bdone_now = 1'b0;
+  vic_now = 1'b0;
+  rsp_done_now = 1'b0;
+  bank_now = '0;
   for (int t = 0; t < trackers; t++) begin
     entry_at[t]   = 0;
     free_late[t]  = 0;
@@ -247,7 +310,7 @@ function automatic void env_reset();
   end
   replay_line_valid = 1'b0;
   idle_cycles = 0;
-  last_progress = 0;
+  last_progress = cycle;
 
   ing_trk_alloc_valid_i = 1'b0;
   ing_trk_alloc_trk_i = '0;
@@ -278,6 +341,23 @@ function automatic void env_reset();
 endfunction
 
 // DRIVE, AT THE FALLING EDGE
+
+// A stretch of stalls, of one ready every few cycles, of full rate or of random readies
+function automatic logic ready_of(input channel_e ch, input int unsigned percent);
+  if (!ready_phases) return chance(percent);
+  if (phase_left[ch] == 0) begin
+    phase_kind[ch]   = rand_below(4);
+    phase_left[ch]   = 1 + rand_below((phase_kind[ch] == 0) ? 80 : 30);
+    phase_period[ch] = 2 + rand_below(4);
+  end
+  phase_left[ch]--;
+  case (phase_kind[ch])
+    0: return 1'b0;
+    1: return 1'b1;
+    2: return cycle % phase_period[ch] == 0;
+    default: return chance(percent);
+  endcase
+endfunction
 function automatic int pick_due(ref mem_job_t jobs[$]);
   int due[$];
   foreach (jobs[index]) if (jobs[index].due <= cycle) due.push_back(index);
@@ -294,7 +374,9 @@ function automatic void drive_inputs();
 
   // Ingress allocation
   alloc_now = 1'b0;
-  if (stim.size() > 0 && stim[0].release_at <= cycle && chance(alloc_pct)) begin
+  if (stim.size() > 0 && stim[0].release_at <= cycle && cycle >= alloc_from && chance(
+          alloc_pct
+      )) begin
     for (int t = 0; t < trackers; t++) begin
       if (trk_ing_free_o[t] && state[t] == ST_FREE) free_list.push_back(t);
     end
@@ -411,11 +493,11 @@ function automatic void drive_inputs();
   end
 
   // Backpressure
-  axi_trk_rd_ready_i = chance(rd_ready_pct);
-  axi_trk_wr_ready_i = chance(wr_ready_pct);
-  da_trk_req_ready_i = chance(da_ready_pct);
-  lbuf_trk_rsp_ready_i = chance(lbuf_ready_pct);
-  rsp_trk_ready_i = chance(rsp_ready_pct);
+  axi_trk_rd_ready_i = ready_of(CH_AXI_RD, rd_ready_pct);
+  axi_trk_wr_ready_i = ready_of(CH_AXI_WR, wr_ready_pct);
+  da_trk_req_ready_i = ready_of(CH_DA, da_ready_pct);
+  lbuf_trk_rsp_ready_i = ready_of(CH_LBUF, lbuf_ready_pct);
+  rsp_trk_ready_i = ready_of(CH_RSP, rsp_ready_pct);
 endfunction
 
 // T2 AND T4, AFTER THE INPUTS SETTLE
@@ -463,6 +545,14 @@ function automatic void check_cam(input pipe_op_t op, input lgn_cam_rsp_t cam);
              entry_at[v]
              ));
     end
+  end
+
+  // Lookups of a line whose write-back has ended
+  for (int v = 0; v < trackers; v++) begin
+    if (!(wb_need[v] && wb_done[v] && vic_line[v] == op.line && cycle - wb_done_at[v] > 3))
+      continue;
+    if (state[v] != ST_FREE) cover_vic_ended_alive++;
+    else cover_vic_ended_free++;
   end
 
   if (cam.victim_hit) begin
@@ -687,9 +777,20 @@ function automatic void decide_outcome();
          ));
 
   // CAM answer at T2
+  // The CAM is empty after a reset, so until the first lookup it has nothing to answer.
+  // Later, an answer in a cycle without a lookup is left unchecked.
   if (pipe[2].valid && pipe[2].op == TP_OP_REQ) begin
+    looked_up   = 1'b1;
     pipe[2].cam = trk_tp_cam_o;
     check_cam(pipe[2], trk_tp_cam_o);
+  end else if (!looked_up && (trk_tp_cam_o.line_hit || trk_tp_cam_o.victim_hit)) begin
+    fail($sformatf(
+         "CAM answer (line hit %0d tail %0d, victim hit %0d trk %0d) after reset with no lookup",
+         trk_tp_cam_o.line_hit,
+         trk_tp_cam_o.line_tail,
+         trk_tp_cam_o.victim_hit,
+         trk_tp_cam_o.victim_trk
+         ));
   end
 
   out_valid_now = 1'b0;
@@ -742,10 +843,40 @@ function automatic void check_count(input string name, input int value, input lo
     fail($sformatf("%s-class count %0d, model %0d to %0d", name, value, low, high));
 endfunction
 
+// An item offered without ready stays offered, unchanged, until it is taken
+function automatic void check_slot(input channel_e ch, input logic valid, input logic ready,
+                                   input payload_t payload);
+  string name;
+  name = ch.name();
+  if (held[ch] && !valid) fail($sformatf("%s slot withdrew its item before ready", name));
+  else if (held[ch] && payload != held_payload[ch])
+    fail($sformatf("%s slot changed its item before ready", name));
+  held[ch] = valid && !ready;
+  held_payload[ch] = payload;
+  if (valid && !ready) begin
+    cover_stall[ch]++;
+    stall_run[ch]++;
+    if (stall_run[ch] == 20) cover_long_stall[ch]++;
+  end else stall_run[ch] = 0;
+  if (valid && ready) begin
+    cover_handshake[ch]++;
+    if (taken_last[ch]) cover_back_to_back[ch]++;
+  end
+  taken_last[ch] = valid && ready;
+endfunction
+
 function automatic void observe();
   int unsigned latency;
 
+  // Output slots
+  check_slot(CH_AXI_RD, trk_axi_rd_valid_o, axi_trk_rd_ready_i, payload_t'(trk_axi_rd_o));
+  check_slot(CH_AXI_WR, trk_axi_wr_valid_o, axi_trk_wr_ready_i, payload_t'(trk_axi_wr_o));
+  check_slot(CH_LBUF, trk_lbuf_rsp_valid_o, lbuf_trk_rsp_ready_i, payload_t'(trk_lbuf_rsp_o));
+  check_slot(CH_DA, trk_da_req_valid_o, da_trk_req_ready_i, payload_t'(trk_da_req_o));
+  check_slot(CH_RSP, trk_rsp_valid_o, rsp_trk_ready_i, payload_t'(trk_rsp_o));
+
   // Wake pop
+  if (trk_tp_wake_valid_o && !tp_trk_wake_pop_i) cover_wake_held++;
   if (tp_trk_wake_pop_i) begin
     if (!trk_tp_wake_valid_o || trk_tp_wake_trk_o != pipe[0].trk || trk_tp_wake_op_o != pipe[0].op)
       fail("wake request changed within the cycle of its pop");
@@ -903,4 +1034,16 @@ function automatic void print_summary();
   $display("stale links %0d, set-wait races %0d, CAM entries one cycle old %0d and %0d",
            cover_stale_link, cover_set_wait_race, cover_cam_forward, cover_victim_forward);
   $display("write-back buffer reads %0d, error events %0d", cover_vic_hit_served, cover_err_events);
+  $display("wakes %0d, cycles of a wake not taken %0d, set waiters ahead of a younger one %0d",
+           cover_wakes, cover_wake_held, cover_set_order);
+  $display("trackers in use at the second reset %0d", cover_reset_busy);
+  $display("lookups of a written-back line, tracker in use %0d, free %0d", cover_vic_ended_alive,
+           cover_vic_ended_free);
+  for (int ch = 0; ch < CH_COUNT; ch++) begin
+    channel_e name;
+    name = channel_e'(ch);
+    $display("%-10s handshakes %0d, back to back %0d, stalled cycles %0d, stalls of 20 %0d",
+             name.name(), cover_handshake[ch], cover_back_to_back[ch], cover_stall[ch],
+             cover_long_stall[ch]);
+  end
 endfunction

@@ -32,6 +32,7 @@ logic link_done[NUM_TRK];
 
 // Wake bookkeeping
 longint wake_from[NUM_TRK];  // -1 while no wake is allowed
+longint wait_since[NUM_TRK];  // set wait outcome of the current wait, -1 when none
 longint wake_by[NUM_TRK];  // 0 when no deadline
 
 // Allocation
@@ -107,9 +108,20 @@ int unsigned cover_victim_forward;
 int unsigned cover_vic_hit_served;
 int unsigned cover_err_events;
 int unsigned cover_same_cycle_errors;
+int unsigned cover_reset_busy;  // trackers in use when the second reset came
+int unsigned cover_vic_ended_alive;  // lookups of a victim line after its B, tracker in use
+int unsigned cover_vic_ended_free;  // the same once the tracker is free
+int unsigned cover_wakes;
+int unsigned cover_wake_held;  // cycles with a wake request not taken
+int unsigned cover_set_order;  // set waiters woken ahead of a younger one of the same cause
 
 function automatic void model_reset();
   alloc_seq = 0;
+  err_expect.delete();
+  chain.delete();
+  open_lines.delete();
+  last_alloc_end.delete();
+  foreach (tags[key]) tags[key].owner = -1;
   reads_outstanding = 0;
   reads_outstanding_max = 0;
   for (int t = 0; t < trackers; t++) begin
@@ -129,6 +141,7 @@ function automatic void clear_tracker(input int t);
   link_done[t] = 1'b0;
   wake_from[t] = -1;
   wake_by[t] = 0;
+  wait_since[t] = -1;
   way[t] = -1;
   alloc_busy[t] = 1'b0;
   alloc_end_at[t] = -100;
@@ -244,15 +257,16 @@ function automatic void alloc_end(input int t);
   wake_set(set);
 endfunction
 
-// Every end of an allocation wakes its set. Only the oldest waiter gets a deadline,
-// because the others may wait for the allocation that the oldest one makes.
+// Every end of an allocation wakes its set. Only the oldest waiter, whose current wait
+// began first, gets a deadline, because the others may wait for the allocation that the
+// oldest one makes.
 function automatic void wake_set(input int unsigned set);
   int oldest;
   oldest = -1;
   for (int v = 0; v < trackers; v++) begin
     if (state[v] != ST_SET_WAIT || set_of(attr[v].line) != set) continue;
     if (wake_from[v] < 0) wake_from[v] = cycle;
-    if (oldest < 0 || age[v] < age[oldest]) oldest = v;
+    if (oldest < 0 || wait_since[v] < wait_since[oldest]) oldest = v;
   end
   if (oldest >= 0 && wake_by[oldest] == 0) wake_by[oldest] = cycle + WAKE_BOUND;
 endfunction
@@ -298,6 +312,7 @@ function automatic void model_outcome(input lgn_tp_out_t out, input int replay_t
        ));
   cover_outcome[out.kind]++;
   outcome_at[t] = cycle;
+  if (out.kind != TP_OUT_SET_WAIT) wait_since[t] = -1;
   wake_from[t] = -1;
   wake_by[t] = 0;
   link[t] = -1;
@@ -335,6 +350,7 @@ function automatic void model_outcome(input lgn_tp_out_t out, input int replay_t
     TP_OUT_SET_WAIT: begin
       int unsigned set;
       state[t] = ST_SET_WAIT;
+      wait_since[t] = cycle;
       join_chain(t);
       set = set_of(out.line);
       if (last_alloc_end.exists(set) && last_alloc_end[set] >= cycle - 3) begin
@@ -427,17 +443,27 @@ function automatic void on_wake(input int t, input lgn_tp_op_e op);
     readers[link[t]]--;
     try_free(link[t]);
   end
+  // Waiters of a set go oldest first, also when one end of an allocation wakes several
   if (state[t] == ST_SET_WAIT) begin
     for (int v = 0; v < trackers; v++) begin
       if (v == t || state[v] != ST_SET_WAIT) continue;
       if (set_of(attr[v].line) != set_of(attr[t].line)) continue;
-      if (age[v] < age[t] && wake_from[v] >= 0 && wake_from[v] <= wake_from[t] - 1)
-        fail($sformatf("set waiter %0d woken before older waiter %0d", t, v));
+      if (wait_since[v] < wait_since[t] && wake_from[v] >= 0 && wake_from[v] <= wake_from[t])
+        fail($sformatf(
+             "set waiter %0d (waiting since %0d) woken before older waiter %0d (since %0d)",
+             t,
+             wait_since[t],
+             v,
+             wait_since[v]
+             ));
+      if (wait_since[v] > wait_since[t] && wake_from[v] >= 0 && wake_from[v] == wake_from[t])
+        cover_set_order++;
     end
   end
   state[t] = ST_PIPE;
   wake_from[t] = -1;
   wake_by[t] = 0;
+  cover_wakes++;
 endfunction
 
 function automatic void on_axi_read(input lgn_mem_rd_t rd);

@@ -17,6 +17,14 @@ int unsigned need_rresp;
 int unsigned need_bresp;
 int unsigned need_close_pairs;
 int unsigned need_same_cycle;
+int unsigned need_reset_busy;
+int unsigned need_vic_ended;
+int unsigned need_wakes;
+int unsigned need_set_order;
+int unsigned need_races;
+int unsigned need_wake_held;
+int unsigned need_long_stalls;
+int unsigned per_request;  // cycles of budget for each request
 
 function automatic void need(input lgn_tp_out_e kind, input int unsigned least);
   cover_need_t item;
@@ -43,8 +51,15 @@ function automatic void configure_test(input string name);
   need_bresp = 0;
   need_close_pairs = 0;
   need_same_cycle = 0;
+  need_reset_busy = 0;
+  need_vic_ended = 0;
+  need_wakes = 0;
+  need_set_order = 0;
+  need_races = 0;
+  need_wake_held = 0;
+  need_long_stalls = 0;
+  per_request = 16;
   cover_victim_forward = 0;
-  budget = 60000;
 
   // Only the CAM test leaves the outcome one cycle after T0 to the CAM
   forward_from = (name == "tracker_cam_forward") ? 2 : 1;
@@ -89,6 +104,7 @@ function automatic void configure_test(input string name);
       end
       need(TP_OUT_SET_WAIT, 12);
       need(TP_OUT_MISS, 30);
+      per_request = read_lat_max + 40;
     end
 
     // Lookups of one line a set number of cycles apart, so the CAM must see an entry
@@ -203,6 +219,146 @@ function automatic void configure_test(input string name);
       need_same_cycle = 10;
     end
 
+    // Traffic, a second reset while trackers are busy, then traffic with gaps between
+    // lookups, so that an answer without a lookup shows
+    "tracker_reset": begin
+      issue_pct = 40;
+      read_lat_min = 40;
+      read_lat_max = 120;
+      write_lat_min = 40;
+      write_lat_max = 120;
+      rresp_err_pct = 10;
+      bresp_err_pct = 10;
+      for (int set = 0; set < 8; set++) preload_set(set, 100, eligible[0]);
+      for (int k = 0; k < 320; k++) begin
+        int unsigned part;
+        part = (k % 5 == 4) ? 14 + k % 2 : 0;
+        add_random(chance(50) ? KIND_READ : KIND_WRITE, part, make_line(
+                   100 + rand_below(7), rand_below(8)), (k < 160) ? k * 3 : 700 + (k - 160) * 3);
+      end
+      reset_at = 500;
+      need_reset_busy = 8;
+      need(TP_OUT_PARKED, 20);
+      need(TP_OUT_MISS, 20);
+      need(TP_OUT_READ_HIT, 20);
+    end
+
+    // Every output channel stalls for stretches, takes one item every few cycles or
+    // takes one a cycle
+    "tracker_backpressure": begin
+      ready_phases   = 1'b1;
+      rd_ready_pct   = 50;
+      wr_ready_pct   = 50;
+      da_ready_pct   = 50;
+      lbuf_ready_pct = 50;
+      rsp_ready_pct  = 50;
+      read_lat_min   = 20;
+      read_lat_max   = 80;
+      write_lat_min  = 20;
+      write_lat_max  = 80;
+      rresp_err_pct  = 5;
+      bresp_err_pct  = 5;
+      for (int set = 0; set < 16; set++) preload_set(set, 100, eligible[0]);
+      for (int k = 0; k < 400; k++) begin
+        int unsigned part;
+        int unsigned roll;
+        lgn_kind_e   kind;
+        roll = rand_below(100);
+        kind = (roll < 50) ? KIND_READ : ((roll < 90) ? KIND_WRITE : KIND_STASH);
+        part = (k % 5 == 4) ? 15 : 0;
+        add_random(kind, part, make_line(100 + rand_below(8), rand_below(16)), k * 3);
+      end
+      need_long_stalls = 3;
+      need(TP_OUT_MISS, 60);
+      need(TP_OUT_NO_ALLOC, 20);
+      need(TP_OUT_READ_HIT, 40);
+    end
+
+    // A dirty line evicted by a partial write whose fill is slower than the write-back,
+    // then looked up before, around and well after the write response, while the
+    // evicting tracker is still in use and once it is free
+    "tracker_victim_window": begin
+      eligible[12]  = 16'h00f0;
+      read_lat_min  = 150;
+      read_lat_max  = 200;
+      write_lat_min = 20;
+      write_lat_max = 60;
+      for (int set = 8; set < 12; set++) preload_set(set, 200, 16'h0001);
+      for (int round = 0; round < 40; round++) begin
+        int unsigned set;
+        longint base;
+        logic [LINE_ADDR_W-1:0] victim;
+        set = 8 + round % 4;
+        base = 100 + round * 120;
+        victim = tag_get(set, 0).line;
+        add_request(KIND_WRITE, round % 8, 14, make_line(2000 + round, set), 0, 31, base);
+        for (int k = 0; k < 5; k++) begin
+          longint gap;
+          gap = 2 + rand_below(40) + k * 60;
+          add_request(chance(50) ? KIND_READ : KIND_WRITE, rand_below(NUM_PORTS), 12, victim, 0, 63,
+                      base + gap);
+        end
+        tag_preload(set, 0, make_line(2000 + round, set), 1'b1);
+      end
+      for (int set = 8; set < 12; set++) preload_set(set, 200, 16'h0001);
+      stim.sort() with (item.release_at);
+      need_vic_ended = 20;
+      need(TP_OUT_VIC_HIT, 10);
+      need(TP_OUT_VIC_WAIT, 10);
+    end
+
+    // Chains on many lines and set waiters, with half of the issue slots given to the
+    // tag pipeline, so that wakes queue up
+    "tracker_wakes": begin
+      issue_pct = 45;
+      done_pct = 60;
+      read_lat_min = 10;
+      read_lat_max = 40;
+      write_lat_min = 10;
+      write_lat_max = 40;
+      replay_pct = 2;
+      for (int set = 0; set < 4; set++) preload_set(set, 100, eligible[0]);
+      // Bursts of the one-way partition 14 alternate between two lines of a set, so one
+      // line waits for the set while the other allocates
+      for (int burst = 0; burst < 48; burst++) begin
+        logic [LINE_ADDR_W-1:0] line[2];
+        int unsigned part;
+        int unsigned set;
+        part = (burst % 2 == 0) ? 14 : 0;
+        set = (part == 14) ? rand_below(2) : 2 + rand_below(2);
+        line[0] = make_line(300 + rand_below(8), set);
+        line[1] = make_line(310 + rand_below(8), set);
+        for (int k = 0; k < 3 + rand_below(4); k++)
+        add_random(chance(55) ? KIND_READ : KIND_WRITE, part, line[(part==14)?k%2 : 0],
+                   burst * 30 + k);
+      end
+      stim.sort() with (item.release_at);
+      need_wakes = 120;
+      need_races = 2;
+      need_wake_held = 100;
+      need(TP_OUT_PARKED, 60);
+      need(TP_OUT_SET_WAIT, 40);
+    end
+
+    // Groups of requests to different lines of one set with one eligible way (and of a
+    // set with two), so that each end of an allocation wakes several waiters at once
+    "tracker_set_order": begin
+      issue_pct = 100;
+      read_lat_min = 60;
+      read_lat_max = 100;
+      for (int round = 0; round < 6; round++) begin
+        for (int k = 0; k < 8; k++) begin
+          int unsigned set;
+          set = 40 + k % 2;
+          add_random(chance(50) ? KIND_READ : KIND_WRITE, 13 + set % 2, make_line(
+                     400 + round * 8 + k, set), round * 60 + k * 2);
+        end
+      end
+      per_request = read_lat_max + 40;
+      need_set_order = 30;
+      need(TP_OUT_SET_WAIT, 60);
+    end
+
     default: begin
       if (name.substr(0, 14) != "tracker_random_") begin
         fail($sformatf("unknown test %s", name));
@@ -227,7 +383,6 @@ function automatic void configure_test(input string name);
       random_tags = 14;
       random_left = 1500;
       for (int set = 0; set < random_sets; set++) preload_set(set, 0, 16'h00ff);
-      budget = 150000;
       need(TP_OUT_PARKED, 20);
       need(TP_OUT_SET_WAIT, 5);
       need(TP_OUT_VIC_HIT, 2);
@@ -236,6 +391,18 @@ function automatic void configure_test(input string name);
       need(TP_OUT_REPLAY, 10);
     end
   endcase
+  set_budget();
+endfunction
+
+// Cycle budget from the traffic: the last release, a share per request and the slowest
+// memory round trips
+function automatic void set_budget();
+  longint last;
+  last = 0;
+  foreach (stim[index]) if (stim[index].release_at > last) last = stim[index].release_at;
+  if (reset_at > last) last = reset_at + RESET_QUIET;
+  budget = last + (stim.size() + random_left) * per_request +
+      4 * (read_lat_max + write_lat_max) + 1000;
 endfunction
 
 function automatic void refill();
@@ -297,6 +464,44 @@ function automatic void check_cover();
   $display("failed fills %0d, failed writes %0d, same-kind pairs within two cycles %0d", rresp,
            bresp, close_pairs);
   $display("failed fill and failed write in one cycle %0d", cover_same_cycle_errors);
+  if (cover_reset_busy < need_reset_busy)
+    fail($sformatf(
+         "case not reached: %0d trackers in use at the second reset, %0d needed",
+         cover_reset_busy,
+         need_reset_busy
+         ));
+  if (cover_vic_ended_alive < need_vic_ended || cover_vic_ended_free < need_vic_ended)
+    fail($sformatf(
+         "case not reached: %0d and %0d lookups of a written-back line with its tracker in use and free, %0d needed",
+         cover_vic_ended_alive,
+         cover_vic_ended_free,
+         need_vic_ended
+         ));
+  if (cover_wakes < need_wakes || cover_set_wait_race < need_races ||
+      cover_wake_held < need_wake_held)
+    fail($sformatf(
+         "case not reached: %0d wakes, %0d set waits raced by an allocation end, %0d cycles of a wake not taken",
+         cover_wakes,
+         cover_set_wait_race,
+         cover_wake_held
+         ));
+  if (cover_set_order < need_set_order)
+    fail($sformatf(
+         "case not reached: %0d set waiters woken ahead of a younger one of the same cause, %0d needed",
+         cover_set_order,
+         need_set_order
+         ));
+  for (int ch = 0; ch < CH_COUNT; ch++) begin
+    channel_e name;
+    name = channel_e'(ch);
+    if (cover_long_stall[ch] < need_long_stalls)
+      fail($sformatf(
+           "case not reached: %0d stalls of 20 cycles on %s, %0d needed",
+           cover_long_stall[ch],
+           name.name(),
+           need_long_stalls
+           ));
+  end
   if (rresp < need_rresp || bresp < need_bresp || close_pairs < need_close_pairs ||
       cover_same_cycle_errors < need_same_cycle)
     fail($sformatf(
