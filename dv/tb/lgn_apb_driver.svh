@@ -18,6 +18,8 @@ class lgn_apb_driver;
   bit in_reset;
   int unsigned transfers;
   int unsigned wait_states;
+  longint cycle;
+  longint done_cycle = -1;  // cycle of the last completed access phase
 
   function new(virtual lgn_apb_if vif);
     this.vif = vif;
@@ -106,6 +108,7 @@ class lgn_apb_driver;
       slave_error = vif.pslverr;
       queued = 0;
       finished = 1'b1;
+      done_cycle = cycle;
       transfers++;
       phase = APB_IDLE;
     end else begin

@@ -31,6 +31,14 @@ class lgn_axi_memory;
     longint valid_cycle;
   } write_response_t;
 
+  // An event that the slice must log: a stray R beat or B, a failed fill at its last beat
+  // and a failed write at its B
+  typedef struct {
+    longint cycle;
+    lgn_pkg::lgn_err_code_e code;
+    longint info;
+  } error_event_t;
+
   virtual lgn_axi_if vif;
   int unsigned slice;
   lgn_memory_image image;
@@ -80,6 +88,7 @@ class lgn_axi_memory;
   int unsigned ar_count[line_addr_t];  // read bursts per line
   int unsigned stray_r_beats;  // stray R beats taken by the design
   int unsigned stray_b_taken;  // stray B taken by the design
+  error_event_t error_events[$];  // since reset, in handshake order
 
   // STATE
   read_burst_t read_queue[$];
@@ -145,6 +154,19 @@ class lgn_axi_memory;
     w_waiting = 0;
     aw_count.delete();
     ar_count.delete();
+    error_events.delete();
+  endfunction
+
+  function void log_event(lgn_pkg::lgn_err_code_e code, longint info);
+    error_event_t entry;
+    entry.cycle = cycle;
+    entry.code  = code;
+    entry.info  = info;
+    error_events.push_back(entry);
+  endfunction
+
+  static function longint line_info(line_addr_t line);
+    return longint'(line) << lgn_pkg::OFFSET_W;
   endfunction
 
   // L so far, counting transactions still open at their present age
@@ -491,7 +513,10 @@ class lgn_axi_memory;
     r_presenting = 0;
     burst.beat++;
     if (!burst.stray) read_beats++;
-    else stray_r_beats++;
+    else begin
+      stray_r_beats++;
+      log_event(lgn_pkg::ERR_AXI_STRAY_R, longint'(burst.id));
+    end
     if (burst.beat < burst.beats) begin
       read_queue[r_index] = burst;
       return;
@@ -502,6 +527,8 @@ class lgn_axi_memory;
       return;
     end
     reads_open[burst.line]--;
+    if (burst.resp == lgn_pkg::AXI_RESP_SLVERR || burst.resp == lgn_pkg::AXI_RESP_DECERR)
+      log_event(lgn_pkg::ERR_AXI_RRESP, line_info(burst.line));
     if (hold_reads && release_reads != 0) release_reads--;
     if (cycle - burst.valid_cycle > latency_seen) latency_seen = cycle - burst.valid_cycle;
     if (lgn_random::percent(extra_beat_percent)) add_stray_read(burst.id, 1);
@@ -600,12 +627,14 @@ class lgn_axi_memory;
     b_presenting = 0;
     b_queue.delete(b_index);
     if (response.stray) begin
+      log_event(lgn_pkg::ERR_AXI_STRAY_B, longint'(response.id));
       stray_b_taken++;
       aw_blocked[response.id] = 0;
       w_held = 0;
       return;
     end
     writes_open[response.line]--;
+    if (response.resp[1]) log_event(lgn_pkg::ERR_AXI_BRESP, line_info(response.line));
     if (cycle - response.valid_cycle > latency_seen) latency_seen = cycle - response.valid_cycle;
     if (model.writes_open.exists(response.line) && model.writes_open[response.line] != 0)
       model.writes_open[response.line]--;

@@ -77,6 +77,7 @@ class lgn_env;
       model.cycle = cycle;
       foreach (port[index]) port[index].cycle = cycle;
       foreach (mem[slice]) mem[slice].cycle = cycle;
+      apb.cycle = cycle;
 
       if (in_reset) begin
         if (reset_remaining == 0) begin
@@ -104,11 +105,8 @@ class lgn_env;
       if (apb_vif.irq_error) irq_error_cycles++;
       if (apb_vif.irq_maint) irq_maint_cycles++;
 
-      if (cycle >= cycle_limit) begin
-        lgn_report::fail($sformatf("cycle limit %0d reached", cycle_limit));
-        $display("TEST FAILED: %s", lgn_report::first_reason);
-        $finish;
-      end
+      if (cycle >= cycle_limit && !lgn_report::finish_requested)
+        lgn_report::fail_and_finish($sformatf("cycle limit %0d reached", cycle_limit));
     end
   endtask
 

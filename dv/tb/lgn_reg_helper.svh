@@ -136,9 +136,9 @@ class lgn_reg_helper;
       lgn_report::maint_polls++;
       // Every later step of a test waits on the command, so the test ends here
       if (lgn_report::cycle - start > limit) begin
-        lgn_report::fail($sformatf("maintenance command not done within %0d cycles", limit));
-        $display("TEST FAILED: %s", lgn_report::first_reason);
-        $finish;
+        lgn_report::fail_and_finish($sformatf(
+                                    "maintenance command not done within %0d cycles", limit));
+        forever read_checked(lgn_pkg::REG_MAINT_STATUS, status);
       end
     end while (status[0] || !status[1]);
     maint_done_cycle = lgn_report::cycle;

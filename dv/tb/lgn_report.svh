@@ -11,10 +11,28 @@ class lgn_report;
   static bit tracing;  // +TRACE_LINE given
   static logic [lgn_pkg::LINE_ADDR_W-1:0] trace_line;
 
+  // The cycle watchdog in the top level prints the state dump when one is asked for, and
+  // ends the test after it when finish_requested is set
+  static bit dump_requested;
+  static bit finish_requested;
+  static int unsigned dumps;
+
   static function void fail(string reason);
     if (failures == 0) first_reason = reason;
     failures++;
     if (failures <= 50) $display("ERROR: cycle %0d: %s", cycle, reason);
+  endfunction
+
+  // Ask for one dump of the ports and the slices' trackers and ingress state
+  static function void request_dump();
+    if (dumps == 0) dump_requested = 1'b1;
+  endfunction
+
+  // Fail, dump the state and end the test at the next clock edge
+  static function void fail_and_finish(string reason);
+    fail(reason);
+    dump_requested   = 1'b1;
+    finish_requested = 1'b1;
   endfunction
 
   static function void note(string text);

@@ -19,6 +19,8 @@ class lgn_requester;
   int unsigned grants;
   int unsigned early_grants;  // grants that came before the RETRY they answer
   longint last_grant_cycle = -1;
+  longint grant_cycles[lgn_pkg::NUM_SLICES][2][$];  // cycle of every grant, by slice and class
+  longint last_transfer_cycle[int unsigned];  // by request serial, the handshake with last set
   int unsigned completed;
   int unsigned beats_by_slice[lgn_pkg::NUM_SLICES];  // DATA beats taken, by the request's slice
   int unsigned watchdog_fails;
@@ -103,6 +105,7 @@ class lgn_requester;
         parked[slice][cls][position].done_cycle = cycle;
       end
       parked[slice][cls].delete();
+      grant_cycles[slice][cls].delete();
       credits[slice][cls] = 0;
     end
     if (current != null) begin
@@ -257,6 +260,7 @@ class lgn_requester;
     for (int bit_index = 0; bit_index < lgn_pkg::GRANT_W; bit_index++) begin
       if (vif.grant[bit_index]) begin
         if (!ignore_grants) credits[bit_index/2][bit_index%2]++;
+        grant_cycles[bit_index/2][bit_index%2].push_back(cycle);
         if (parked[bit_index/2][bit_index%2].size() == 0) early_grants++;
         grants++;
         last_grant_cycle = cycle;
@@ -270,6 +274,7 @@ class lgn_requester;
         current.stalls_at_accept = lgn_report::stall_cycles;
       end
       if (vif.req.last) begin
+        last_transfer_cycle[current.serial] = cycle;
         current = null;
       end else begin
         current_beat++;
@@ -292,6 +297,7 @@ class lgn_requester;
 
   function void watchdog_fail(lgn_tb_request request, string what, longint bound);
     lgn_report::fail($sformatf("%s: %s within %0d cycles", request.describe(), what, bound));
+    lgn_report::request_dump();
     watchdog_fails++;
     request.done = 1'b1;
     request.dropped = 1'b1;
@@ -319,6 +325,7 @@ class lgn_requester;
                              request.stalls_at_send
                          )
                          ));
+        lgn_report::request_dump();
         watchdog_fails++;
         request.unaccepted_reported = 1'b1;
       end

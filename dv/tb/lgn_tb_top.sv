@@ -141,6 +141,23 @@ module lgn_tb_top;
     return 64 * (2 * latency + 128) + longint'(lgn_report::stall_cycles);
   endfunction
 
+  task automatic dump_state(lgn_env env);
+    foreach (env.port[index]) begin
+      $display("DUMP port %0d: %0d sent, %0d accepted, %0d retried, %0d outstanding", index,
+               env.port[index].sent, env.port[index].accepted, env.port[index].retried,
+               env.port[index].outstanding_count());
+    end
+    foreach (env.mem[slice]) $display("DUMP memory %s", env.mem[slice].describe());
+    // The slices' checkers print their trackers and ingress state at the next rising edge,
+    // and the request is raised at a falling edge so that exactly one rising edge sees it
+    @(negedge clk);
+    lgn_dump_set(1);
+    @(posedge clk);
+    #1;
+    lgn_dump_set(0);
+    lgn_report::dumps++;
+  endtask
+
   task automatic run_watchdog(lgn_env env, longint unsigned fixed_budget);
     longint unsigned cycles = 0;
     longint unsigned budget = fixed_budget;
@@ -160,17 +177,19 @@ module lgn_tb_top;
         $display(
             "TEST FAILED: cycle budget of %0d cycles used (%0d requests accepted, %0d memory transactions)",
             budget, accepted_requests(env), memory_transactions(env));
-        foreach (env.port[index]) begin
-          $display("DUMP port %0d: %0d sent, %0d accepted, %0d retried, %0d outstanding", index,
-                   env.port[index].sent, env.port[index].accepted, env.port[index].retried,
-                   env.port[index].outstanding_count());
-        end
-        // The slices' checkers print their trackers and ingress state at the next edge
-        lgn_dump_set(1);
-        @(posedge clk);
-        #1;
-        lgn_dump_set(0);
+        dump_state(env);
         $finish;
+      end
+
+      // A failed response bound, the test's own cycle limit or a hung maintenance command
+      if (lgn_report::dump_requested) begin
+        lgn_report::dump_requested = 1'b0;
+        $display("INFO: state dump at cycle %0d after: %s", env.cycle, lgn_report::first_reason);
+        dump_state(env);
+        if (lgn_report::finish_requested) begin
+          $display("TEST FAILED: %s", lgn_report::first_reason);
+          $finish;
+        end
       end
     end
   endtask
