@@ -8,6 +8,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_config config_test;
   lgn_test_maint maint;
   lgn_test_credit credit;
+  lgn_test_errors errors;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -66,6 +67,12 @@ function automatic lgn_test lgn_select_test(string name);
     "read_write_one_port", "tp_read_twice", "tp_write_reads", "tp_victim_writes": begin
       hazard = new(name, name);
       test   = hazard;
+    end
+    "err_bresp_clean", "err_rresp_slices", "err_rresp_waiters", "err_stray_run", "err_req_burst",
+        "err_req_owed_ports", "err_rsv_timeouts", "err_count_saturation", "err_clear_same_cycle",
+        "err_irq_masking", "err_reg_refused_kept", "err_ce_slices": begin
+      errors = new(name, name);
+      test   = errors;
     end
     default: test = null;
   endcase

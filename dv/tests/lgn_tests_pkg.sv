@@ -11,6 +11,7 @@ package lgn_tests_pkg;
   `include "lgn_test_config.svh"
   `include "lgn_test_credit.svh"
   `include "lgn_test_maint.svh"
+  `include "lgn_test_errors.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
