@@ -248,7 +248,7 @@ module lgn_ingress_credit
     end
   end
 
-  // Most cycles hold no reservation, and the slot scans below are then skipped whole. Their
+  // Most cycles hold no reservation. The slot scans below are then skipped, and their
   // results are zero in that case anyway.
   assign slot_free_any = slot_valid_q != '1;
 
