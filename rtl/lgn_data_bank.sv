@@ -238,19 +238,20 @@ module lgn_data_bank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ram_req_q <= 1'b0;
-      ram_we_q  <= 1'b0;
       w_fix_q   <= 1'b0;
     end else if (ram_req || ram_req_q) begin
       ram_req_q <= ram_req;
-      ram_we_q  <= ram_we;
       w_fix_q   <= c_port && c_fix_q;
     end
   end
 
-  // Address and data load on their sources' valid flags rather than on issue, which keeps
-  // the wide issue fan-out off these registers. ram_req_q and ram_we_q qualify them.
+  // Write enable, address and data load on their sources' valid flags rather than on
+  // issue, which keeps the wide issue fan-out off these registers. ram_req_q qualifies
+  // them. The write enable is kept off the reset because it drives every macro of the
+  // bank, and the library's only resettable flop is too weak for that load.
   always_ff @(posedge clk_i) begin
     if (c_port || head_valid) begin
+      ram_we_q   <= ram_we;
       ram_addr_q <= ram_addr;
     end
     if (c_port || wdata_valid) begin
