@@ -239,35 +239,57 @@ including the trackers, the CAM and the response queues, is in flops.
 Hit latency
 -----------
 
+A read hit is counted from its header handshake on the port (cycle 0) to its first DATA
+beat on the port. Each row below is one register stage of an unloaded slice, and the
+cycle in which the step ends is given.
+
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
+   :widths: 60 20 20
 
    * - Step
      - Cycles
-   * - port register and slice arbitration
-     - 2
-   * - ingress check and tracker admission
+     - Ends in cycle
+   * - distributor port buffer
      - 1
-   * - class queue to issue, and the issue register in front of the tag RAM
+     - 1
+   * - slice arbitration and the slice output register
+     - 1
      - 2
-   * - tag pipeline T1 to T4
-     - 4
-   * - bank queue, registered macro request and SRAM read
+   * - ingress check, tracker allocation and the read class queue
+     - 1
      - 3
-   * - SECDED correction
+   * - issue arbitration, attribute lookup and the issue register
      - 1
-   * - slice response queue
+     - 4
+   * - tag pipeline, T0 (tag RAM read) to T4 (outcome and data array request)
+     - 4
+     - 8
+   * - bank queue
      - 1
-   * - port arbitration and output register
-     - 2
+     - 9
+   * - bank issue into the registered macro request
+     - 1
+     - 10
+   * - SRAM read
+     - 1
+     - 11
+   * - SECDED correction and the bank's hit queue
+     - 1
+     - 12
+   * - in-order hit return into the slice response queue
+     - 1
+     - 13
+   * - response arbitration and the port output buffer
+     - 1
+     - 14
    * - total (the specification's limit is 16)
-     - 16
+     - 14
+     -
 
-The issue register and the registered macro request were added for timing at 450 MHz.
-``perf_hit_latency`` measures 14 cycles, two below this total, as it measured 12 against
-14 before both were added. We have not reconciled the table with the measurement cycle
-by cycle.
+Both beats of a two-beat read are read by their banks in the same cycles, so the second
+beat follows the first without a gap. ``perf_hit_latency`` (``make test``, 2048 sets)
+measures 14 cycles for every port, slice and read shape, which matches the table.
 
 Bandwidth and miss throughput
 -----------------------------
