@@ -99,8 +99,9 @@ build_unit() {
   local top
   top=$(head -n1 "dv/unit/$unit/top" 2>/dev/null)
   [ -n "$top" ] || return 1
+  # Library modules that a bench's file list leaves out are found by name in rtl/lib
   verilator --binary --timing --assert -j "$unit_jobs" --x-assign unique --x-initial unique \
-    --top-module "$top" -GSETS="$sets" -Idv/unit/"$unit" --Mdir "$dir" -o Vtop \
+    --top-module "$top" -GSETS="$sets" -Idv/unit/"$unit" -y rtl/lib --Mdir "$dir" -o Vtop \
     -f "dv/unit/$unit/files.f" $fault_store >"$build/logs/build_unit_${unit}_$sets.log" 2>&1
 }
 

@@ -15,16 +15,20 @@ package lgn_fault_pkg;
   localparam int unsigned KIND_STRIDE = 16;
 
   // The queue is kept in C so that every hierarchical block sees the same one
+  localparam longint QUEUED_ANY = 64'h7fff_ffff_ffff_ffff;
+
   import "DPI-C" function void lgn_fault_push(
     input int ram_id,
     input int row,
-    input int bit_index
+    input int bit_index,
+    input longint queued_at
   );
   import "DPI-C" function int lgn_fault_count();
   import "DPI-C" function int lgn_fault_take(
-    input  int ram_id,
-    output int row,
-    output int bit_index
+    input  int     ram_id,
+    input  longint queued_before,
+    output int     row,
+    output int     bit_index
   );
 
   function automatic int unsigned ram_id(input int unsigned slice, input ram_kind_e kind,
@@ -35,20 +39,21 @@ package lgn_fault_pkg;
   // Queue one flip of a stored bit, applied by the model at its next clock edge.
   function automatic void flip(input int unsigned ram_index, input int unsigned row,
                                input int unsigned bit_index);
-    lgn_fault_push(int'(ram_index), int'(row), int'(bit_index));
+    lgn_fault_push(int'(ram_index), int'(row), int'(bit_index), longint'($time));
   endfunction
 
   function automatic int unsigned pending_count();
     return int'(lgn_fault_count());
   endfunction
 
-  // Remove one flip queued for ram_index, returning 0 when none is left
-  function automatic bit take(input int unsigned ram_index, output int unsigned row,
-                              output int unsigned bit_index);
+  // Remove one flip queued for ram_index before the time queued_before, returning 0 when
+  // none is left
+  function automatic bit take(input int unsigned ram_index, input longint queued_before,
+                              output int unsigned row, output int unsigned bit_index);
     int taken_row;
     int taken_bit;
     bit found;
-    found = lgn_fault_take(int'(ram_index), taken_row, taken_bit) != 0;
+    found = lgn_fault_take(int'(ram_index), queued_before, taken_row, taken_bit) != 0;
     row = int'(taken_row);
     bit_index = int'(taken_bit);
     return found;

@@ -110,75 +110,104 @@ module lgn_ram_1r1w #(
 `else
 
   // BEHAVIOURAL MODEL
+  // The model does no work in a cycle without a read or a write, so an idle RAM costs the
+  // simulation nothing. Queued flips and the output noise are handled at the next access.
   localparam int unsigned FILL_W = ((WIDTH + 31) / 32) * 32;
 
-  logic [WIDTH-1:0] mem[DEPTH];
-  logic [WIDTH-1:0] rdata_q;
+  logic        [WIDTH-1:0] mem        [DEPTH];
+  logic        [WIDTH-1:0] rdata_q;
+  logic        [WIDTH-1:0] noise_q;
+  logic                    read_q;
+  int unsigned             fault_id;
+  longint                  first_edge;
+  longint                  period;
+  int unsigned             edges_seen;
+
+  initial begin
+    edges_seen = 0;
+  end
 
   // The top level builds every slice from one specialization, so the slice number of
   // the fault-injection id is taken from the instance path.
-  int unsigned slice_offset;
-
   initial begin
     string path;
     path = $sformatf("%m");
-    slice_offset = 0;
+    fault_id = RAM_ID;
     for (int index = 0; index + 8 < path.len(); index++) begin
       if (path.substr(index, index + 7) == "g_slice[") begin
-        slice_offset = 256 * (int'(path[index+8]) - 48);
+        fault_id = RAM_ID + lgn_fault_pkg::SLICE_STRIDE * (int'(path[index+8]) - 48);
       end
     end
   end
+
+  function automatic logic [WIDTH-1:0] draw();
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [FILL_W-1:0] value;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int unsigned chunk = 0; chunk < FILL_W / 32; chunk++) begin
+      value[chunk*32+:32] = $urandom;
+    end
+    return value[WIDTH-1:0];
+  endfunction
 
   initial begin
-    // Bits past WIDTH pad the 32-bit chunks and are dropped
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [FILL_W-1:0] fill;
-    /* verilator lint_on UNUSEDSIGNAL */
     for (int unsigned row = 0; row < DEPTH; row++) begin
-      for (int unsigned chunk = 0; chunk < FILL_W / 32; chunk++) begin
-        fill[chunk*32+:32] = $urandom;
-      end
-      mem[row] = fill[WIDTH-1:0];
+      mem[row] = draw();
     end
   end
 
-  // The storage is updated with blocking assignments so that queued flips land after the
+  // A flip queued before the previous edge would have landed there, ahead of this access.
+  // A later one lands after the write of this edge. The clock period is taken from the
+  // first two edges.
+  function automatic void apply_flips(input longint queued_before);
+    int unsigned flip_row;
+    int unsigned flip_bit;
+    while (lgn_fault_pkg::take(
+        fault_id, queued_before, flip_row, flip_bit
+    )) begin
+      if (flip_row < DEPTH && flip_bit < WIDTH) begin
+        mem[flip_row][flip_bit] ^= 1'b1;
+      end
+    end
+  endfunction
+
+  // The storage is updated with blocking assignments so that flips land in order with the
   // write of the same edge. Without HOLD_RDATA the output turns random after a cycle
-  // without a read, as the macros do, so a user that relies on a held value fails.
+  // without a read, as the macros do, so a user that relies on a held value fails. The
+  // noise for the cycles after a read is drawn with the read.
   /* verilator lint_off BLKSEQ */
   always @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_q <= mem[raddr_i];
-    end else if (!HOLD_RDATA) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [FILL_W-1:0] noise;
-      /* verilator lint_on UNUSEDSIGNAL */
-      for (int unsigned chunk = 0; chunk < FILL_W / 32; chunk++) begin
-        noise[chunk*32+:32] = $urandom;
-      end
-      rdata_q <= noise[WIDTH-1:0];
-    end
-    if (we_i) begin
-      mem[waddr_i] = wdata_i;
+    if (edges_seen < 2) begin
+      if (edges_seen == 0) first_edge = $time;
+      else period = $time - first_edge;
+      edges_seen++;
     end
 
-    // Queued flips
-    if (lgn_fault_pkg::pending_count() != 0) begin
-      int unsigned flip_row;
-      int unsigned flip_bit;
-      while (lgn_fault_pkg::take(
-          slice_offset + RAM_ID, flip_row, flip_bit
-      )) begin
-        if (flip_row < DEPTH && flip_bit < WIDTH) begin
-          mem[flip_row][flip_bit] ^= 1'b1;
+    if (!HOLD_RDATA) begin
+      read_q <= re_i;
+    end
+
+    if (re_i || we_i) begin
+      if (lgn_fault_pkg::pending_count() != 0 && edges_seen == 2) begin
+        apply_flips($time - period);
+      end
+      if (re_i) begin
+        rdata_q <= mem[raddr_i];
+        if (!HOLD_RDATA) begin
+          noise_q <= draw();
         end
+      end
+      if (we_i) begin
+        mem[waddr_i] = wdata_i;
+      end
+      if (lgn_fault_pkg::pending_count() != 0) begin
+        apply_flips(lgn_fault_pkg::QUEUED_ANY);
       end
     end
   end
   /* verilator lint_on BLKSEQ */
 
-  assign rdata_o = rdata_q;
+  assign rdata_o = (HOLD_RDATA || read_q) ? rdata_q : noise_q;
 
 `endif
 

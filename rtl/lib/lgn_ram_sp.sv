@@ -104,75 +104,21 @@ module lgn_ram_sp #(
 `else
 
   // BEHAVIOURAL MODEL
-  localparam int unsigned FILL_W = ((WIDTH + 31) / 32) * 32;
-
-  logic [WIDTH-1:0] mem[DEPTH];
-  logic [WIDTH-1:0] rdata_q;
-
-  // The top level builds every slice from one specialization, so the slice number of
-  // the fault-injection id is taken from the instance path.
-  int unsigned slice_offset;
-
-  initial begin
-    string path;
-    path = $sformatf("%m");
-    slice_offset = 0;
-    for (int index = 0; index + 8 < path.len(); index++) begin
-      if (path.substr(index, index + 7) == "g_slice[") begin
-        slice_offset = 256 * (int'(path[index+8]) - 48);
-      end
-    end
-  end
-
-  initial begin
-    // Bits past WIDTH pad the 32-bit chunks and are dropped
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [FILL_W-1:0] fill;
-    /* verilator lint_on UNUSEDSIGNAL */
-    for (int unsigned row = 0; row < DEPTH; row++) begin
-      for (int unsigned chunk = 0; chunk < FILL_W / 32; chunk++) begin
-        fill[chunk*32+:32] = $urandom;
-      end
-      mem[row] = fill[WIDTH-1:0];
-    end
-  end
-
-  // The storage is updated with blocking assignments so that queued flips land after the
-  // write of the same edge. Without HOLD_RDATA the output turns random after a cycle
-  // without a read, as the macros do, so a user that relies on a held value fails.
-  /* verilator lint_off BLKSEQ */
-  always @(posedge clk_i) begin
-    if (req_i && !we_i) begin
-      rdata_q <= mem[addr_i];
-    end else if (!HOLD_RDATA) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [FILL_W-1:0] noise;
-      /* verilator lint_on UNUSEDSIGNAL */
-      for (int unsigned chunk = 0; chunk < FILL_W / 32; chunk++) begin
-        noise[chunk*32+:32] = $urandom;
-      end
-      rdata_q <= noise[WIDTH-1:0];
-    end
-    if (req_i && we_i) begin
-      mem[addr_i] = wdata_i;
-    end
-
-    // Queued flips
-    if (lgn_fault_pkg::pending_count() != 0) begin
-      int unsigned flip_row;
-      int unsigned flip_bit;
-      while (lgn_fault_pkg::take(
-          slice_offset + RAM_ID, flip_row, flip_bit
-      )) begin
-        if (flip_row < DEPTH && flip_bit < WIDTH) begin
-          mem[flip_row][flip_bit] ^= 1'b1;
-        end
-      end
-    end
-  end
-  /* verilator lint_on BLKSEQ */
-
-  assign rdata_o = rdata_q;
+  // The two-port model driven from the one address
+  lgn_ram_1r1w #(
+      .DEPTH     (DEPTH),
+      .WIDTH     (WIDTH),
+      .RAM_ID    (RAM_ID),
+      .HOLD_RDATA(HOLD_RDATA)
+  ) u_model (
+      .clk_i  (clk_i),
+      .re_i   (req_i && !we_i),
+      .raddr_i(addr_i),
+      .rdata_o(rdata_o),
+      .we_i   (req_i && we_i),
+      .waddr_i(addr_i),
+      .wdata_i(wdata_i)
+  );
 
 `endif
 
