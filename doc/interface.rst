@@ -812,8 +812,9 @@ Errors
        recency list reset, then updated by the lookup. Hits and misses are unaffected.
      - ``ERR_REPL_PARITY`` with set and way
    * - single- or double-bit error in the line buffer
-     - corrected, or the beat is poisoned. The stored word is not rewritten, because
-       a line stays in the buffer only until its tracker is freed.
+     - corrected, or the uncorrectable word is poisoned (every word of the beat when it
+       is the strobe word). The stored word is not rewritten, because a line stays in
+       the buffer only until its tracker is freed.
      - ``ERR_LBUF_CE`` or ``ERR_LBUF_UE`` at every read that finds it
    * - drain leaves a partition over quota
      - the drain ends

@@ -226,11 +226,12 @@ class lgn_test_ecc extends lgn_test_checked;
       "ecc_lbuf_request": set_budget(40, 0, 1000);
       "ecc_drain_over_quota": set_budget(40, 2, 4000);
       "ecc_stash_rresp": set_budget(120, 0, 4000);
-      "ecc_tag_busy_long": set_budget(24, 0, 6000);
-      "ecc_tag_busy_dirty", "ecc_tag_busy_failed_fill": set_budget(48, 0, 1000);
+      "ecc_tag_busy_long", "ecc_tag_busy_long_alone": set_budget(24, 1, 6000);
+      "ecc_tag_busy_dirty", "ecc_tag_busy_dirty_alone": set_budget(48, 1, 1000);
+      "ecc_tag_busy_failed_fill", "ecc_tag_busy_failed_fill_alone": set_budget(48, 0, 1000);
       "ecc_tag_busy_waiters": set_budget(64, 0, 1000);
       "ecc_tag_busy_walk": set_budget(24, 1, 2000);
-      "ecc_tag_busy_scrub": set_budget(24, 0, 8 * env.sets + 2000);
+      "ecc_tag_busy_scrub": set_budget(24, 1, 8 * env.sets + 2000);
       default: set_budget(40, 0, 1000);
     endcase
     env.wait_ready();
@@ -268,10 +269,13 @@ class lgn_test_ecc extends lgn_test_checked;
       "ecc_lbuf_request": buffer_request();
       "ecc_drain_over_quota": drain_over_quota();
       "ecc_stash_rresp": stash_rresp();
-      "ecc_tag_busy_long": tag_busy_long();
-      "ecc_tag_busy_dirty": tag_busy_dirty();
+      "ecc_tag_busy_long": tag_busy_long(1'b0);
+      "ecc_tag_busy_long_alone": tag_busy_long(1'b1);
+      "ecc_tag_busy_dirty": tag_busy_dirty(1'b0);
+      "ecc_tag_busy_dirty_alone": tag_busy_dirty(1'b1);
       "ecc_tag_busy_waiters": tag_busy_waiters();
-      "ecc_tag_busy_failed_fill": tag_busy_failed_fill();
+      "ecc_tag_busy_failed_fill": tag_busy_failed_fill(1'b0);
+      "ecc_tag_busy_failed_fill_alone": tag_busy_failed_fill(1'b1);
       "ecc_tag_busy_walk": tag_busy_walk();
       "ecc_tag_busy_scrub": tag_busy_scrub();
       default: fail($sformatf("unknown error test %s", variant));
@@ -1145,31 +1149,36 @@ class lgn_test_ecc extends lgn_test_checked;
            ));
   endtask
 
-  // A dirty victim waits in its tracker's victim line behind stalled AW and W channels, and
-  // reads of the line are served from there. Either way the W channel may have taken the
-  // beat before the flip, so the last read of the record decides what memory must hold.
+  // Two dirty victims wait in their victim lines behind a stalled W channel, and reads of
+  // the second line are served from its victim line. W beats follow AW order, so the second
+  // burst's data is read for W after the flip unless the master fetched it earlier. The
+  // final count tells which, and so what memory must hold.
   task buffer_victim(bit double_bit);
     int unsigned slice = double_bit ? 6 : 7;
-    int unsigned set = double_bit ? 22 : 21;
+    int unsigned set = double_bit ? 22 : 20;
     int unsigned which = double_bit ? 2 : 1;
     lgn_err_code_e code = double_bit ? ERR_LBUF_UE : ERR_LBUF_CE;
     line_addr_t victim;
-    lgn_tb_request evictor;
+    lgn_tb_request evictors[2];
     lgn_tb_request request;
     int unsigned tracker;
     int unsigned fills_before;
     int unsigned count;
 
     fill_set(0, slice, set, NUM_WAYS, 0, 1'b1);
-    env.mem[slice].aw_ready_percent = 0;
+    fill_set(0, slice, set + 1, NUM_WAYS, 0, 1'b1);
     env.mem[slice].w_ready_percent = 0;
-    evictor = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, NUM_WAYS)), 63, 0);
-    env.port[0].send(evictor);
-    while (!env.mem[slice].vif.aw_valid) env.wait_cycles(1);
-    env.wait_cycles(1);
-    victim  = env.mem[slice].vif.aw.addr[ADDR_W-1:OFFSET_W];
-    tracker = int'(env.mem[slice].vif.aw.id);
-    expect_response(evictor, RSP_DATA, "read that evicted a dirty line");
+    foreach (evictors[index]) begin
+      evictors[index] = lgn_tb_request::make_read(
+          lgn_env::addr_of(env.line_in(slice, set + index, NUM_WAYS)), 63, 0);
+      env.port[3*index].send(evictors[index]);
+      env.wait_cycles(20);
+    end
+    while (env.mem[slice].write_queue.size() < 2) env.wait_cycles(1);
+    victim  = env.mem[slice].write_queue[1].line;
+    tracker = env.mem[slice].write_queue[1].id;
+    foreach (evictors[index])
+      expect_response(evictors[index], RSP_DATA, "read that evicted a dirty line");
     env.wait_cycles(40);
 
     flip_buffer(slice, tracker, 3, 2, 13);
@@ -1204,28 +1213,28 @@ class lgn_test_ecc extends lgn_test_checked;
     env.regs.check_record(which, slice, "record after a second read of the victim line", int'(code),
                           2, buffer_info(tracker, 1, 1, 2), 1);
 
-    env.mem[slice].aw_ready_percent = 100;
-    env.mem[slice].w_ready_percent  = 100;
+    env.mem[slice].w_ready_percent = 100;
     wait_slice_idle(slice);
     settle();
     expect_record_at_least(which, slice, "record after the write-back", code, buffer_info(
                            tracker, 1, 1, 2), 2, count);
     if (count > 3)
       fail($sformatf("%0d events for two reads and one write-back of the beat", count));
-    if (count == 2 && double_bit) begin
-      lgn_report::info("write-back took beat 1 before the flip");
-      env.model.clear_word_poison(victim, 6);
-    end
+    lgn_report::info(
+        $sformatf(
+        "%0d events, W %s the beat after the flip", count, (count == 3) ? "read" : "did not read"));
+    if (count == 2 && double_bit) env.model.clear_word_poison(victim, 6);
     expect_writes(victim, 1, "victim line");
     memory_matches(victim, "written-back victim line");
   endtask
 
   // A partial write miss holds its write data in its request line while the fill is held.
   // Round 0 flips one bit in two words of beat 0 and in a check bit of beat 1, round 1 a
-  // strobe bit of a byte outside the range, round 2 two bits of one written word.
+  // strobe bit of a byte outside the range, round 2 two bits of one written word, round 3
+  // two bits of the strobe word of beat 0.
   task buffer_request();
     int unsigned slice = 5;
-    for (int unsigned round = 0; round < 3; round++) begin
+    for (int unsigned round = 0; round < 4; round++) begin
       int unsigned set = 23 + round;
       line_addr_t line = env.line_in(slice, set, 0);
       lgn_tb_request writer;
@@ -1233,7 +1242,8 @@ class lgn_test_ecc extends lgn_test_checked;
       int unsigned reads_before = env.mem[slice].reads;
       int unsigned tracker;
       int unsigned count;
-      int unsigned which = (round == 2) ? 2 : 1;
+      int unsigned which = (round >= 2) ? 2 : 1;
+      int unsigned failed_word = (round == 3) ? 4 : 2;
       bit valid;
       lgn_err_code_e code;
       logic [51:0] info;
@@ -1252,6 +1262,10 @@ class lgn_test_ecc extends lgn_test_checked;
           flip_buffer(slice, tracker, 1, 2, 70);
         end
         1: flip_buffer(slice, tracker, 0, 4, 5);
+        3: begin
+          flip_buffer(slice, tracker, 0, 4, 9);
+          flip_buffer(slice, tracker, 0, 4, 30);
+        end
         default: begin
           flip_buffer(slice, tracker, 0, 2, 3);
           flip_buffer(slice, tracker, 0, 2, 50);
@@ -1261,6 +1275,8 @@ class lgn_test_ecc extends lgn_test_checked;
       env.mem[slice].hold_reads = 0;
       expect_response(writer, RSP_ACK, "partial write with a flipped request line");
       if (round == 2) env.model.poison_buffer_word(line, 0, 2);
+      if (round == 3)
+        for (int unsigned word = 0; word < 4; word++) env.model.poison_buffer_word(line, 0, word);
       wait_slice_idle(slice);
       settle();
 
@@ -1294,19 +1310,20 @@ class lgn_test_ecc extends lgn_test_checked;
         end
         default: begin
           if (!valid || code != ERR_LBUF_UE || count < 1 || info != 52'(buffer_info(
-                  tracker, 0, 0, 2
+                  tracker, 0, 0, failed_word
               )))
             fail($sformatf(
-                 "uncorrectable record valid %0b code %0d count %0d info %h, expected ERR_LBUF_UE of beat 0 word 2",
+                 "uncorrectable record valid %0b code %0d count %0d info %h, expected ERR_LBUF_UE of beat 0 word %0d",
                  valid,
                  code,
                  count,
-                 info
+                 info,
+                 failed_word
                  ));
         end
       endcase
       env.regs.check_record(3 - which, slice, $sformatf("round %0d other record", round), -1, 0);
-      expect_error_irq((round == 2) ? 32'h4 : 32'h2, $sformatf("round %0d interrupt", round));
+      expect_error_irq((round >= 2) ? 32'h4 : 32'h2, $sformatf("round %0d interrupt", round));
 
       // The merged line is in the data array; a poisoned word there is never logged
       read_expect(1, line, 1'b1, "line merged from a flipped request line");
@@ -1318,6 +1335,18 @@ class lgn_test_ecc extends lgn_test_checked;
         env.port[0].execute(clean);
         read(1, line, 0, request);
         if (request.rpoison[0]) fail("beat still poisoned after its poisoned word was written");
+      end
+
+      // A failed strobe word poisons the whole beat, so one clean word leaves it poisoned
+      if (round == 3) begin
+        lgn_tb_request clean = lgn_tb_request::make_write(lgn_env::addr_of(line, 16), 7, 0);
+        env.port[0].execute(clean);
+        read(1, line, 0, request);
+        if (!request.rpoison[0]) fail("beat with a failed strobe word clean after one word");
+        clean = lgn_tb_request::make_write(lgn_env::addr_of(line), 31, 0);
+        env.port[0].execute(clean);
+        read(1, line, 0, request);
+        if (request.rpoison[0]) fail("beat still poisoned after all of it was written");
       end
     end
   endtask
@@ -1514,9 +1543,46 @@ class lgn_test_ecc extends lgn_test_checked;
     flip_tag(slice, set, way, 3);
   endfunction
 
+  // A clean by address must write the line back, so an entry rebuilt from a dirty
+  // allocation kept its dirty bit
+  task expect_dirty(line_addr_t line, string what);
+    int unsigned writes_before = env.mem[slice_of_line(line)].writes_of(line);
+    bit slverr;
+    env.regs.maintenance(MT_OP_CLEAN, MT_SCOPE_ADDR, 0, lgn_env::addr_of(line),
+                         env.regs.maint_limit(), slverr);
+    if (slverr) fail("clean by address refused");
+    expect_writes(line, writes_before + 1, what);
+    memory_matches(line, what);
+  endtask
+
+  // The UE record after a busy entry failed with no lookup of its set before the fill
+  // ended. Whether the bad row is read before the allocation rewrites it is not visible at
+  // the ports, so it holds nothing or one ERR_TAG_UE, besides any RRESP event expected.
+  task expect_alone_record(int unsigned slice, int unsigned set, int unsigned way,
+                           int unsigned rresp, longint rresp_info);
+    bit valid;
+    lgn_err_code_e code;
+    int unsigned count;
+    logic [51:0] info;
+    env.regs.read_record(2, slice, valid, code, count, info);
+    if (count < rresp || count > rresp + 1 || (count != 0 && !((code == ERR_TAG_UE && info == 52'(
+            way_info(
+            set, way
+        ))) || (rresp != 0 && code == ERR_AXI_RRESP && info == 52'(rresp_info)))))
+      fail($sformatf(
+           "uncorrectable record holds code %0d count %0d info %h, expected %0d ERR_AXI_RRESP and at most one ERR_TAG_UE of way %0d",
+           code,
+           count,
+           info,
+           rresp,
+           way
+           ));
+  endtask
+
   // The flip comes 1500 cycles into a held fill and the fill goes on for 3000 more, with
-  // hits in the next set and a miss in the same set meanwhile
-  task tag_busy_long();
+  // hits in the next set meanwhile. A second miss in the set reads the row after the flip,
+  // or, when alone, is already in flight before it.
+  task tag_busy_long(bit alone);
     int unsigned slice = 1;
     int unsigned set = 110;
     line_addr_t line = env.line_in(slice, set, 0);
@@ -1526,33 +1592,43 @@ class lgn_test_ecc extends lgn_test_checked;
     int unsigned reads_before;
     fill_set(0, slice, set + 1, 2, 0, 1'b0);
     start_held_write(slice, line, 0, writer);
+    other = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, 1)), 63, 0);
+    reads_before = env.mem[slice].reads;
+    if (alone) begin
+      env.port[2].send(other);
+      while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
+    end
     env.wait_cycles(1500);
     flip_tag_double(slice, set, 0);
     env.wait_cycles(1500);
     for (int unsigned k = 0; k < 2; k++)
       read_expect(1, env.line_in(slice, set + 1, k), 1'b1, "hit beside the held fill");
-    reads_before = env.mem[slice].reads;
-    other = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, 1)), 63, 0);
-    env.port[2].send(other);
-    while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
+    if (!alone) begin
+      env.port[2].send(other);
+      while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
+    end
     env.wait_cycles(1500);
     settle();
-    expect_record_at_least(2, slice, "uncorrectable record", ERR_TAG_UE, way_info(set, 0), 1,
-                           count);
+    if (!alone)
+      expect_record_at_least(2, slice, "uncorrectable record", ERR_TAG_UE, way_info(set, 0), 1,
+                             count);
     env.mem[slice].hold_reads = 0;
     expect_response(writer, RSP_ACK, "write whose busy tag entry failed");
     expect_response(other, RSP_DATA, "read beside it");
     wait_slice_idle(slice);
+    settle();
+    if (alone) expect_alone_record(slice, set, 0, 0, 0);
     read_expect(3, line, 1'b1, "line whose busy tag entry was rebuilt");
     read_expect(3, env.line_in(slice, set, 1), 1'b1, "line beside it");
     expect_counter(slice, CNT_OCC, 0, 4, "occupancy");
+    expect_dirty(line, "line written into a way whose busy entry failed");
     env.regs.check_record(1, slice, "correctable record", -1, 0);
-    expect_error_irq(32'h4, "interrupt");
+    if (!alone) expect_error_irq(32'h4, "interrupt");
   endtask
 
   // A write miss into a full set of dirty lines: the way is busy with a write-back and a
-  // held fill when its tag entry fails, and a hit in the set reads the row
-  task tag_busy_dirty();
+  // held fill when its tag entry fails. Unless alone, a hit in the set reads the row.
+  task tag_busy_dirty(bit alone);
     int unsigned slice = 2;
     int unsigned set = 120;
     line_addr_t line = env.line_in(slice, set, NUM_WAYS);
@@ -1573,21 +1649,26 @@ class lgn_test_ecc extends lgn_test_checked;
     end
     flip_tag_double(slice, set, way);
     env.wait_cycles(2);
-    read_expect(1, env.line_in(slice, set, (way + 5) % NUM_WAYS), 1'b1, "hit in the set");
+    if (!alone)
+      read_expect(1, env.line_in(slice, set, (way + 5) % NUM_WAYS), 1'b1, "hit in the set");
     env.wait_cycles(200);
     settle();
-    expect_record_at_least(2, slice, "uncorrectable record", ERR_TAG_UE, way_info(set, way), 1,
-                           count);
+    if (!alone)
+      expect_record_at_least(2, slice, "uncorrectable record", ERR_TAG_UE, way_info(set, way), 1,
+                             count);
     expect_writes(victim, 1, "dirty victim");
     memory_matches(victim, "dirty victim written back");
     env.mem[slice].hold_reads = 0;
     expect_response(writer, RSP_ACK, "write whose busy tag entry failed");
     wait_slice_idle(slice);
+    settle();
+    if (alone) expect_alone_record(slice, set, way, 0, 0);
     read_expect(2, line, 1'b1, "line whose busy tag entry was rebuilt");
     expect_counter(slice, CNT_OCC, 0, NUM_WAYS, "occupancy");
+    expect_dirty(line, "line written into a way whose busy entry failed");
     read_expect(3, victim, 1'b0, "victim line");
     env.regs.check_record(1, slice, "correctable record", -1, 0);
-    expect_error_irq(32'h4, "interrupt");
+    if (!alone) expect_error_irq(32'h4, "interrupt");
   endtask
 
   // Every way of a set busy, two set waiters, and a read and a write chained on the line of
@@ -1637,8 +1718,9 @@ class lgn_test_ecc extends lgn_test_checked;
     expect_error_irq(32'h4, "interrupt");
   endtask
 
-  // The fill of the busy way fails: ERROR, the way ends invalid and the write is lost
-  task tag_busy_failed_fill();
+  // The fill of the busy way fails: ERROR, the way ends invalid and the write is lost.
+  // A second miss in the set reads the row after the flip, or, when alone, before it.
+  task tag_busy_failed_fill(bit alone);
     int unsigned slice = 5;
     int unsigned set = 140;
     line_addr_t line = env.line_in(slice, set, 0);
@@ -1648,22 +1730,31 @@ class lgn_test_ecc extends lgn_test_checked;
     int unsigned count;
     env.mem[slice].error_next_reads = 1;
     start_held_write(slice, line, 0, writer);
+    other = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, 1)), 63, 0);
+    reads_before = env.mem[slice].reads;
+    if (alone) begin
+      env.port[1].send(other);
+      while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
+      env.wait_cycles(5);
+    end
     flip_tag_double(slice, set, 0);
     env.wait_cycles(2);
-    reads_before = env.mem[slice].reads;
-    other = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, 1)), 63, 0);
-    env.port[1].send(other);
-    while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
-    settle();
-    expect_record_at_least(2, slice, "uncorrectable record before the fill", ERR_TAG_UE, way_info(
-                           set, 0), 1, count);
+    if (!alone) begin
+      env.port[1].send(other);
+      while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
+      settle();
+      expect_record_at_least(2, slice, "uncorrectable record before the fill", ERR_TAG_UE, way_info(
+                             set, 0), 1, count);
+    end
     env.mem[slice].hold_reads = 0;
     expect_response(writer, RSP_ERROR, "write whose fill failed on a failed busy entry");
     expect_response(other, RSP_DATA, "read beside it");
     wait_slice_idle(slice);
     settle();
-    expect_record_at_least(2, slice, "uncorrectable record after the fill", ERR_TAG_UE, way_info(
-                           set, 0), count + 1, count);
+    if (alone) expect_alone_record(slice, set, 0, 1, longint'(lgn_env::addr_of(line)));
+    else
+      expect_record_at_least(2, slice, "uncorrectable record after the fill", ERR_TAG_UE, way_info(
+                             set, 0), count + 1, count);
     expect_counter(slice, CNT_OCC, 0, 1, "occupancy after the failed fill");
     read_expect(2, line, 1'b0, "line whose fill failed");
     read_expect(2, env.line_in(slice, set, 1), 1'b1, "line beside it");
@@ -1723,6 +1814,7 @@ class lgn_test_ecc extends lgn_test_checked;
     wait_slice_idle(slice);
     read_expect(1, line, 1'b1, "line whose busy tag entry was rebuilt");
     expect_counter(slice, CNT_OCC, 0, 1, "occupancy");
+    expect_dirty(line, "line written into a way whose busy entry failed");
     env.regs.check_record(1, slice, "correctable record", -1, 0);
     expect_error_irq(32'h4, "interrupt");
   endtask

@@ -70,7 +70,8 @@ function automatic lgn_test lgn_select_test(string name);
     "ecc_lbuf_victim_single", "ecc_lbuf_victim_double", "ecc_lbuf_request",
         "ecc_drain_over_quota", "ecc_stash_rresp", "ecc_tag_busy_long", "ecc_tag_busy_dirty",
         "ecc_tag_busy_waiters", "ecc_tag_busy_failed_fill", "ecc_tag_busy_walk",
-        "ecc_tag_busy_scrub": begin
+        "ecc_tag_busy_scrub", "ecc_tag_busy_long_alone", "ecc_tag_busy_dirty_alone",
+        "ecc_tag_busy_failed_fill_alone": begin
       ecc  = new(name, name);
       test = ecc;
     end
