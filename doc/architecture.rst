@@ -115,11 +115,14 @@ at once with the new tag and owner, and a dirty victim is read into the tracker'
 victim line and written back. A read or partial write issues an AXI read, and the fill
 lands in the request line under the write strobes. The merged line is written into the
 data array, the requested beats are returned from the line buffer, and the chain behind
-the tracker is woken.
+the tracker is woken. The tracker then sends an install op through the wake port, which
+checks the way's tag entry against the allocation and ends the allocation at its
+outcome. A miss therefore takes two issue slots and one row write.
 
 A tracker is free again when its response has been handed to the slice response unit,
-its memory write has had its B, no other tracker still has to read its victim line, and
-its AXI error event, if it has one, has been sent. A B is registered as a one-hot
+its install op has had its outcome, its memory write has had its B, no other tracker
+still has to read its victim line, and its AXI error event, if it has one, has been
+sent. A B is registered as a one-hot
 vector before it reaches the 64 entries, so a victim entry lasts until one cycle after
 its B. Each tracker keeps one pending bit per AXI error kind, and a round-robin sends one
 event per cycle, so no event is lost and the AXI channels never wait for the records.
@@ -147,6 +150,14 @@ or hanging.
 - Busy ways (an allocation in flight) never hit, are never victims, and are skipped by
   maintenance and scrubbing. The busy-way test at T4 uses the tracker state of that
   cycle, and every end of an allocation wakes its set, oldest waiter first.
+- An allocation ends at the outcome of its install op, not when the fill is written into
+  the data array. Until then its way is busy and its tracker is held, so a tag entry
+  that became uncorrectable after the miss is still rebuilt from the tracker, either by
+  a lookup of the set or by the install itself. An install rewrites its entry only when
+  the entry read differs from the allocation, so a clean install takes one issue slot
+  and no row write. It changes neither the replacement state nor the occupancy. A lookup
+  of the line within three cycles behind an install that did rewrite the entry is
+  answered parked and reissues.
 - The replacement unit keeps its own same-set bypass. A miss whose victim keys (formed
   at T3) could be stale because the previous operation changed the same row, an
   interval ended, or a quota status changed, is replayed.

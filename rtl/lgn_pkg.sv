@@ -281,7 +281,8 @@ package lgn_pkg;
     TP_OP_SWEEP     = 3'd2,  // reset sweep of one set
     TP_OP_MT_CLEAN  = 3'd3,
     TP_OP_MT_INVAL  = 3'd4,
-    TP_OP_MT_SCRUB  = 3'd5
+    TP_OP_MT_SCRUB  = 3'd5,
+    TP_OP_INSTALL   = 3'd6   // rewrite a filled way whole from its tracker
   } lgn_tp_op_e;
 
   typedef enum logic [3:0] {
@@ -297,7 +298,8 @@ package lgn_pkg;
     TP_OUT_FILL_FAIL = 4'd9,   // failed fill's way is now invalid
     TP_OUT_MT_DONE   = 4'd10,  // maintenance op finished, no write-back
     TP_OUT_MT_WB     = 4'd11,  // maintenance op needs a write-back by trk
-    TP_OUT_MT_BUSY   = 4'd12   // maintenance op met a busy way
+    TP_OUT_MT_BUSY   = 4'd12,  // maintenance op met a busy way
+    TP_OUT_INSTALL   = 4'd13   // filled way rewritten, its allocation has ended
   } lgn_tp_out_e;
 
   typedef struct packed {
@@ -485,6 +487,18 @@ package lgn_pkg;
 
   function automatic lgn_class_e class_of_opcode(input logic [OPC_W-1:0] opcode);
     return (opcode == OPC_READ) ? CLS_READ : CLS_WRITE;
+  endfunction
+
+  // Lowest set way of a way vector, 0 when none is set
+  function automatic logic [WAY_W-1:0] lowest_way(input logic [NUM_WAYS-1:0] ways);
+    logic [WAY_W-1:0] way;
+    way = '0;
+    for (int unsigned index = NUM_WAYS; index > 0; index--) begin
+      if (ways[index-1]) begin
+        way = WAY_W'(index - 1);
+      end
+    end
+    return way;
   endfunction
 
   function automatic logic err_is_request(input lgn_err_code_e code);

@@ -81,22 +81,11 @@ module lgn_tag_outcome
     logic [TAG_W-1:0]  tag;
   } entry_t;
 
-  function automatic logic [WAY_W-1:0] lowest(input logic [NUM_WAYS-1:0] ways);
-    logic [WAY_W-1:0] way;
-    way = '0;
-    for (int unsigned index = NUM_WAYS; index > 0; index--) begin
-      if (ways[index-1]) begin
-        way = WAY_W'(index - 1);
-      end
-    end
-    return way;
-  endfunction
-
   entry_t [NUM_WAYS-1:0] base;
   logic   [   WAY_W-1:0] target_way;
 
   assign base       = base_entry_i;
-  assign target_way = lowest(match_i);
+  assign target_way = lowest_way(match_i);
 
   // T4 OUTCOME
   lgn_tp_out_e                outcome;
@@ -106,10 +95,10 @@ module lgn_tag_outcome
   logic                       is_read;
   logic        [NUM_WAYS-1:0] bad_free;
   logic        [NUM_WAYS-1:0] bad_busy;
-  logic        [NUM_WAYS-1:0] own_fail;
-  // The owner fields of the target and victim entries are not needed
-  // verilator lint_off UNUSEDSIGNAL
+  logic        [NUM_WAYS-1:0] own_way;
   entry_t                     target_entry;
+  // The owner field of the victim entry is not needed
+  // verilator lint_off UNUSEDSIGNAL
   entry_t                     victim_entry;
   // verilator lint_on UNUSEDSIGNAL
   logic                       mt_write_back;
@@ -122,8 +111,8 @@ module lgn_tag_outcome
   assign is_read = attr_i.kind == KIND_READ;
   assign hit_busy = busy_i[target_way];
   assign bad_free = base_bad_i & ~busy_i;
-  assign own_fail = (op_i == TP_OP_FILL_FAIL) ? match_i : '0;
-  assign bad_busy = base_bad_i & busy_i & ~own_fail;
+  assign own_way = (op_i inside {TP_OP_FILL_FAIL, TP_OP_INSTALL}) ? match_i : '0;
+  assign bad_busy = base_bad_i & busy_i & ~own_way;
   assign target_entry = base[target_way];
   assign victim_entry = base[repl_way_i];
 
@@ -182,11 +171,12 @@ module lgn_tag_outcome
         end
       end
       TP_OP_FILL_FAIL: outcome = TP_OUT_FILL_FAIL;
+      TP_OP_INSTALL: outcome = TP_OUT_INSTALL;
       TP_OP_SWEEP: outcome = TP_OUT_MT_DONE;
       TP_OP_MT_SCRUB: begin
         repl_cancel_o = 1'b1;
         outcome       = (scrub_ways != '0) ? TP_OUT_MT_DONE : TP_OUT_MT_BUSY;
-        out_way       = lowest(scrub_ways);
+        out_way       = lowest_way(scrub_ways);
       end
       default: begin
         repl_cancel_o = !mt_act;
@@ -208,7 +198,22 @@ module lgn_tag_outcome
   assign victim_tag_o = (outcome == TP_OUT_MISS) ? victim_entry.tag : target_entry.tag;
 
   // NEW TAG ROW
+  // An install writes its way only when the entry read differs from the allocation, so
+  // a clean install costs no row write.
   entry_t [NUM_WAYS-1:0] next_entry;
+  entry_t                install_entry;
+  logic                  install_write;
+
+  always_comb begin
+    install_entry       = '0;
+    install_entry.valid = 1'b1;
+    install_entry.dirty = !is_read;
+    install_entry.owner = attr_i.part;
+    install_entry.tag   = attr_i.line[LINE_ADDR_W-1:SET_W];
+  end
+
+  assign install_write = op_i == TP_OP_INSTALL && hit_i
+                       && (base_bad_i[target_way] || target_entry != install_entry);
 
   always_comb begin
     next_entry   = base;
@@ -233,10 +238,16 @@ module lgn_tag_outcome
       changed_o[out_way]  = 1'b1;
     end
 
+    if (install_write) begin
+      next_entry[target_way] = install_entry;
+      next_bad_o[target_way] = 1'b0;
+      changed_o[target_way]  = 1'b1;
+    end
+
     // One busy unreadable entry per row write is rebuilt from its holder
     if (bad_busy != '0) begin
       repair_o     = 1'b1;
-      repair_way_o = lowest(bad_busy);
+      repair_way_o = lowest_way(bad_busy);
     end
 
     unique case (outcome)

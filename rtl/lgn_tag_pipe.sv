@@ -151,17 +151,6 @@ module lgn_tag_pipe
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic logic [WAY_W-1:0] lowest(input logic [NUM_WAYS-1:0] ways);
-    logic [WAY_W-1:0] way;
-    way = '0;
-    for (int unsigned index = NUM_WAYS; index > 0; index--) begin
-      if (ways[index-1]) begin
-        way = WAY_W'(index - 1);
-      end
-    end
-    return way;
-  endfunction
-
   result_t                      result_q;
   result_t                      result;
   // Row writes and allocations of the outcome one cycle ahead, decided against the set
@@ -429,8 +418,8 @@ module lgn_tag_pipe
     t2_err        = '0;
     t2_err.ce     = t2_from_ram && (t2_ce != '0);
     t2_err.ue     = t2_from_ram && (t2_ue != '0);
-    t2_err.ce_way = lowest(t2_ce);
-    t2_err.ue_way = lowest(t2_ue);
+    t2_err.ce_way = lowest_way(t2_ce);
+    t2_err.ue_way = lowest_way(t2_ue);
 
     // The CAM answers for outcomes before this op's issue, the forwarded ones are newer
     t2_hazard     = check_hazard(s2_hazard_q, s2_q, result_q);
@@ -476,8 +465,8 @@ module lgn_tag_pipe
   assign t3_row    = t3_merge ? result_q.row : s3_row_q;
   assign t3_hazard = check_hazard(s3_hazard_q, s3_q, result_q);
 
-  // A failed fill finds its way through its own allocation, which stays busy until this op,
-  // so an unreadable or repaired tag entry cannot hide it.
+  // A failed fill or an install finds its way through its own allocation, which stays busy
+  // until this op, so an unreadable or repaired tag entry cannot hide it.
   logic [NUM_WAYS-1:0] t3_own_busy;
 
   always_comb begin
@@ -491,11 +480,11 @@ module lgn_tag_pipe
     if (s3_q.op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL, TP_OP_MT_SCRUB} && !s3_q.mt_by_addr) begin
       t3_target = NUM_WAYS'(1) << s3_q.mt_way;
     end
-    if (s3_q.op == TP_OP_FILL_FAIL) begin
+    if (s3_q.op inside {TP_OP_FILL_FAIL, TP_OP_INSTALL}) begin
       t3_target = t3_own_busy;
     end
     t3_found = t3_target != '0;
-    t3_way   = lowest(t3_target);
+    t3_way   = lowest_way(t3_target);
     t3_stale = t3_merge && ((result_q.changed & t3_target) != '0);
 
     unique case (s3_q.op)
@@ -614,7 +603,7 @@ module lgn_tag_pipe
   logic [WAY_W-1:0] t4_way;
   logic [TRK_W-1:0] busy_trk;
 
-  assign t4_way = lowest(s4_match_q);
+  assign t4_way = lowest_way(s4_match_q);
 
   always_comb begin
     if (s4_busy_q[t4_way]) begin
@@ -718,9 +707,13 @@ module lgn_tag_pipe
     result.alloc_way = repl_way;
     result.line = s4_q.attr.line;
     result.trk = s4_q.trk;
-    result.chain_enter  = s4_q.valid && s4_q.op == TP_OP_REQ
+    // A lookup of the line behind an install that rewrote its entry may have read the
+    // unreadable entry as a miss. It is answered PARKED and reissues, because the install
+    // holds no line entry to join.
+    result.chain_enter  = s4_q.valid && ((s4_q.op == TP_OP_REQ
                         && (outcome inside {TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC,
-                                            TP_OUT_VIC_WAIT, TP_OUT_MISS, TP_OUT_REPLAY});
+                                            TP_OUT_VIC_WAIT, TP_OUT_MISS, TP_OUT_REPLAY}))
+                        || (s4_q.op == TP_OP_INSTALL && changed != '0));
     result.victim_enter = s4_q.valid && victim_wb;
     result.victim_line = {victim_tag, s4_set};
   end

@@ -75,7 +75,7 @@ module lgn_tracker
     output lgn_err_evt_t               trk_err_o
 );
 
-  localparam int unsigned NUM_ENDS = NUM_BANKS + 1;  // one per bank, one for failed fills
+  localparam int unsigned NUM_ENDS = 1;  // installs and failed fills, both at their outcome
   localparam int unsigned COUNT_W = TRK_W + 1;
   localparam int unsigned NUM_OUT_KINDS = 1 << $bits(lgn_tp_out_e);
 
@@ -103,7 +103,10 @@ module lgn_tracker
   logic          [      NUM_TRK-1:0][      TRK_W-1:0] link;
   logic          [      NUM_TRK-1:0]                  alloc_busy;
   logic          [      NUM_TRK-1:0]                  alloc_end;
+  // The allocation ends at the install outcome, so the bank that wrote the fill is not used
+  // verilator lint_off UNUSEDSIGNAL
   logic          [      NUM_TRK-1:0][  NUM_BANKS-1:0] end_bank;
+  // verilator lint_on UNUSEDSIGNAL
   logic          [      NUM_TRK-1:0]                  lentry;
   logic          [      NUM_TRK-1:0]                  tail;
   logic          [      NUM_TRK-1:0]                  line_end;
@@ -152,7 +155,6 @@ module lgn_tracker
   logic          [      NUM_TRK-1:0][  NUM_BANKS-1:0] fill_banks;
 
   // ENDS OF ALLOCATIONS
-  logic          [    NUM_BANKS-1:0][    NUM_TRK-1:0] end_by_bank;
   logic          [     NUM_ENDS-1:0]                  end_valid_d;
   logic          [     NUM_ENDS-1:0][   SET_BITS-1:0] end_set_d;
   logic          [     NUM_ENDS-1:0]                  end_valid_q;
@@ -187,8 +189,34 @@ module lgn_tracker
   logic          [      COUNT_W-1:0]                  busy_write_q;
   logic          [      COUNT_W-1:0]                  busy_maint_q;
 
+  // INSTALLS
+  logic          [      NUM_TRK-1:0]                  install_pend_q;  // fill written, install due
+  logic          [      NUM_TRK-1:0]                  install_sent_q;
+  logic          [      NUM_TRK-1:0]                  install_rdy;
+  logic          [      NUM_TRK-1:0]                  install_out_vec;
+  logic                                               install_cand_valid;
+  logic          [        TRK_W-1:0]                  install_cand_trk;
+  logic                                               install_load;
+  // The slot index and handover are enough, the one-hot grant and fire are not read
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [      NUM_TRK-1:0]                  install_gnt;
+  logic                                               install_fire;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                               install_valid;
+  logic          [        TRK_W-1:0]                  install_trk;
+  logic                                               install_pop;
+  logic                                               install_sel;
+  logic                                               keep_install_q;
+  logic                                               keep_wake_q;
+  logic          [      NUM_TRK-1:0]                  way_busy;
+  logic                                               wake_valid;
+  logic          [        TRK_W-1:0]                  wake_trk;
+  lgn_tp_op_e                                         wake_op;
+  logic                                               wake_pop;
+
   // ERROR EVENTS
   logic          [      NUM_TRK-1:0]                  err_hold;
+  logic          [      NUM_TRK-1:0]                  free_hold;
 
   // Adder tree, so the count does not become a chain of 64 increments.
   function automatic logic [COUNT_W-1:0] popcount(input logic [NUM_TRK-1:0] vec);
@@ -344,7 +372,7 @@ module lgn_tracker
         .ar_fire_i          (ar_fire[trk]),
         .aw_load_i          (aw_load[trk]),
         .aw_fire_i          (aw_fire[trk]),
-        .err_hold_i         (err_hold[trk]),
+        .err_hold_i         (free_hold[trk]),
         .free_o             (free[trk]),
         .pipe_o             (pipe[trk]),
         .busy_next_o        (busy_next[trk]),
@@ -395,8 +423,7 @@ module lgn_tracker
       .vic_cap_i        (vic_cap),
       .vic_end_i        (vic_end),
       .vic_line_i       (vic_line),
-      .alloc_busy_i     (alloc_busy),
-      .alloc_end_i      (alloc_end),
+      .alloc_busy_i     (way_busy),
       .way_i            (way),
       .lookup_valid_i   (tp_trk_cam_valid_i),
       .lookup_line_i    (tp_trk_cam_line_i),
@@ -435,16 +462,82 @@ module lgn_tracker
   // ENDS OF ALLOCATIONS
   // Registered, so a set waiter whose outcome lands in the cycle of an end still sees it.
   always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      for (int trk = 0; trk < NUM_TRK; trk++) begin
-        end_by_bank[bank][trk] = end_bank[trk][bank];
-      end
-      end_valid_d[bank] = end_by_bank[bank] != '0;
-      end_set_d[bank]   = line[da_trk_done_i[bank].trk][SET_BITS-1:0];
+    end_valid_d[0] = (out_kind[TP_OUT_FILL_FAIL] && alloc_busy[tp_out_i.trk] &&
+                      wake_fail[tp_out_i.trk]) ||
+        (out_kind[TP_OUT_INSTALL] && install_pend_q[tp_out_i.trk]);
+    end_set_d[0] = line[tp_out_i.trk][SET_BITS-1:0];
+  end
+
+  // INSTALLS
+  // A written fill is rewritten into its tag entry by an install op, and the way stays busy
+  // and the tracker held until its outcome. A double-bit error that hit the entry after the
+  // miss is repaired there even when no lookup of the set came in between.
+  assign install_out_vec = out_kind[TP_OUT_INSTALL] ? out_vec : '0;
+  assign install_rdy = install_pend_q & ~install_sent_q;
+  assign way_busy = alloc_busy | install_pend_q;
+  assign free_hold = err_hold | install_pend_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_pend_q <= '0;
+    end else if ((alloc_end != '0) || (install_out_vec != '0)) begin
+      install_pend_q <= (install_pend_q | alloc_end) & ~install_out_vec;
     end
-    end_valid_d[NUM_BANKS] = tp_out_valid_i && (tp_out_i.kind == TP_OUT_FILL_FAIL) &&
-        alloc_busy[tp_out_i.trk] && wake_fail[tp_out_i.trk];
-    end_set_d[NUM_BANKS] = line[tp_out_i.trk][SET_BITS-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_sent_q <= '0;
+    end else if (install_load || (install_out_vec != '0)) begin
+      install_sent_q <= (install_sent_q | (install_load ? (NUM_TRK'(1) << install_cand_trk) : '0))
+          & ~install_out_vec;
+    end
+  end
+
+  lgn_rr_arb #(
+      .NUM(NUM_TRK)
+  ) u_install_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (install_rdy),
+      .advance_i  (install_load),
+      .gnt_o      (install_gnt),
+      .gnt_idx_o  (install_cand_trk),
+      .gnt_valid_o(install_cand_valid)
+  );
+
+  lgn_tracker_slot u_install_slot (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cand_valid_i(install_cand_valid),
+      .cand_trk_i  (install_cand_trk),
+      .allow_i     (1'b1),
+      .out_valid_o (install_valid),
+      .out_ready_i (install_pop),
+      .out_trk_o   (install_trk),
+      .load_o      (install_load),
+      .fire_o      (install_fire)
+  );
+
+  // WAKE PORT
+  // Installs and wake-ups share the tag pipeline's wake port. An install goes first, and a
+  // request shown but not yet taken stays on the port until it is popped.
+  assign install_sel = keep_install_q || (!keep_wake_q && install_valid);
+  assign install_pop = tp_trk_wake_pop_i && install_sel;
+  assign wake_pop = tp_trk_wake_pop_i && !install_sel;
+
+  assign trk_tp_wake_valid_o = install_sel || wake_valid;
+  assign trk_tp_wake_trk_o = install_sel ? install_trk : wake_trk;
+  assign trk_tp_wake_op_o = install_sel ? TP_OP_INSTALL : wake_op;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_install_q <= 1'b0;
+      keep_wake_q    <= 1'b0;
+    end else begin
+      keep_install_q <= install_sel && !tp_trk_wake_pop_i;
+      keep_wake_q    <= !install_sel && wake_valid && !tp_trk_wake_pop_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -499,10 +592,10 @@ module lgn_tracker
       .aw_load_o           (aw_load),
       .aw_fire_o           (aw_fire),
       .rd_count_o          (rd_count),
-      .trk_tp_wake_valid_o (trk_tp_wake_valid_o),
-      .trk_tp_wake_trk_o   (trk_tp_wake_trk_o),
-      .trk_tp_wake_op_o    (trk_tp_wake_op_o),
-      .tp_trk_wake_pop_i   (tp_trk_wake_pop_i),
+      .trk_tp_wake_valid_o (wake_valid),
+      .trk_tp_wake_trk_o   (wake_trk),
+      .trk_tp_wake_op_o    (wake_op),
+      .tp_trk_wake_pop_i   (wake_pop),
       .trk_da_req_valid_o  (trk_da_req_valid_o),
       .da_trk_req_ready_i  (da_trk_req_ready_i),
       .trk_da_req_o        (trk_da_req_o),
@@ -573,6 +666,6 @@ module lgn_tracker
   assign trk_ing_busy_maint_o = busy_maint_q;
   assign trk_tp_attr_o = attr[tp_trk_attr_trk_i];
   assign trk_mt_wr_pending_o = wr_pending;
-  assign trk_mt_alloc_busy_o = alloc_busy;
+  assign trk_mt_alloc_busy_o = way_busy;
 
 endmodule

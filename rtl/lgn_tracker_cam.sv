@@ -17,7 +17,6 @@ module lgn_tracker_cam
     input logic [NUM_TRK-1:0]                  vic_end_i,
     input logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] vic_line_i,
     input logic [NUM_TRK-1:0]                  alloc_busy_i,
-    input logic [NUM_TRK-1:0]                  alloc_end_i,
     input logic [NUM_TRK-1:0][      WAY_W-1:0] way_i,
 
     // LOOKUP FROM THE TAG PIPELINE
@@ -130,11 +129,9 @@ module lgn_tracker_cam
   assign lookup_rsp_o = rsp_q;
 
   // BUSY WAYS
-  // Allocations that end in this cycle are already left out, as seen from the next cycle.
   always_comb begin
     for (int trk = 0; trk < NUM_TRK; trk++) begin
-      busy_hit[trk] = alloc_busy_i[trk] && !alloc_end_i[trk] &&
-          (line_i[trk][SET_BITS-1:0] == busy_line_i[SET_BITS-1:0]);
+      busy_hit[trk] = alloc_busy_i[trk] && (line_i[trk][SET_BITS-1:0] == busy_line_i[SET_BITS-1:0]);
       for (int way = 0; way < NUM_WAYS; way++) begin
         way_holders[way][trk] = busy_hit[trk] && (way_i[trk] == WAY_W'(way));
       end

@@ -58,7 +58,8 @@ module lgn_tracker_chk
     input logic [NUM_TRK-1:0]                  rd_out,
     input logic [NUM_TRK-1:0]                  aw_out,
     input logic [    TRK_W:0]                  rd_count_q,
-    input logic [NUM_TRK-1:0]                  err_hold
+    input logic [NUM_TRK-1:0]                  err_hold,
+    input logic [NUM_TRK-1:0]                  install_pend
 );
 
   typedef struct packed {
@@ -197,6 +198,19 @@ module lgn_tracker_chk
   a_request_outcome_allocated :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (tp_out_valid_i && (tp_out_i.kind <= TP_OUT_FILL_FAIL)) |-> !free[tp_out_i.trk]);
+
+  // INSTALLS
+  a_install_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (tp_out_valid_i && (tp_out_i.kind == TP_OUT_INSTALL)) |-> install_pend[tp_out_i.trk]);
+
+  a_install_sent_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (trk_tp_wake_valid_o && tp_trk_wake_pop_i && (trk_tp_wake_op_o == TP_OP_INSTALL)) |->
+      install_pend[trk_tp_wake_trk_o]);
+
+  a_install_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free & install_pend) == '0);
 
   // ADDRESS ENTRIES AND BUSY WAYS
   a_one_tail_per_line :
@@ -368,11 +382,12 @@ bind lgn_tracker lgn_tracker_chk #(
     .vic_valid                 (vic_valid),
     .vic_line                  (vic_line),
     .vic_wait                  (vic_wait),
-    .alloc_busy                (alloc_busy),
+    .alloc_busy                (way_busy),
     .way                       (way),
     .link                      (link),
     .rd_out                    (rd_out),
     .aw_out                    (aw_out),
     .rd_count_q                (rd_count),
-    .err_hold                  (err_hold)
+    .err_hold                  (err_hold),
+    .install_pend              (install_pend_q)
 );
