@@ -137,9 +137,10 @@ or hanging.
   address while its fill or memory write is outstanding or while it is parked, and its
   victim address from victim choice to the write-back's B. Hits never enter the CAM, so
   hot-line reads never wait on each other.
-- The CAM answer at T2 reflects outcomes up to one cycle after the operation's T0. The
-  tag pipeline forwards the two younger outcomes itself, and an operation whose inputs
-  went stale is replayed in order.
+- The CAM compares at T1 against the tracker state left by the outcome of the
+  operation's T0 cycle, so its answer at T2 reflects every outcome up to that cycle. The
+  tag pipeline forwards the outcomes of the three cycles after T0 itself (at T2, at T3
+  and into T4), and an operation whose inputs went stale is replayed in order.
 - A set-waiting tracker enters the CAM at its T4 outcome and keeps the entry through
   every reissue, so a later request to its line chains behind it rather than
   overtaking it. A reissue ignores its own entry.
