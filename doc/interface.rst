@@ -302,9 +302,16 @@ trackers (``CLASS_RESERVE``) that the other class cannot take, and maintenance k
 where F is the number of trackers neither in use nor reserved, W the number of
 WRITE-class trackers in use or reserved and M the number of maintenance trackers in
 use. The WRITE class follows the same rule with the READ-class count in place of W.
-A credited request with a reservation is always admitted. Because the slice sees its
-tracker counts one cycle late, a request can be retried up to two cycles after a
-tracker became free.
+A credited request with a reservation is always admitted.
+
+A tracker's last duty is the latest of these events: its response handed to the slice
+response unit, the outcome of its install op, the last read of its victim line by
+another tracker, the B of its memory write, and its AXI error event on the error port.
+The slice's tracker counts drop a tracker two cycles after its last duty, or three
+cycles after it when the last duty is the B, because a B is registered before it
+reaches the trackers. A request can therefore be retried up to that many cycles after the last duty
+of a tracker. Error events leave a slice one per cycle, so an event can wait behind the
+events of other trackers, and its tracker is held while it waits.
 
 - An uncredited request that is not admitted, or that arrives while its slice owes any
   credit for its class, gets RETRY with its slice and class. The slice then owes its
