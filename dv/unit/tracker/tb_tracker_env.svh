@@ -37,6 +37,7 @@ typedef logic [$bits(lgn_slice_rsp_t)+$bits(lgn_lbuf_rsp_req_t)+$bits(lgn_da_req
 int unsigned phase_left[CH_COUNT];
 int unsigned phase_kind[CH_COUNT];
 int unsigned phase_period[CH_COUNT];
+longint vic_lag_max;
 logic looked_up;  // a CAM answer was due since the last reset
 logic held[CH_COUNT];  // offered and not taken in the last cycle
 payload_t held_payload[CH_COUNT];
@@ -555,11 +556,14 @@ function automatic void check_cam(input pipe_op_t op, input lgn_cam_rsp_t cam);
     else cover_vic_ended_free++;
   end
 
+  // The B is registered and the entry lasts one cycle after it, and the answer reflects
+  // T0 + 1, so a victim match may show up to two cycles after the B
   if (cam.victim_hit) begin
     u = cam.victim_trk;
+    if (wb_done[u] && cycle - wb_done_at[u] > vic_lag_max) vic_lag_max = cycle - wb_done_at[u];
     if (!(wb_need[u] && vic_line[u] == op.line && (victim_live(
             u, op.line
-        ) || cycle - wb_done_at[u] <= 3)))
+        ) || cycle - wb_done_at[u] <= 2)))
       fail($sformatf(
            "CAM names tracker %0d as the write-back of line %h, which it is not", u, op.line));
     else if (cam.victim_captured && !vic_captured[u])
@@ -1036,7 +1040,10 @@ function automatic void print_summary();
   $display("write-back buffer reads %0d, error events %0d", cover_vic_hit_served, cover_err_events);
   $display("wakes %0d, cycles of a wake not taken %0d, set waiters ahead of a younger one %0d",
            cover_wakes, cover_wake_held, cover_set_order);
-  $display("trackers in use at the second reset %0d", cover_reset_busy);
+  $display("trackers in use at the second reset %0d, victim hit latest %0d cycles after its B",
+           cover_reset_busy, vic_lag_max);
+  foreach (cover_parked_on[kind])
+  $display("parked behind %-12s %0d", kind.name(), cover_parked_on[kind]);
   $display("lookups of a written-back line, tracker in use %0d, free %0d", cover_vic_ended_alive,
            cover_vic_ended_free);
   for (int ch = 0; ch < CH_COUNT; ch++) begin

@@ -112,6 +112,7 @@ int unsigned cover_reset_busy;  // trackers in use when the second reset came
 int unsigned cover_vic_ended_alive;  // lookups of a victim line after its B, tracker in use
 int unsigned cover_vic_ended_free;  // the same once the tracker is free
 int unsigned cover_wakes;
+int unsigned cover_parked_on[track_state_e];  // state of the link that a lookup parked behind
 int unsigned cover_wake_held;  // cycles with a wake request not taken
 int unsigned cover_set_order;  // set waiters woken ahead of a younger one of the same cause
 
@@ -340,6 +341,7 @@ function automatic void model_outcome(input lgn_tp_out_t out, input int replay_t
       link_done[t] = 1'b0;
       join_chain(t);
       u = out.link;
+      cover_parked_on[state[u]]++;
       // A link that has already ended gives no wake, so the tracker must go again at once
       if (state[u] == ST_FREE || completed[u] || !has_entry[u] || attr[u].line != out.line) begin
         link_done[t] = 1'b1;

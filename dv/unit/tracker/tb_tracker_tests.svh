@@ -22,6 +22,7 @@ int unsigned need_vic_ended;
 int unsigned need_wakes;
 int unsigned need_set_order;
 int unsigned need_races;
+int unsigned need_head_kinds;
 int unsigned need_wake_held;
 int unsigned need_long_stalls;
 int unsigned per_request;  // cycles of budget for each request
@@ -56,6 +57,7 @@ function automatic void configure_test(input string name);
   need_wakes = 0;
   need_set_order = 0;
   need_races = 0;
+  need_head_kinds = 0;
   need_wake_held = 0;
   need_long_stalls = 0;
   per_request = 16;
@@ -359,6 +361,46 @@ function automatic void configure_test(input string name);
       need(TP_OUT_SET_WAIT, 60);
     end
 
+    // Chains of three to five on one line behind heads of every kind: a miss, a set
+    // waiter, a request without allocation and a write waiting for a write-back
+    "tracker_chain_heads": begin
+      read_lat_min  = 40;
+      read_lat_max  = 80;
+      write_lat_min = 60;
+      write_lat_max = 120;
+      for (int set = 16; set < 24; set++) preload_set(set, 100, eligible[0]);
+      for (int round = 0; round < 32; round++) begin
+        int unsigned set;
+        longint base;
+        logic [LINE_ADDR_W-1:0] head;
+        set  = 16 + round % 8;
+        base = 50 + round * 150;
+        head = make_line(600 + round, set);
+        case (round % 4)
+          0: add_random(chance(50) ? KIND_READ : KIND_WRITE, 0, head, base);
+          1: begin
+            add_request(KIND_READ, rand_below(NUM_PORTS), 14, make_line(700 + round, set), 0, 63,
+                        base - 6);
+            add_random(chance(50) ? KIND_READ : KIND_WRITE, 14, head, base);
+          end
+          2: add_random(chance(50) ? KIND_READ : KIND_WRITE, 15, head, base);
+          default: begin
+            head = tag_get(set, 0).line;
+            add_request(KIND_WRITE, rand_below(NUM_PORTS), 14, make_line(700 + round, set), 0, 31,
+                        base - 6);
+            add_request(KIND_WRITE, rand_below(NUM_PORTS), 0, head, 0, 63, base);
+            tag_preload(set, 0, make_line(700 + round, set), 1'b1);
+          end
+        endcase
+        for (int k = 0; k < 2 + rand_below(3); k++)
+        add_random(chance(50) ? KIND_READ : KIND_WRITE, 0, head, base + 8 + 4 * k);
+      end
+      for (int set = 16; set < 24; set++) preload_set(set, 100, eligible[0]);
+      stim.sort() with (item.release_at);
+      need_head_kinds = 5;
+      need(TP_OUT_PARKED, 60);
+    end
+
     default: begin
       if (name.substr(0, 14) != "tracker_random_") begin
         fail($sformatf("unknown test %s", name));
@@ -424,9 +466,10 @@ function automatic logic generator_done();
 endfunction
 
 function automatic void check_cover();
-  int unsigned rresp;
-  int unsigned bresp;
-  int unsigned close_pairs;
+  track_state_e head_kinds  [$] = '{ST_MISS, ST_SET_WAIT, ST_NO_ALLOC, ST_VIC_WAIT, ST_PARKED};
+  int unsigned  rresp;
+  int unsigned  bresp;
+  int unsigned  close_pairs;
   foreach (cover_needs[index]) begin
     if (cover_outcome[cover_needs[index].kind] < cover_needs[index].least)
       fail($sformatf(
@@ -477,6 +520,15 @@ function automatic void check_cover();
          cover_vic_ended_free,
          need_vic_ended
          ));
+  foreach (head_kinds[index]) begin
+    if (cover_parked_on[head_kinds[index]] < need_head_kinds)
+      fail($sformatf(
+           "case not reached: %0d lookups parked behind a tracker in state %s, %0d needed",
+           cover_parked_on[head_kinds[index]],
+           head_kinds[index].name(),
+           need_head_kinds
+           ));
+  end
   if (cover_wakes < need_wakes || cover_set_wait_race < need_races ||
       cover_wake_held < need_wake_held)
     fail($sformatf(
