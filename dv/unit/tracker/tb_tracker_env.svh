@@ -1032,8 +1032,8 @@ function automatic void final_checks();
 endfunction
 
 function automatic void print_summary();
-  $display("cycles %0d, allocations %0d, most memory reads outstanding %0d", cycle, alloc_seq,
-           reads_outstanding_max);
+  $display("cycles %0d of a budget of %0d, allocations %0d, most memory reads outstanding %0d",
+           cycle, budget, alloc_seq, reads_outstanding_max);
   foreach (cover_outcome[kind]) $display("outcome %-16s %0d", kind.name(), cover_outcome[kind]);
   $display("stale links %0d, set-wait races %0d, CAM entries one cycle old %0d and %0d",
            cover_stale_link, cover_set_wait_race, cover_cam_forward, cover_victim_forward);
