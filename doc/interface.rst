@@ -309,9 +309,9 @@ response unit, the outcome of its install op, the last read of its victim line b
 another tracker, the B of its memory write, and its AXI error event on the error port.
 The slice's tracker counts drop a tracker two cycles after its last duty, or three
 cycles after it when the last duty is the B, because a B is registered before it
-reaches the trackers. A request can therefore be retried up to that many cycles after the last duty
-of a tracker. Error events leave a slice one per cycle, so an event can wait behind the
-events of other trackers, and its tracker is held while it waits.
+reaches the trackers. A request can therefore be retried up to that many cycles after
+the last duty of a tracker. A failed read or write sends its error event in the cycle
+after its R or B, and its tracker is held for that cycle.
 
 - An uncredited request that is not admitted, or that arrives while its slice owes any
   credit for its class, gets RETRY with its slice and class. The slice then owes its
