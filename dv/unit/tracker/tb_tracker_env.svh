@@ -828,8 +828,9 @@ function automatic void bank_push(input lgn_da_op_e op, input int t,
   end
 endfunction
 
-// The counts may lag an allocation or a free by a few cycles, and may include the
-// allocation of this cycle
+// The counts may lag an allocation by a few cycles and may include the allocation of
+// this cycle. A free shows within two cycles of the last duty, so that a request is
+// retried at most two cycles after its tracker became free.
 function automatic void check_count(input string name, input int value, input logic cls);
   int low;
   int high;
@@ -838,10 +839,10 @@ function automatic void check_count(input string name, input int value, input lo
   for (int t = 0; t < trackers; t++) begin
     if (attr[t].cls != cls) continue;
     if (state[t] != ST_FREE && cycle - alloc_at[t] >= 3) low++;
-    if (state[t] != ST_FREE || cycle - freed_at[t] <= 3) high++;
+    if (state[t] != ST_FREE || cycle - freed_at[t] <= FREE_COUNT_LAG) high++;
   end
   if (alloc_now && alloc_attr_now.cls == cls && state[alloc_trk_now] == ST_FREE &&
-      cycle - freed_at[alloc_trk_now] > 3)
+      cycle - freed_at[alloc_trk_now] > FREE_COUNT_LAG)
     high++;
   if (value < low || value > high)
     fail($sformatf("%s-class count %0d, model %0d to %0d", name, value, low, high));
