@@ -248,32 +248,47 @@ module lgn_ingress_credit
     end
   end
 
+  // Most cycles hold no reservation. The slot scans below are then skipped, and their
+  // results are zero in that case anyway.
+  assign slot_free_any = slot_valid_q != '1;
+
   always_comb begin
-    slot_free_any = 1'b0;
     new_slot = '0;
-    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
-      if (!slot_valid_q[slot]) begin
-        slot_free_any = 1'b1;
-        new_slot = SLOT_W'(slot);
+    if (slot_valid_q != '0) begin
+      for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+        if (!slot_valid_q[slot]) begin
+          new_slot = SLOT_W'(slot);
+        end
       end
     end
   end
 
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      slot_oldest[slot] = slot_valid_q[slot] && (slot_order_q[slot] == ended_q[slot_pair_q[slot]]);
-      slot_due[slot] = slot_valid_q[slot] && (slot_due_q[slot] || (slot_stamp_q[slot] == now_q));
-      slot_use[slot] = slot_oldest[slot] && req_valid_i && req_consume_i &&
-          (slot_pair_q[slot] == use_pair);
       slot_new[slot] = fire && (new_slot == SLOT_W'(slot));
     end
+  end
+
+  always_comb begin
+    slot_oldest = '0;
+    slot_due = '0;
+    slot_use = '0;
     slot_expire = '0;
-    if (!req_err_i) begin
-      for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
-        if (slot_due[slot] && slot_oldest[slot] &&
-            !(req_valid_i && req_consume_i && (slot_pair_q[slot] == use_pair))) begin
-          slot_expire = '0;
-          slot_expire[slot] = 1'b1;
+    if (slot_valid_q != '0) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        slot_oldest[slot] = slot_valid_q[slot] &&
+            (slot_order_q[slot] == ended_q[slot_pair_q[slot]]);
+        slot_due[slot] = slot_valid_q[slot] && (slot_due_q[slot] || (slot_stamp_q[slot] == now_q));
+        slot_use[slot] = slot_oldest[slot] && req_valid_i && req_consume_i &&
+            (slot_pair_q[slot] == use_pair);
+      end
+      if (!req_err_i) begin
+        for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+          if (slot_due[slot] && slot_oldest[slot] &&
+              !(req_valid_i && req_consume_i && (slot_pair_q[slot] == use_pair))) begin
+            slot_expire = '0;
+            slot_expire[slot] = 1'b1;
+          end
         end
       end
     end
@@ -281,8 +296,10 @@ module lgn_ingress_credit
 
   always_comb begin
     expire = '0;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (slot_expire[slot]) expire[slot_pair_q[slot]] = 1'b1;
+    if (slot_expire != '0) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (slot_expire[slot]) expire[slot_pair_q[slot]] = 1'b1;
+      end
     end
   end
 
@@ -378,24 +395,36 @@ module lgn_ingress_credit
     assign rsv_avail_o[pair/NUM_CLASSES][pair%NUM_CLASSES] = rsv_q[pair] != '0;
   end
 
+  // The use and the timeout of a reservation depend on the request of this cycle, which
+  // arrives late, so they only select among totals computed ahead from the grant.
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
-    logic [RSV_W-1:0] add;
-    logic [RSV_W-1:0] sub;
+    logic             add;
+    logic             used;
+    logic             expired;
+    logic [RSV_W-1:0] total_add;
+    logic [RSV_W-1:0] total_less_one;
+    logic [RSV_W-1:0] total_less_two;
 
     always_comb begin
-      add = '0;
-      sub = '0;
+      add = 1'b0;
+      expired = 1'b0;
       for (int port = 0; port < NUM_PORTS; port++) begin
-        add = add + RSV_W'(fire_gnt[port*NUM_CLASSES+cls]);
-        sub = sub + RSV_W'(consume[port*NUM_CLASSES+cls]) + RSV_W'(expire[port*NUM_CLASSES+cls]);
+        add |= fire_gnt[port*NUM_CLASSES+cls];
+        expired |= expire[port*NUM_CLASSES+cls];
       end
     end
+
+    assign used = req_valid_i && req_consume_i && (req_cls_i == cls[0]);
+    assign total_add = rsv_total_q[cls] + RSV_W'(add);
+    assign total_less_one = total_add - RSV_W'(1);
+    assign total_less_two = total_add - RSV_W'(2);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rsv_total_q[cls] <= '0;
-      end else if (add != sub) begin
-        rsv_total_q[cls] <= rsv_total_q[cls] + add - sub;
+      end else if (add || used || expired) begin
+        rsv_total_q[cls] <= (used && expired) ? total_less_two :
+            (used || expired) ? total_less_one : total_add;
       end
     end
 

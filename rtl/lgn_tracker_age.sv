@@ -14,56 +14,49 @@ module lgn_tracker_age
     output logic [  TRK_W-1:0] pick_trk_o
 );
 
-  // Only the upper triangle is stored: upper[a][b] for a < b says a is older than b.
-  logic [NUM_TRK-1:0][NUM_TRK-1:0] upper;
-  logic [NUM_TRK-1:0][NUM_TRK-1:0] older;
-  logic [NUM_TRK-1:0][NUM_TRK-1:0] older_than;  // row: trackers older than this one
-  logic [NUM_TRK-1:0]              pick;
+  // Only the upper triangle is stored, one row per tracker. Bit b of row a, for b above a,
+  // says that a is older than b. Rows are kept as whole vectors, so a touch updates a row
+  // with one mask and the pick works on rows instead of single bits.
+  logic [NUM_TRK-1:0] touch_vec;
+  logic [NUM_TRK-1:0] younger[NUM_TRK];  // trackers above a and younger than it
+  logic [NUM_TRK-1:0] above[NUM_TRK];  // trackers above a
+  logic [NUM_TRK-1:0] row_beaten;  // requesters with an older requester above them
+  logic [NUM_TRK-1:0] col_beaten;  // requesters with an older requester below them
+  logic [NUM_TRK-1:0] pick;
 
-  for (genvar a = 0; a < NUM_TRK; a++) begin : g_row
-    for (genvar b = 0; b < NUM_TRK; b++) begin : g_col
-      if (a < b) begin : g_store
-        logic older_bit_q;
+  assign touch_vec = touch_valid_i ? (NUM_TRK'(1) << touch_trk_i) : '0;
 
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            older_bit_q <= 1'b0;
-          end else if (touch_valid_i && ((touch_trk_i == TRK_W'(a)) ||
-                                         (touch_trk_i == TRK_W'(b)))) begin
-            older_bit_q <= touch_trk_i == TRK_W'(b);
-          end
-        end
+  // AGE ROWS
+  // A touched tracker becomes younger than every other one. Its own row is cleared and
+  // its bit is set in the rows below it.
+  for (genvar a = 0; a < NUM_TRK - 1; a++) begin : g_row
+    logic [NUM_TRK-1:a+1] younger_q;
 
-        assign upper[a][b] = older_bit_q;
-      end else begin : g_none
-        assign upper[a][b] = 1'b0;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        younger_q <= '0;
+      end else if (touch_valid_i) begin
+        younger_q <= touch_vec[a] ? '0 : (younger_q | touch_vec[NUM_TRK-1:a+1]);
       end
     end
+
+    assign younger[a] = {younger_q, {(a + 1) {1'b0}}};
+    assign above[a]   = {{(NUM_TRK - 1 - a) {1'b1}}, {(a + 1) {1'b0}}};
   end
 
-  always_comb begin
-    for (int a = 0; a < NUM_TRK; a++) begin
-      for (int b = 0; b < NUM_TRK; b++) begin
-        if (a < b) begin
-          older[a][b] = upper[a][b];
-        end else if (a > b) begin
-          older[a][b] = !upper[b][a];
-        end else begin
-          older[a][b] = 1'b0;
-        end
-      end
-    end
-  end
+  assign younger[NUM_TRK-1] = '0;
+  assign above[NUM_TRK-1]   = '0;
 
   // OLDEST PICK
   always_comb begin
-    for (int trk = 0; trk < NUM_TRK; trk++) begin
-      for (int other = 0; other < NUM_TRK; other++) begin
-        older_than[trk][other] = older[other][trk];
-      end
-      pick[trk] = req_i[trk] && ((req_i & older_than[trk]) == '0);
+    col_beaten = '0;
+    for (int a = 0; a < NUM_TRK; a++) begin
+      row_beaten[a] = (req_i & above[a] & ~younger[a]) != '0;
+      col_beaten |= req_i[a] ? younger[a] : '0;
     end
   end
+
+  assign pick = req_i & ~row_beaten & ~col_beaten;
 
   always_comb begin
     pick_trk_o = '0;

@@ -133,51 +133,38 @@ module lgn_tracker_entry
     MEM_OUT  = 2'd3
   } mem_e;
 
+  // Entry fields beside the state, loaded with it
+  typedef struct packed {
+    logic [WAY_W-1:0]     way;
+    logic                 alloc;
+    logic                 lentry;
+    logic                 tail;
+    logic [TRK_W-1:0]     link;
+    logic                 vic_valid;
+    logic                 vic_cap;
+    logic [READERS_W-1:0] readers;
+    mem_e                 ar;
+    mem_e                 aw;
+    logic                 aw_vic;
+    logic                 vic_wait;   // write-back behind an older one of its line
+    logic [TRK_W-1:0]     vic_link;
+    logic                 mo_wait;
+    logic [NUM_BEATS-1:0] beats;
+    logic                 sel;        // held by the issue slot of the current step
+    logic                 issued;     // step handed over, completion pending
+    logic                 fail;       // failed fill, way to be invalidated
+    logic                 rsp_err;
+    logic                 hit_write;
+  } entry_t;
+
   state_e                          state_q;
   state_e                          state_d;
+  entry_t                          entry_q;
+  entry_t                          entry_d;
+  logic                            entry_en;
   lgn_trk_attr_t                   attr_q;
-  logic          [      WAY_W-1:0] way_q;
-  logic          [      WAY_W-1:0] way_d;
-  logic                            alloc_q;
-  logic                            alloc_d;
-  logic                            lentry_q;
-  logic                            lentry_d;
-  logic                            tail_q;
-  logic                            tail_d;
-  logic          [      TRK_W-1:0] link_q;
-  logic          [      TRK_W-1:0] link_d;
-  logic                            vic_valid_q;
-  logic                            vic_valid_d;
-  logic                            vic_cap_q;
-  logic                            vic_cap_d;
   logic          [LINE_ADDR_W-1:0] vic_line_q;
   logic          [LINE_ADDR_W-1:0] vic_line_d;
-  logic          [  READERS_W-1:0] readers_q;
-  logic          [  READERS_W-1:0] readers_d;
-  mem_e                            ar_q;
-  mem_e                            ar_d;
-  mem_e                            aw_q;
-  mem_e                            aw_d;
-  logic                            aw_vic_q;
-  logic                            aw_vic_d;
-  logic                            vic_wait_q;  // write-back behind an older one of its line
-  logic                            vic_wait_d;
-  logic          [      TRK_W-1:0] vic_link_q;
-  logic          [      TRK_W-1:0] vic_link_d;
-  logic                            mo_wait_q;
-  logic                            mo_wait_d;
-  logic          [  NUM_BEATS-1:0] beats_q;
-  logic          [  NUM_BEATS-1:0] beats_d;
-  logic                            sel_q;  // held by the issue slot of the current step
-  logic                            sel_d;
-  logic                            issued_q;  // step handed over, completion pending
-  logic                            issued_d;
-  logic                            fail_q;  // failed fill, way to be invalidated
-  logic                            fail_d;
-  logic                            rsp_err_q;
-  logic                            rsp_err_d;
-  logic                            hit_write_q;
-  logic                            hit_write_d;
 
   logic                            is_maint;
   logic                            is_read;
@@ -195,20 +182,23 @@ module lgn_tracker_entry
   logic                            link_vic_end;
   logic                            link_vic_cap;
   logic                            park_join;
+  logic                            wait_event;
+  logic                            take_entry;
+  logic                            slot_event;
 
   assign is_maint = attr_q.kind == KIND_MAINT;
   assign is_read = attr_q.kind == KIND_READ;
   assign out_mine = out_valid_i && (state_q == ST_PIPE);
 
-  assign link_line_end = line_end_i[link_q];
-  assign link_vic_end = vic_end_i[link_q];
-  assign link_vic_cap = vic_cap_i[link_q];
+  assign link_line_end = line_end_i[entry_q.link];
+  assign link_vic_end = vic_end_i[entry_q.link];
+  assign link_vic_cap = vic_cap_i[entry_q.link];
 
   // DATA ARRAY BEATS
-  assign hit_left = beats_q & ~hit_beats_i;
-  assign fill_left = beats_q & ~fill_beats_i;
-  assign hit_complete = (state_q == ST_HIT) && ((beats_q & hit_beats_i) != '0) && (hit_left == '0);
-  assign install_complete = (state_q == ST_INSTALL) && ((beats_q & fill_beats_i) != '0) &&
+  assign hit_left = entry_q.beats & ~hit_beats_i;
+  assign fill_left = entry_q.beats & ~fill_beats_i;
+  assign hit_complete = (state_q == ST_HIT) && ((entry_q.beats & hit_beats_i) != '0) && (hit_left == '0);
+  assign install_complete = (state_q == ST_INSTALL) && ((entry_q.beats & fill_beats_i) != '0) &&
       (fill_left == '0);
 
   // The completing bank carries the set of the ended allocation to the set waiters.
@@ -225,348 +215,332 @@ module lgn_tracker_entry
   // SET WAKE
   always_comb begin
     set_end_hit = 1'b0;
-    for (int src = 0; src < NUM_ENDS; src++) begin
-      if (end_valid_i[src] && (end_set_i[src] == attr_q.line[SET_BITS-1:0])) begin
-        set_end_hit = 1'b1;
+    if (state_q == ST_SET_WAIT) begin
+      for (int src = 0; src < NUM_ENDS; src++) begin
+        if (end_valid_i[src] && (end_set_i[src] == attr_q.line[SET_BITS-1:0])) begin
+          set_end_hit = 1'b1;
+        end
       end
     end
   end
 
   // ENTRY ENDS
-  assign fill_event = fill_done_i && (ar_q == MEM_OUT);
-  assign bdone_event = bdone_i && (aw_q == MEM_OUT);
-  assign out_end = out_mine && !is_maint && lentry_q && (
+  assign fill_event = fill_done_i && (entry_q.ar == MEM_OUT);
+  assign bdone_event = bdone_i && (entry_q.aw == MEM_OUT);
+  assign out_end = out_mine && !is_maint && entry_q.lentry && (
       out_kind_i[TP_OUT_READ_HIT] || out_kind_i[TP_OUT_WRITE_HIT] ||
       (out_kind_i[TP_OUT_VIC_HIT] && out_link_vic_ok_i) ||
-      (out_kind_i[TP_OUT_FILL_FAIL] && fail_q));
+      (out_kind_i[TP_OUT_FILL_FAIL] && entry_q.fail));
 
-  assign line_end_evt_o = lentry_q && (install_complete || (fill_event && !alloc_q) ||
-                                       (bdone_event && !aw_vic_q));
+  assign line_end_evt_o = entry_q.lentry && (install_complete || (fill_event && !entry_q.alloc) ||
+                                       (bdone_event && !entry_q.aw_vic));
   assign line_end_o = line_end_evt_o || out_end;
-  assign vic_end_o = bdone_event && aw_vic_q;
+  assign vic_end_o = bdone_event && entry_q.aw_vic;
   assign alloc_end_o = install_complete;
 
   // The join decision is made once for the outcome tracker, from its own state.
   assign park_join = out_valid_i && out_join_i;
 
   // FREE
-  assign free_evt = (state_q == ST_DONE) && !vic_valid_q && (aw_q == MEM_NONE) &&
-      (ar_q == MEM_NONE) && (readers_q == '0) && !alloc_q && !lentry_q && !err_hold_i;
+  assign free_evt = (state_q == ST_DONE) && !entry_q.vic_valid && (entry_q.aw == MEM_NONE) &&
+      (entry_q.ar == MEM_NONE) && (entry_q.readers == '0) && !entry_q.alloc && !entry_q.lentry && !err_hold_i;
+
+  // ENTRY EVENTS
+  // The flops load only in a cycle with an event for this entry. Without one the next state
+  // equals the current state, so an entry that waits on memory or on a link stays closed.
+  assign wait_event = ((state_q == ST_PARKED) && link_line_end) ||
+      ((state_q == ST_VIC_WAIT) && link_vic_end) || set_end_hit ||
+      (entry_q.mo_wait && link_vic_end) || (entry_q.vic_wait && vic_end_i[entry_q.vic_link]);
+  assign slot_event = wake_load_i || wake_fire_i || da_load_i || da_fire_i || rsp_load_i ||
+      rsp_fire_i || lb_load_i || lb_fire_i || ar_load_i || ar_fire_i || aw_load_i || aw_fire_i;
+  assign entry_en = ((state_q != ST_FREE) || alloc_i) && (alloc_i || out_mine ||
+      lose_tail_i || reader_inc_i || reader_dec_i || fill_event || vic_done_i || bdone_event ||
+      rsp_done_i || (hit_beats_i != '0) || (fill_beats_i != '0) || wait_event || slot_event ||
+      free_evt);
 
   // NEXT STATE
   always_comb begin
     state_d = state_q;
-    way_d = way_q;
-    alloc_d = alloc_q;
-    lentry_d = lentry_q;
-    tail_d = tail_q;
-    link_d = link_q;
-    vic_valid_d = vic_valid_q;
-    vic_cap_d = vic_cap_q;
+    entry_d = entry_q;
     vic_line_d = vic_line_q;
-    readers_d = readers_q + READERS_W'(reader_inc_i) - READERS_W'(reader_dec_i);
-    ar_d = ar_q;
-    aw_d = aw_q;
-    aw_vic_d = aw_vic_q;
-    mo_wait_d = mo_wait_q;
-    vic_wait_d = vic_wait_q;
-    vic_link_d = vic_link_q;
-    beats_d = beats_q;
-    sel_d = sel_q;
-    issued_d = issued_q;
-    fail_d = fail_q;
-    rsp_err_d = rsp_err_q;
-    hit_write_d = hit_write_q;
+    take_entry = 1'b0;
+    if (entry_en) begin
+      entry_d.readers = entry_q.readers + READERS_W'(reader_inc_i) - READERS_W'(reader_dec_i);
 
-    // outcome of the tag pipeline
-    if (out_mine && is_maint) begin
-      unique case (1'b1)
-        out_kind_i[TP_OUT_MT_WB]: begin
-          vic_valid_d = 1'b1;
-          vic_cap_d = 1'b0;
-          vic_line_d = out_victim_line_i;
-          vic_wait_d = out_vic_order_hit_i;
-          vic_link_d = out_vic_order_trk_i;
-          state_d = ST_DONE;
-        end
-        out_kind_i[TP_OUT_MT_DONE], out_kind_i[TP_OUT_MT_BUSY]: state_d = ST_DONE;
-        default: ;
-      endcase
-    end else if (out_mine) begin
-      unique case (1'b1)
-        out_kind_i[TP_OUT_READ_HIT], out_kind_i[TP_OUT_WRITE_HIT]: begin
-          state_d = ST_HIT;
-          beats_d = attr_q.beats;
-          hit_write_d = out_kind_i[TP_OUT_WRITE_HIT];
-          lentry_d = 1'b0;
-          tail_d = 1'b0;
-        end
-        out_kind_i[TP_OUT_MISS]: begin
-          alloc_d = 1'b1;
-          way_d   = out_way_i;
-          if (out_victim_wb_i) begin
-            vic_valid_d = 1'b1;
-            vic_cap_d   = 1'b0;
-            vic_line_d  = out_victim_line_i;
-            vic_wait_d  = out_vic_order_hit_i;
-            vic_link_d  = out_vic_order_trk_i;
+      // outcome of the tag pipeline
+      if (out_mine && is_maint) begin
+        unique case (1'b1)
+          out_kind_i[TP_OUT_MT_WB]: begin
+            entry_d.vic_valid = 1'b1;
+            entry_d.vic_cap = 1'b0;
+            vic_line_d = out_victim_line_i;
+            entry_d.vic_wait = out_vic_order_hit_i;
+            entry_d.vic_link = out_vic_order_trk_i;
+            state_d = ST_DONE;
           end
-          if (out_need_fill_i) begin
-            if (!lentry_q) begin
-              lentry_d = 1'b1;
-              tail_d   = 1'b1;
-            end
-            state_d = ST_FILL;
-            ar_d = MEM_PEND;
-            mo_wait_d = out_mo_hit_i;
-            link_d = out_mo_trk_i;
-          end else begin
-            if (!lentry_q) begin
-              lentry_d = 1'b1;
-              tail_d   = 1'b1;
-            end
-            state_d  = ST_INSTALL;
-            beats_d  = '1;
-            issued_d = 1'b0;
+          out_kind_i[TP_OUT_MT_DONE], out_kind_i[TP_OUT_MT_BUSY]: state_d = ST_DONE;
+          default: ;
+        endcase
+      end else if (out_mine) begin
+        unique case (1'b1)
+          out_kind_i[TP_OUT_READ_HIT], out_kind_i[TP_OUT_WRITE_HIT]: begin
+            state_d = ST_HIT;
+            entry_d.beats = attr_q.beats;
+            entry_d.hit_write = out_kind_i[TP_OUT_WRITE_HIT];
+            entry_d.lentry = 1'b0;
+            entry_d.tail = 1'b0;
           end
-        end
-        out_kind_i[TP_OUT_NO_ALLOC]: begin
-          if (park_join) begin
-            lentry_d = 1'b1;
-            tail_d   = 1'b1;
-            link_d   = out_tail_trk_i;
-            state_d  = ST_PARKED;
-          end else begin
-            if (!lentry_q) begin
-              lentry_d = 1'b1;
-              tail_d   = 1'b1;
+          out_kind_i[TP_OUT_MISS]: begin
+            entry_d.alloc = 1'b1;
+            entry_d.way   = out_way_i;
+            if (out_victim_wb_i) begin
+              entry_d.vic_valid = 1'b1;
+              entry_d.vic_cap = 1'b0;
+              vic_line_d = out_victim_line_i;
+              entry_d.vic_wait = out_vic_order_hit_i;
+              entry_d.vic_link = out_vic_order_trk_i;
             end
-            mo_wait_d = out_mo_hit_i;
-            link_d = out_mo_trk_i;
-            if (is_read) begin
+            take_entry = 1'b1;
+            if (out_need_fill_i) begin
               state_d = ST_FILL;
-              ar_d = MEM_PEND;
+              entry_d.ar = MEM_PEND;
+              entry_d.mo_wait = out_mo_hit_i;
+              entry_d.link = out_mo_trk_i;
             end else begin
-              state_d = ST_NA_WRITE;
-              aw_d = MEM_PEND;
-              aw_vic_d = 1'b0;
+              state_d = ST_INSTALL;
+              entry_d.beats = '1;
+              entry_d.issued = 1'b0;
             end
           end
-        end
-        out_kind_i[TP_OUT_PARKED], out_kind_i[TP_OUT_REPLAY]: begin
-          // A request reissued for a stale lookup or an ended link takes the line entry
-          // first, so that a younger request to its line, issued before the reissue, parks
-          // behind it instead of overtaking it. A chain head that meets its own chain was
-          // handed a stale forwarded outcome and keeps its entry.
-          if (park_join) begin
-            lentry_d = 1'b1;
-            tail_d   = 1'b1;
-            link_d   = out_tail_trk_i;
-            state_d  = ST_PARKED;
-          end else begin
-            if (!lentry_q) begin
-              lentry_d = 1'b1;
-              tail_d   = 1'b1;
+          out_kind_i[TP_OUT_NO_ALLOC]: begin
+            if (park_join) begin
+              entry_d.lentry = 1'b1;
+              entry_d.tail = 1'b1;
+              entry_d.link = out_tail_trk_i;
+              state_d = ST_PARKED;
+            end else begin
+              take_entry = 1'b1;
+              entry_d.mo_wait = out_mo_hit_i;
+              entry_d.link = out_mo_trk_i;
+              if (is_read) begin
+                state_d = ST_FILL;
+                entry_d.ar = MEM_PEND;
+              end else begin
+                state_d = ST_NA_WRITE;
+                entry_d.aw = MEM_PEND;
+                entry_d.aw_vic = 1'b0;
+              end
             end
-            state_d = ST_WAKE;
           end
-        end
-        out_kind_i[TP_OUT_SET_WAIT]: begin
-          if (park_join) begin
-            lentry_d = 1'b1;
-            tail_d   = 1'b1;
-            link_d   = out_tail_trk_i;
-            state_d  = ST_PARKED;
-          end else begin
-            if (!lentry_q) begin
-              lentry_d = 1'b1;
-              tail_d   = 1'b1;
+          out_kind_i[TP_OUT_PARKED], out_kind_i[TP_OUT_REPLAY]: begin
+            // A request reissued for a stale lookup or an ended link takes the line entry
+            // first, so that a younger request to its line, issued before the reissue, parks
+            // behind it instead of overtaking it. A chain head that meets its own chain was
+            // handed a stale forwarded outcome and keeps its entry.
+            if (park_join) begin
+              entry_d.lentry = 1'b1;
+              entry_d.tail = 1'b1;
+              entry_d.link = out_tail_trk_i;
+              state_d = ST_PARKED;
+            end else begin
+              take_entry = 1'b1;
+              state_d = ST_WAKE;
             end
-            state_d = out_set_end_i ? ST_WAKE : ST_SET_WAIT;
           end
-        end
-        out_kind_i[TP_OUT_VIC_HIT]: begin
-          if (!out_link_vic_ok_i) begin
-            state_d = ST_WAKE;
-          end else begin
-            link_d   = out_link_i;
-            issued_d = 1'b0;
-            state_d  = ST_VIC_RD;
-            lentry_d = 1'b0;
-            tail_d   = 1'b0;
-          end
-        end
-        out_kind_i[TP_OUT_VIC_WAIT]: begin
-          // The entry keeps younger requests to the line behind this write, which would
-          // otherwise miss as soon as the write-back ends and overtake it.
-          if (park_join) begin
-            lentry_d = 1'b1;
-            tail_d   = 1'b1;
-            link_d   = out_tail_trk_i;
-            state_d  = ST_PARKED;
-          end else if (!out_link_vic_ok_i) begin
-            if (!lentry_q) begin
-              lentry_d = 1'b1;
-              tail_d   = 1'b1;
+          out_kind_i[TP_OUT_SET_WAIT]: begin
+            if (park_join) begin
+              entry_d.lentry = 1'b1;
+              entry_d.tail = 1'b1;
+              entry_d.link = out_tail_trk_i;
+              state_d = ST_PARKED;
+            end else begin
+              take_entry = 1'b1;
+              state_d = out_set_end_i ? ST_WAKE : ST_SET_WAIT;
             end
-            state_d = ST_WAKE;
-          end else begin
-            if (!lentry_q) begin
-              lentry_d = 1'b1;
-              tail_d   = 1'b1;
+          end
+          out_kind_i[TP_OUT_VIC_HIT]: begin
+            if (!out_link_vic_ok_i) begin
+              state_d = ST_WAKE;
+            end else begin
+              entry_d.link = out_link_i;
+              entry_d.issued = 1'b0;
+              state_d = ST_VIC_RD;
+              entry_d.lentry = 1'b0;
+              entry_d.tail = 1'b0;
             end
-            link_d  = out_link_i;
-            state_d = ST_VIC_WAIT;
           end
-        end
-        out_kind_i[TP_OUT_FILL_FAIL]: begin
-          if (fail_q) begin
-            alloc_d  = 1'b0;
-            lentry_d = 1'b0;
-            tail_d   = 1'b0;
-            fail_d   = 1'b0;
-            state_d  = ST_DONE;
+          out_kind_i[TP_OUT_VIC_WAIT]: begin
+            // The entry keeps younger requests to the line behind this write, which would
+            // otherwise miss as soon as the write-back ends and overtake it.
+            if (park_join) begin
+              entry_d.lentry = 1'b1;
+              entry_d.tail = 1'b1;
+              entry_d.link = out_tail_trk_i;
+              state_d = ST_PARKED;
+            end else if (!out_link_vic_ok_i) begin
+              take_entry = 1'b1;
+              state_d = ST_WAKE;
+            end else begin
+              take_entry = 1'b1;
+              entry_d.link = out_link_i;
+              state_d = ST_VIC_WAIT;
+            end
           end
-        end
-        default: ;
-      endcase
-    end
+          out_kind_i[TP_OUT_FILL_FAIL]: begin
+            if (entry_q.fail) begin
+              entry_d.alloc = 1'b0;
+              entry_d.lentry = 1'b0;
+              entry_d.tail = 1'b0;
+              entry_d.fail = 1'b0;
+              state_d = ST_DONE;
+            end
+          end
+          default: ;
+        endcase
+      end
 
-    // waiting trackers
-    if ((state_q == ST_PARKED) && link_line_end) begin
-      state_d = ST_WAKE;
-    end
-    if ((state_q == ST_VIC_WAIT) && link_vic_end) begin
-      state_d = ST_WAKE;
-    end
-    if ((state_q == ST_SET_WAIT) && set_end_hit) begin
-      state_d = ST_WAKE;
-    end
-    if (mo_wait_q && link_vic_end) begin
-      mo_wait_d = 1'b0;
-    end
-    if (vic_wait_q && vic_end_i[vic_link_q]) begin
-      vic_wait_d = 1'b0;
-    end
-    if (lose_tail_i) begin
-      tail_d = 1'b0;
-    end
+      // a request without the line entry takes it
+      if (take_entry && !entry_q.lentry) begin
+        entry_d.lentry = 1'b1;
+        entry_d.tail   = 1'b1;
+      end
 
-    // memory read
-    if (ar_load_i) begin
-      ar_d = MEM_SEL;
-    end
-    if (ar_fire_i) begin
-      ar_d = MEM_OUT;
-    end
-    if (fill_event) begin
-      ar_d = MEM_NONE;
-      issued_d = 1'b0;
-      if (alloc_q) begin
-        if (fill_err_i) begin
-          state_d = ST_RSP;
-          rsp_err_d = 1'b1;
-          fail_d = 1'b1;
+      // waiting trackers
+      if ((state_q == ST_PARKED) && link_line_end) begin
+        state_d = ST_WAKE;
+      end
+      if ((state_q == ST_VIC_WAIT) && link_vic_end) begin
+        state_d = ST_WAKE;
+      end
+      if (set_end_hit) begin
+        state_d = ST_WAKE;
+      end
+      if (entry_q.mo_wait && link_vic_end) begin
+        entry_d.mo_wait = 1'b0;
+      end
+      if (entry_q.vic_wait && vic_end_i[entry_q.vic_link]) begin
+        entry_d.vic_wait = 1'b0;
+      end
+      if (lose_tail_i) begin
+        entry_d.tail = 1'b0;
+      end
+
+      // memory read
+      if (ar_load_i) begin
+        entry_d.ar = MEM_SEL;
+      end
+      if (ar_fire_i) begin
+        entry_d.ar = MEM_OUT;
+      end
+      if (fill_event) begin
+        entry_d.ar = MEM_NONE;
+        entry_d.issued = 1'b0;
+        if (entry_q.alloc) begin
+          if (fill_err_i) begin
+            state_d = ST_RSP;
+            entry_d.rsp_err = 1'b1;
+            entry_d.fail = 1'b1;
+          end else begin
+            state_d = ST_INSTALL;
+            entry_d.beats = '1;
+          end
         end else begin
-          state_d = ST_INSTALL;
-          beats_d = '1;
+          entry_d.lentry = 1'b0;
+          entry_d.tail = 1'b0;
+          entry_d.rsp_err = fill_err_i;
+          state_d = fill_err_i ? ST_RSP : ST_LB_RSP;
         end
-      end else begin
-        lentry_d = 1'b0;
-        tail_d = 1'b0;
-        rsp_err_d = fill_err_i;
-        state_d = fill_err_i ? ST_RSP : ST_LB_RSP;
       end
-    end
 
-    // victim line and memory write
-    if (vic_done_i && vic_valid_q && !vic_cap_q) begin
-      vic_cap_d = 1'b1;
-      aw_d = MEM_PEND;
-      aw_vic_d = 1'b1;
-    end
-    if (aw_load_i) begin
-      aw_d = MEM_SEL;
-    end
-    if (aw_fire_i) begin
-      aw_d = MEM_OUT;
-    end
-    if (bdone_event) begin
-      aw_d = MEM_NONE;
-      if (aw_vic_q) begin
-        vic_valid_d = 1'b0;
-      end else begin
-        lentry_d = 1'b0;
-        tail_d = 1'b0;
-        rsp_err_d = bdone_err_i;
-        state_d = ST_RSP;
+      // victim line and memory write
+      if (vic_done_i && entry_q.vic_valid && !entry_q.vic_cap) begin
+        entry_d.vic_cap = 1'b1;
+        entry_d.aw = MEM_PEND;
+        entry_d.aw_vic = 1'b1;
       end
-    end
-
-    // data array beats
-    if ((state_q == ST_HIT) && ((beats_q & hit_beats_i) != '0)) begin
-      beats_d = hit_left;
-      if (hit_complete) begin
-        rsp_err_d = 1'b0;
-        state_d   = hit_write_q ? ST_RSP : ST_DONE;
+      if (aw_load_i) begin
+        entry_d.aw = MEM_SEL;
       end
-    end
-    if ((state_q == ST_INSTALL) && ((beats_q & fill_beats_i) != '0)) begin
-      beats_d = fill_left;
-      if (install_complete) begin
-        alloc_d = 1'b0;
-        lentry_d = 1'b0;
-        tail_d = 1'b0;
-        issued_d = 1'b0;
-        rsp_err_d = 1'b0;
-        state_d = is_read ? ST_LB_RSP : ST_RSP;
+      if (aw_fire_i) begin
+        entry_d.aw = MEM_OUT;
       end
-    end
+      if (bdone_event) begin
+        entry_d.aw = MEM_NONE;
+        if (entry_q.aw_vic) begin
+          entry_d.vic_valid = 1'b0;
+        end else begin
+          entry_d.lentry = 1'b0;
+          entry_d.tail = 1'b0;
+          entry_d.rsp_err = bdone_err_i;
+          state_d = ST_RSP;
+        end
+      end
 
-    // issue slots
-    if (wake_load_i || da_load_i || rsp_load_i || lb_load_i) begin
-      sel_d = 1'b1;
-    end
-    if (wake_fire_i) begin
-      sel_d   = 1'b0;
-      state_d = ST_PIPE;
-    end
-    if (da_fire_i || lb_fire_i) begin
-      sel_d = 1'b0;
-      issued_d = 1'b1;
-    end
-    if (rsp_fire_i) begin
-      sel_d   = 1'b0;
-      state_d = fail_q ? ST_WAKE : ST_DONE;
-    end
-    if (rsp_done_i && ((state_q == ST_LB_RSP) || (state_q == ST_VIC_RD))) begin
-      issued_d = 1'b0;
-      state_d  = ST_DONE;
-    end
+      // data array beats
+      if ((state_q == ST_HIT) && ((entry_q.beats & hit_beats_i) != '0)) begin
+        entry_d.beats = hit_left;
+        if (hit_complete) begin
+          entry_d.rsp_err = 1'b0;
+          state_d = entry_q.hit_write ? ST_RSP : ST_DONE;
+        end
+      end
+      if ((state_q == ST_INSTALL) && ((entry_q.beats & fill_beats_i) != '0)) begin
+        entry_d.beats = fill_left;
+        if (install_complete) begin
+          entry_d.alloc = 1'b0;
+          entry_d.lentry = 1'b0;
+          entry_d.tail = 1'b0;
+          entry_d.issued = 1'b0;
+          entry_d.rsp_err = 1'b0;
+          state_d = is_read ? ST_LB_RSP : ST_RSP;
+        end
+      end
 
-    // release and allocation
-    if (free_evt) begin
-      state_d = ST_FREE;
-      alloc_d = 1'b0;
-      lentry_d = 1'b0;
-      tail_d = 1'b0;
-      vic_valid_d = 1'b0;
-      vic_cap_d = 1'b0;
-      readers_d = '0;
-      ar_d = MEM_NONE;
-      aw_d = MEM_NONE;
-      aw_vic_d = 1'b0;
-      mo_wait_d = 1'b0;
-      vic_wait_d = 1'b0;
-      beats_d = '0;
-      sel_d = 1'b0;
-      issued_d = 1'b0;
-      fail_d = 1'b0;
-      rsp_err_d = 1'b0;
-      hit_write_d = 1'b0;
-    end
-    if (alloc_i) begin
-      state_d = ST_PIPE;
+      // issue slots
+      if (wake_load_i || da_load_i || rsp_load_i || lb_load_i) begin
+        entry_d.sel = 1'b1;
+      end
+      if (wake_fire_i) begin
+        entry_d.sel = 1'b0;
+        state_d = ST_PIPE;
+      end
+      if (da_fire_i || lb_fire_i) begin
+        entry_d.sel = 1'b0;
+        entry_d.issued = 1'b1;
+      end
+      if (rsp_fire_i) begin
+        entry_d.sel = 1'b0;
+        state_d = entry_q.fail ? ST_WAKE : ST_DONE;
+      end
+      if (rsp_done_i && ((state_q == ST_LB_RSP) || (state_q == ST_VIC_RD))) begin
+        entry_d.issued = 1'b0;
+        state_d = ST_DONE;
+      end
+
+      // release and allocation
+      if (free_evt) begin
+        state_d = ST_FREE;
+        entry_d.alloc = 1'b0;
+        entry_d.lentry = 1'b0;
+        entry_d.tail = 1'b0;
+        entry_d.vic_valid = 1'b0;
+        entry_d.vic_cap = 1'b0;
+        entry_d.readers = '0;
+        entry_d.ar = MEM_NONE;
+        entry_d.aw = MEM_NONE;
+        entry_d.aw_vic = 1'b0;
+        entry_d.mo_wait = 1'b0;
+        entry_d.vic_wait = 1'b0;
+        entry_d.beats = '0;
+        entry_d.sel = 1'b0;
+        entry_d.issued = 1'b0;
+        entry_d.fail = 1'b0;
+        entry_d.rsp_err = 1'b0;
+        entry_d.hit_write = 1'b0;
+      end
+      if (alloc_i) begin
+        state_d = ST_PIPE;
+      end
     end
   end
 
@@ -574,50 +548,12 @@ module lgn_tracker_entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_FREE;
-      way_q <= '0;
-      alloc_q <= 1'b0;
-      lentry_q <= 1'b0;
-      tail_q <= 1'b0;
-      link_q <= '0;
-      vic_valid_q <= 1'b0;
-      vic_cap_q <= 1'b0;
+      entry_q <= '0;
       vic_line_q <= '0;
-      readers_q <= '0;
-      ar_q <= MEM_NONE;
-      aw_q <= MEM_NONE;
-      aw_vic_q <= 1'b0;
-      mo_wait_q <= 1'b0;
-      vic_wait_q <= 1'b0;
-      vic_link_q <= '0;
-      beats_q <= '0;
-      sel_q <= 1'b0;
-      issued_q <= 1'b0;
-      fail_q <= 1'b0;
-      rsp_err_q <= 1'b0;
-      hit_write_q <= 1'b0;
-    end else if (state_q != ST_FREE || alloc_i) begin
+    end else if (entry_en) begin
       state_q <= state_d;
-      way_q <= way_d;
-      alloc_q <= alloc_d;
-      lentry_q <= lentry_d;
-      tail_q <= tail_d;
-      link_q <= link_d;
-      vic_valid_q <= vic_valid_d;
-      vic_cap_q <= vic_cap_d;
+      entry_q <= entry_d;
       vic_line_q <= vic_line_d;
-      readers_q <= readers_d;
-      ar_q <= ar_d;
-      aw_q <= aw_d;
-      aw_vic_q <= aw_vic_d;
-      mo_wait_q <= mo_wait_d;
-      vic_wait_q <= vic_wait_d;
-      vic_link_q <= vic_link_d;
-      beats_q <= beats_d;
-      sel_q <= sel_d;
-      issued_q <= issued_d;
-      fail_q <= fail_d;
-      rsp_err_q <= rsp_err_d;
-      hit_write_q <= hit_write_d;
     end
   end
 
@@ -635,29 +571,29 @@ module lgn_tracker_entry
   assign busy_next_o = alloc_i || ((state_q != ST_FREE) && !free_evt);
   assign kind_next_o = alloc_i ? alloc_attr_i.kind : attr_q.kind;
   assign attr_o = attr_q;
-  assign way_o = way_q;
-  assign link_o = link_q;
-  assign alloc_busy_o = alloc_q;
-  assign lentry_o = lentry_q;
-  assign tail_o = tail_q;
-  assign vic_valid_o = vic_valid_q;
-  assign vic_cap_o = vic_cap_q;
+  assign way_o = entry_q.way;
+  assign link_o = entry_q.link;
+  assign alloc_busy_o = entry_q.alloc;
+  assign lentry_o = entry_q.lentry;
+  assign tail_o = entry_q.tail;
+  assign vic_valid_o = entry_q.vic_valid;
+  assign vic_cap_o = entry_q.vic_cap;
   assign vic_line_o = vic_line_q;
-  assign vic_wait_o = vic_wait_q;
-  assign wr_pending_o = vic_valid_q || (aw_q != MEM_NONE);
-  assign rd_out_o = ar_q == MEM_OUT;
-  assign aw_out_o = aw_q == MEM_OUT;
+  assign vic_wait_o = entry_q.vic_wait;
+  assign wr_pending_o = entry_q.vic_valid || (entry_q.aw != MEM_NONE);
+  assign rd_out_o = entry_q.ar == MEM_OUT;
+  assign aw_out_o = entry_q.aw == MEM_OUT;
 
-  assign wake_rdy_o = (state_q == ST_WAKE) && !sel_q;
-  assign wake_fail_o = fail_q;
-  assign da_rdy_o = (state_q == ST_INSTALL) && !sel_q && !issued_q;
-  assign rsp_rdy_o = (state_q == ST_RSP) && !sel_q;
-  assign rsp_err_o = rsp_err_q;
+  assign wake_rdy_o = (state_q == ST_WAKE) && !entry_q.sel;
+  assign wake_fail_o = entry_q.fail;
+  assign da_rdy_o = (state_q == ST_INSTALL) && !entry_q.sel && !entry_q.issued;
+  assign rsp_rdy_o = (state_q == ST_RSP) && !entry_q.sel;
+  assign rsp_err_o = entry_q.rsp_err;
   assign lb_rdy_o = ((state_q == ST_LB_RSP) || ((state_q == ST_VIC_RD) && link_vic_cap)) &&
-      !sel_q && !issued_q;
+      !entry_q.sel && !entry_q.issued;
   assign lb_vic_o = state_q == ST_VIC_RD;
-  assign ar_rdy_o = (ar_q == MEM_PEND) && !mo_wait_q;
-  assign aw_rdy_o = (aw_q == MEM_PEND) && (aw_vic_q ? !vic_wait_q : !mo_wait_q);
-  assign aw_vic_o = aw_vic_q;
+  assign ar_rdy_o = (entry_q.ar == MEM_PEND) && !entry_q.mo_wait;
+  assign aw_rdy_o = (entry_q.aw == MEM_PEND) && (entry_q.aw_vic ? !entry_q.vic_wait : !entry_q.mo_wait);
+  assign aw_vic_o = entry_q.aw_vic;
 
 endmodule
