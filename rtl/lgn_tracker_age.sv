@@ -14,12 +14,12 @@ module lgn_tracker_age
     output logic [  TRK_W-1:0] pick_trk_o
 );
 
-  // Only the upper triangle is stored, one row per tracker: bit b of row a, for b above a,
+  // Only the upper triangle is stored, one row per tracker. Bit b of row a, for b above a,
   // says that a is older than b. Rows are kept as whole vectors, so a touch updates a row
   // with one mask and the pick works on rows instead of single bits.
   logic [NUM_TRK-1:0] touch_vec;
-  logic [NUM_TRK-1:0] younger[NUM_TRK];  // row a: trackers above a that a is older than
-  logic [NUM_TRK-1:0] above[NUM_TRK];  // row a: trackers above a
+  logic [NUM_TRK-1:0] younger[NUM_TRK];  // trackers above a and younger than it
+  logic [NUM_TRK-1:0] above[NUM_TRK];  // trackers above a
   logic [NUM_TRK-1:0] row_beaten;  // requesters with an older requester above them
   logic [NUM_TRK-1:0] col_beaten;  // requesters with an older requester below them
   logic [NUM_TRK-1:0] pick;
@@ -27,7 +27,7 @@ module lgn_tracker_age
   assign touch_vec = touch_valid_i ? (NUM_TRK'(1) << touch_trk_i) : '0;
 
   // AGE ROWS
-  // A touched tracker becomes younger than every other one: its own row is cleared and
+  // A touched tracker becomes younger than every other one. Its own row is cleared and
   // its bit is set in the rows below it.
   for (genvar a = 0; a < NUM_TRK - 1; a++) begin : g_row
     logic [NUM_TRK-1:a+1] younger_q;
