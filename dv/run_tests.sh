@@ -10,7 +10,7 @@
 # of its default. Each bench is built once per sets value and shared by every list.
 # LGN_DESIGN_F may name another file list for the design. LGN_BUILD_ONLY=1 builds the
 # benches and runs no test. LGN_SKIP_BUILD=1 runs the tests on the benches already built
-# in BUILD_DIR.
+# in BUILD_DIR. LGN_UNIT_FLAGS adds Verilator options to the unit bench builds.
 set -u
 
 if [ $# -lt 1 ]; then
@@ -102,7 +102,8 @@ build_unit() {
   # Library modules that a bench's file list leaves out are found by name in rtl/lib
   verilator --binary --timing --assert -j "$unit_jobs" --x-assign unique --x-initial unique \
     --top-module "$top" -GSETS="$sets" -Idv/unit/"$unit" -y rtl/lib --Mdir "$dir" -o Vtop \
-    -f "dv/unit/$unit/files.f" $fault_store >"$build/logs/build_unit_${unit}_$sets.log" 2>&1
+    ${LGN_UNIT_FLAGS:-} -f "dv/unit/$unit/files.f" $fault_store \
+    >"$build/logs/build_unit_${unit}_$sets.log" 2>&1
 }
 
 lists="dv/tests/list.txt"

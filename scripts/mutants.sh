@@ -1,16 +1,20 @@
 #!/usr/bin/env bash
-# Mutant table: draw one-line RTL faults once, or run the drawn faults against their checks.
+# Mutant table: draw one-line RTL faults, replace a row whose line is gone, or run the
+# drawn faults against their checks.
 #
 #   scripts/mutants.sh draw COUNT   append COUNT new rows to dv/mutants.tsv
+#   scripts/mutants.sh replace ID   remove row ID, whose line is gone, and draw one row in
+#                                   its place from the same file and of the same kind
 #   scripts/mutants.sh run DIR [ID] apply each row (or the rows whose id matches the
 #                                   pattern ID) to a copy under DIR and run its check
 #
 # Rows are deliberate test bugs. Each is applied to a copy of the repository, never to the
 # product. The test column of a row names what runs it:
-#   <test>    a unit test from dv/unit/*/list.txt, which must fail on the mutant
+#   <test>    a unit test from dv/unit/*/list.txt, which must pass on the design and fail
+#             on the mutant, by its verdict, its cycle watchdog or a bound assertion
 #   waived    not run, with the reason in the notes (at most two rows)
 #   -         no test yet, with the reason in the notes
-# MUTANT_JOBS rows run at once.
+# MUTANT_JOBS rows run at once (one per core by default).
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -48,9 +52,10 @@ table_rows() {
 
 draw() {
   local count=$1
+  local only_file=${2:-} only_kind=${3:-} seed_text=${4:-$SEED_TEXT}
   local next_id=1
   if [ -f "$TABLE" ]; then
-    next_id=$(($(table_rows | wc -l) + 1))
+    next_id=$(($(table_rows | cut -f1 | tr -d M | sort -n | tail -n1) + 1))
   else
     printf 'id\tfile\tline\tkind\told\tnew\ttest\tnotes\n' >"$TABLE"
   fi
@@ -59,19 +64,28 @@ draw() {
   candidates=$(mktemp)
   for file in rtl/lgn_*.sv rtl/lib/lgn_*.sv; do
     case "$file" in rtl/lgn_pkg.sv | rtl/lib/lgn_fault_pkg.sv) continue ;; esac
+    [ -z "$only_file" ] || [ "$file" = "$only_file" ] || continue
     grep -nE "(assign|<=|=).*(==|!=|&&|\|\||<|>|1'b[01]|\+ 1|- 1| & | \| | \^ |\(!| ~)" "$file" |
       grep -vE '^\s*[0-9]+:\s*(//|for |localparam )' |
       while IFS=: read -r number text; do
         local kind=data
         control_line "$text" && kind=control
-        printf '%s\t%s\t%s\n' "$file" "$number" "$kind"
+        # A line that a row already holds is not drawn again
+        if ! table_rows | awk -F'\t' -v file="$file" -v old="$(sed 's/^\s*//' <<<"$text")" \
+          '$2 == file && $5 == old { found = 1 } END { exit !found }'; then
+          printf '%s\t%s\t%s\n' "$file" "$number" "$kind"
+        fi
       done || true
   done >"$candidates"
 
   local half=$((count / 2))
   {
-    grep -P '\tcontrol$' "$candidates" | shuf -n "$half" --random-source=<(yes "$SEED_TEXT")
-    grep -P '\tdata$' "$candidates" | shuf -n "$((count - half))" --random-source=<(yes "$SEED_TEXT")
+    if [ -n "$only_kind" ]; then
+      grep -P "\t$only_kind\$" "$candidates" | shuf -n "$count" --random-source=<(yes "$seed_text")
+    else
+      grep -P '\tcontrol$' "$candidates" | shuf -n "$half" --random-source=<(yes "$seed_text")
+      grep -P '\tdata$' "$candidates" | shuf -n "$((count - half))" --random-source=<(yes "$seed_text")
+    fi
   } | while IFS=$'\t' read -r file number kind; do
     local text old new
     text=$(sed -n "${number}p" "$file")
@@ -102,31 +116,72 @@ find_line() {
     END { print found }' "$file"
 }
 
-run_row() {
-  local copy=$1 test=$2
-  # Mutant builds compile without optimization, which shortens the build more than it
-  # slows the unit tests, and the copies share one compiler cache.
-  (cd "$copy" && MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-    CCACHE_DIR="$WORK/ccache" CCACHE_BASEDIR="$WORK" LGN_JOBS=2 bash dv/run_tests.sh "$copy/build" "^$test\$" \
-    >"$copy/run.log" 2>&1) || true
-  grep -E "^(PASS|FAIL|KNOWN-FAIL) $test(:|\$)" "$copy/run.log" >"$copy/verdict" || true
+# REPLACE
+replace() {
+  local id=$1
+  local row file number kind old
+  row=$(table_rows | awk -F'\t' -v id="$id" '$1 == id')
+  if [ -z "$row" ]; then
+    echo "no row $id"
+    return 1
+  fi
+  IFS=$'\t' read -r _ file number kind old _ <<<"$row"
+  if [ -f "$file" ] && [ -n "$(find_line "$file" "$old" "$number")" ]; then
+    echo "$id: $file still holds its line, so the row stays"
+    return 1
+  fi
+  awk -F'\t' -v id="$id" '$1 != id' "$TABLE" >"$TABLE.new"
+  mv "$TABLE.new" "$TABLE"
+  draw 1 "$file" "$kind" "$SEED_TEXT $id"
+  echo "$id removed, drawn in its place:"
+  tail -n1 "$TABLE"
+}
+
+# RUN
+# Copy of the repository's tracked files, with the mutant applied when a row is given
+make_copy() {
+  local copy=$1 file=${2:-} number=${3:-} new=${4:-}
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  git ls-files -z | xargs -0 cp --parents -t "$copy"
+  [ -n "$file" ] || return 0
+  local indent
+  indent=$(sed -n "${number}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
+  NEW_LINE="$indent$new" awk -v target="$number" \
+    'NR == target { print ENVIRON["NEW_LINE"]; next } { print }' \
+    "$copy/$file" >"$copy/$file.mutated"
+  mv "$copy/$file.mutated" "$copy/$file"
+}
+
+# Builds the unit bench of PATTERN's tests in COPY with the least compiler effort and runs
+# them. The copies share one compiler cache, so a mutant recompiles only the C++ that its
+# changed line touches. Verilator would otherwise join the C++ files into one per build
+# job, and a one-job build would then compile the whole bench again.
+run_tests_in() {
+  local copy=$1 pattern=$2 jobs=$3
+  (cd "$copy" && MAKEFLAGS="OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    LGN_UNIT_FLAGS="--output-groups 0" \
+    CCACHE_DIR="$WORK/ccache" CCACHE_BASEDIR="$WORK" LGN_JOBS=$jobs LGN_TEST_TIMEOUT=300 \
+    bash dv/run_tests.sh "$copy/build" "$pattern" >"$copy/run.log" 2>&1) || true
 }
 
 run() {
   WORK=$(realpath -m "$1")
   export WORK
   local pattern=${2:-.}
-  local jobs=${MUTANT_JOBS:-6}
+  local jobs=${MUTANT_JOBS:-$(nproc)}
   mkdir -p "$WORK"
   local start=$SECONDS
-  local -a ids files numbers tests notes states
+  local -a ids files numbers olds news tests notes states
+  local -A needed
 
-  # APPLY
+  # ROWS
   local index=0
   while IFS=$'\t' read -r id file number kind old new test note; do
     grep -qE -- "^($pattern)\$" <<<"$id" || continue
     ids[index]=$id
     files[index]=$file
+    news[index]=$new
     tests[index]=$test
     notes[index]=${note:-}
     states[index]=pending
@@ -137,35 +192,49 @@ run() {
         continue
         ;;
     esac
-    local copy="$WORK/$id"
-    rm -rf "$copy"
-    mkdir -p "$copy"
-    git ls-files -z | xargs -0 cp --parents -t "$copy"
-    number=$(find_line "$copy/$file" "$old" "$number")
-    numbers[index]=$number
-    if [ -z "$number" ]; then
+    numbers[index]=$(find_line "$file" "$old" "$number")
+    if [ -z "${numbers[index]}" ]; then
       states[index]=gone
-      index=$((index + 1))
-      continue
+    else
+      needed[$test]=1
     fi
-    local indent
-    indent=$(sed -n "${number}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
-    NEW_LINE="$indent$new" awk -v target="$number" \
-      'NR == target { print ENVIRON["NEW_LINE"]; next } { print }' \
-      "$copy/$file" >"$copy/$file.mutated"
-    mv "$copy/$file.mutated" "$copy/$file"
     index=$((index + 1))
   done < <(table_rows)
 
-  # RUN
+  # REFERENCE
+  # Every test that a row names runs once on the design itself and must pass there. Its
+  # build also fills the compiler cache before the mutants start.
+  local -A reference
+  if [ ${#needed[@]} -ne 0 ]; then
+    local names
+    names=$(printf '%s|' "${!needed[@]}")
+    make_copy "$WORK/reference"
+    run_tests_in "$WORK/reference" "^(${names%|})\$" "$jobs"
+    for test in "${!needed[@]}"; do
+      if grep -qx "PASS $test" "$WORK/reference/run.log"; then
+        reference[$test]=pass
+      else
+        reference[$test]=fail
+      fi
+    done
+  fi
+
+  # MUTANTS
   local running=0
   for ((index = 0; index < ${#ids[@]}; index++)); do
     [ "${states[index]}" = pending ] || continue
+    [ "${reference[${tests[index]}]:-}" = pass ] || continue
     if [ "$running" -ge "$jobs" ]; then
       wait -n || true
       running=$((running - 1))
     fi
-    run_row "$WORK/${ids[index]}" "${tests[index]}" &
+    (
+      copy="$WORK/${ids[index]}"
+      make_copy "$copy" "${files[index]}" "${numbers[index]}" "${news[index]}"
+      run_tests_in "$copy" "^${tests[index]}\$" 1
+      # The logs stay, the bench objects go
+      rm -rf "$copy"/build/unit_*
+    ) &
     running=$((running + 1))
   done
   wait || true
@@ -174,7 +243,6 @@ run() {
   local killed=0 survived=0 waived=0 gone=0 untested=0
   for ((index = 0; index < ${#ids[@]}; index++)); do
     local id=${ids[index]} test=${tests[index]} where="${files[index]}:${numbers[index]:-}"
-    local copy="$WORK/$id"
     case "${states[index]}" in
       -)
         echo "$id NO-TEST ${notes[index]}"
@@ -192,8 +260,13 @@ run() {
         continue
         ;;
     esac
+    if [ "${reference[$test]:-}" != pass ]; then
+      echo "$id NOT-RUN $where, $test fails on the design itself, see $WORK/reference/run.log (not a kill)"
+      survived=$((survived + 1))
+      continue
+    fi
     local verdict
-    verdict=$(cat "$copy/verdict" 2>/dev/null || true)
+    verdict=$(grep -E "^(PASS|FAIL|KNOWN-FAIL) $test(:|\$)" "$WORK/$id/run.log" 2>/dev/null || true)
     case "$verdict" in
       "PASS $test")
         echo "$id SURVIVED $where ($test)"
@@ -207,13 +280,21 @@ run() {
         echo "$id TIMEOUT $where, the wall-clock limit ended $test (not a kill)"
         survived=$((survived + 1))
         ;;
-      "" | *"no result line"*)
-        echo "$id NO-VERDICT $where, see $copy/run.log (not a kill)"
-        survived=$((survived + 1))
+      *"cycle watchdog"* | *"cycle budget"* | *"no progress for"*)
+        echo "$id KILLED $where ($test, cycle watchdog)"
+        killed=$((killed + 1))
+        ;;
+      *"FAIL $test: FAIL "* | *"FAIL $test: TEST FAILED"*)
+        echo "$id KILLED $where ($test, verdict)"
+        killed=$((killed + 1))
+        ;;
+      *"Assertion failed"*)
+        echo "$id KILLED $where ($test, bound assertion)"
+        killed=$((killed + 1))
         ;;
       *)
-        echo "$id KILLED $where ($test)"
-        killed=$((killed + 1))
+        echo "$id NO-VERDICT $where, see $WORK/$id/run.log (not a kill)"
+        survived=$((survived + 1))
         ;;
     esac
   done
@@ -232,9 +313,10 @@ run() {
 
 case "${1:-}" in
   draw) draw "${2:-30}" ;;
+  replace) replace "${2:?usage: $0 replace ID}" ;;
   run) run "${2:-build/mutants}" "${3:-.*}" ;;
   *)
-    echo "usage: $0 draw COUNT | run DIR [ID]"
+    echo "usage: $0 draw COUNT | replace ID | run DIR [ID]"
     exit 2
     ;;
 esac
