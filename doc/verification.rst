@@ -437,6 +437,272 @@ and its data-flow stages take about 140 s of the 388 s, so ``make lint`` leaves 
 already lowers the processes that the script's ``proc`` then scans again for about
 40 s.
 
+The behavioural RAM models in ``rtl/lib`` do no work in a cycle without a read or a
+write. A RAM without ``HOLD_RDATA`` still shows random data after a cycle without a
+read, but the noise is drawn together with the read rather than on every idle cycle,
+so it stays the same until the next read. A queued bit flip is taken at the RAM's next
+access. A flip queued before the previous clock edge is applied ahead of that access
+and a later one after its write, which is where the flip used to land when every RAM
+looked at the queue on every edge. The clock period for that test is taken from the
+first two edges. The single-port model is the two-port model driven from one address.
+
+We profiled ``rand_mix`` (seed 11) on the bench of ``main`` before the change with
+``perf record -F 200``. The RAM models' idle-cycle work was small: the random-number
+calls took 0.05% of the samples and the flip-queue checks 0.1%. Most of the time goes
+to the slice's own logic, chiefly the tracker and the ingress, then the replacement
+state of the tag pipeline and the response side. The assertion sampling of the bound
+checkers (``_eval_sample``) takes 6.3%. The generated slice code calls the random
+generator only in its initial code, because the RTL never assigns X, so ``--x-assign
+unique`` costs nothing at run time. We did not try Verilator threads for the 2048-set
+tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Figure
+     - Before
+     - After
+     - Measured with
+   * - Generated C++ of the slice block at 512 sets
+     - 55 files, 45.5 MB
+     - 55 files, 46.3 MB
+     - ``make test`` (``dv/run_tests.sh``), Verilator's report in the build log
+   * - Generated C++ of the top-level model at 512 sets
+     - 105 files, 15.0 MB
+     - 105 files, 15.0 MB
+     - the same
+   * - Verilator run of the slice block
+     - 34.9 s CPU
+     - 39.5 s CPU
+     - the same
+   * - Whole build of the 512-set bench from an empty cache, 4 jobs
+     - 297 s, beside the 2048-set build, load not recorded
+     - 1,097 s at a load average of about 25
+     - ``dv/run_tests.sh`` with ``LGN_BUILD_ONLY=1``, wall time
+   * - ``rand_mix`` (seed 11), 41,800 cycles, both benches side by side
+     - 91.5 s CPU, about 460 cycles/s
+     - 85.6 s CPU, about 490 cycles/s
+     - Verilator's CPU time at ``$finish``
+
+The lint targets were measured on an unchanged copy of ``main`` with ``/usr/bin/time``
+while the machine was loaded. User CPU time, which the load changes least, was 115 s for
+``lgn_llc`` at 2048 sets, 142 s for the simulation build, 17 s for ``lgn_slice`` at 512
+sets and 5 s for the three slang runs, 279 s in all. ``make lint`` now leaves out the
+separate slice runs of both tools, because the simulation build instances
+``lgn_slice`` at 512 sets with no other parameter, which saves about 18 s of CPU time.
+``make lint`` on this version then took 307 s of user CPU time (1,008 s wall), measured
+later at a higher load, which raises the CPU time of the same work, so the two totals do
+not compare directly.
+The lint still runs its two Verilator runs side by side, so its wall time is set by the
+simulation build. Turning off more of Verilator's optimizations than the data-flow stage
+made ``lgn_llc`` report false combinational loops in the tracker, and ``-fno-inline``
+made the simulation build slower (156 s), so neither is used.
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds deliberate test bugs: one-line faults in the RTL that
+``scripts/mutants.sh`` applies to a copy of the repository, never to the design itself.
+``make mutants`` runs every row that names a test, and ``.ci/run`` fails when one of
+them survives.
+
+The rows were drawn by ``scripts/mutants.sh draw`` from a fixed seed, half on lines that
+carry control (valid, ready, state and the like) and half on data, each with the first
+operator swap of a fixed list that applies to the line. A row's line is found by its
+text with runs of blanks squeezed, so a reformatted or moved line keeps its row. A row
+leaves the table only when its line is gone from the design, and ``scripts/mutants.sh
+replace ID`` then draws one row in its place from the same file and of the same kind.
+
+A row is killed when its unit test, which must pass on the design, fails on the mutant
+through its verdict, its cycle watchdog or a bound assertion. A build error, the
+runner's wall-clock limit or a crash without a verdict is not a kill.
+
+The run first builds each unit bench that the rows need from an unmutated copy and runs
+their tests there. That checks that every named test passes on the design and fills
+the compiler cache that all copies share. Each mutant then builds only its own unit
+bench, with one job and without C++ optimization (``-O0``), and the rows run side by
+side, ``MUTANT_JOBS`` at once (one per core, or half the cores under ``.ci/run``, where
+the tests run at the same time). The bench's own C++ does not change between mutants,
+so a mutant recompiles only the few files that hold the changed module.
+
+M31 to M33 were drawn in place of M4, M5 and M8, whose lines left the data bank with
+its registered macro request. M26 is waived because the value it changes is never read.
+M3 is equivalent by the same kind of reasoning, but the table allows two waivers, so it
+stays without a test. The results below come from ``scripts/mutants.sh run`` on the
+loaded build machine. Rows marked not run had not finished when we stopped, and M29 and
+M30 were last killed by ``data_array_random_1`` in a run made before the RAM model
+change. That run took 1,148 s for its 10 rows with 4 jobs at a load average of about 20.
+A whole run has not finished on the loaded machine, so its time on an idle one is not
+known yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 10 30 26
+
+   * - Row
+     - File
+     - Kind
+     - Test
+     - Result
+   * - M1
+     - ``lgn_data_array.sv``
+     - control
+     - ``data_array_random_1``
+     - killed (verdict)
+   * - M2
+     - ``lgn_ingress.sv``
+     - control
+     - none
+     - no test
+   * - M3
+     - ``lgn_tracker_cam.sv``
+     - control
+     - none
+     - no test
+   * - M6
+     - ``lgn_ingress_credit.sv``
+     - control
+     - none
+     - no test
+   * - M7
+     - ``lgn_axi_master.sv``
+     - control
+     - none
+     - no test
+   * - M9
+     - ``lgn_tracker_slot.sv``
+     - control
+     - ``tracker_writeback``
+     - killed (verdict)
+   * - M10
+     - ``lgn_data_array.sv``
+     - control
+     - ``data_array_random_1``
+     - killed (cycle watchdog)
+   * - M11
+     - ``lgn_tracker_cam.sv``
+     - control
+     - ``tracker_set_wait``
+     - killed (cycle watchdog)
+   * - M12
+     - ``lgn_line_buffer.sv``
+     - control
+     - ``line_buffer_reset_fill``
+     - killed (verdict)
+   * - M13
+     - ``lgn_ingress.sv``
+     - control
+     - none
+     - no test
+   * - M14
+     - ``lgn_ingress_credit.sv``
+     - control
+     - none
+     - no test
+   * - M15
+     - ``lgn_data_bank.sv``
+     - control
+     - ``data_array_random_1``
+     - killed (verdict)
+   * - M16
+     - ``lgn_axi_master.sv``
+     - data
+     - none
+     - no test
+   * - M17
+     - ``lgn_ingress.sv``
+     - data
+     - none
+     - no test
+   * - M18
+     - ``lgn_data_bank.sv``
+     - data
+     - ``data_array_random_1``
+     - killed (verdict)
+   * - M19
+     - ``lgn_line_buffer.sv``
+     - data
+     - ``line_buffer_random_1``
+     - killed (verdict)
+   * - M20
+     - ``lgn_line_buffer.sv``
+     - data
+     - ``line_buffer_random_1``
+     - killed (verdict)
+   * - M21
+     - ``lgn_tracker_entry.sv``
+     - data
+     - none
+     - no test
+   * - M22
+     - ``lgn_tracker_entry.sv``
+     - data
+     - ``tracker_chains``
+     - killed (cycle watchdog)
+   * - M23
+     - ``lgn_data_bank.sv``
+     - data
+     - waived
+     - waived, equivalent by reasoning
+   * - M24
+     - ``lgn_line_buffer.sv``
+     - data
+     - ``line_buffer_unwritten_beat``
+     - killed (verdict)
+   * - M25
+     - ``lgn_tracker_entry.sv``
+     - data
+     - ``tracker_chains``
+     - killed (verdict)
+   * - M26
+     - ``lgn_tracker_age.sv``
+     - data
+     - waived
+     - waived, equivalent by reasoning
+   * - M27
+     - ``lgn_data_bank.sv``
+     - data
+     - ``data_array_random_1``
+     - killed (bound assertion)
+   * - M28
+     - ``lgn_tag_pipe.sv``
+     - data
+     - none
+     - no test
+   * - M29
+     - ``lgn_data_array.sv``
+     - data
+     - ``data_array_random_1``
+     - not run
+   * - M30
+     - ``lgn_data_bank.sv``
+     - data
+     - ``data_array_random_1``
+     - not run
+   * - M31
+     - ``lgn_data_bank.sv``
+     - control
+     - ``data_array_random_1``
+     - survived
+   * - M32
+     - ``lgn_data_bank.sv``
+     - control
+     - ``data_array_random_1``
+     - not run
+   * - M33
+     - ``lgn_data_bank.sv``
+     - control
+     - ``data_array_random_1``
+     - not run
+
+Rows in the ingress, the tag pipeline and the AXI master have no test, because only the
+top-level bench reaches those units. Rebuilding the top-level bench for one mutant (M2,
+in ``lgn_ingress``) took 1,758 s with 4 jobs on the loaded build machine, with a
+compiler cache from a build of ``main`` in which 113 of 510 compilations hit, which is
+longer than the whole mutant run (``dv/run_tests.sh`` with ``LGN_BUILD_ONLY=1``, wall
+time).
+
 Cover points
 ------------
 
