@@ -530,11 +530,11 @@ M31 to M33 were drawn in place of M4, M5 and M8, whose lines left the data bank 
 its registered macro request. M26 is waived because the value it changes is never read.
 M3 is equivalent by the same kind of reasoning, but the table allows two waivers, so it
 stays without a test. The results below come from ``scripts/mutants.sh run`` on the
-loaded build machine. Rows marked not run had not finished when we stopped, and M29 and
-M30 were last killed by ``data_array_random_1`` in a run made before the RAM model
-change. That run took 1,148 s for its 10 rows with 4 jobs at a load average of about 20.
-A whole run has not finished on the loaded machine, so its time on an idle one is not
-known yet.
+loaded build machine, split over two runs that shared one compiler cache. M31 survives
+and fails the run. The run of M27 and M31 to M33 took 1,480 s of wall time at a load
+average of about 30 but only 445 s of CPU time, and the run before these changes took
+1,148 s for its 10 rows with 4 jobs at a load average of about 20. A whole run on an
+idle machine has not been timed yet.
 
 .. list-table::
    :header-rows: 1
@@ -674,12 +674,12 @@ known yet.
      - ``lgn_data_array.sv``
      - data
      - ``data_array_random_1``
-     - not run
+     - killed (verdict)
    * - M30
      - ``lgn_data_bank.sv``
      - data
      - ``data_array_random_1``
-     - not run
+     - killed (verdict)
    * - M31
      - ``lgn_data_bank.sv``
      - control
@@ -689,12 +689,12 @@ known yet.
      - ``lgn_data_bank.sv``
      - control
      - ``data_array_random_1``
-     - not run
+     - killed (verdict)
    * - M33
      - ``lgn_data_bank.sv``
      - control
      - ``data_array_random_1``
-     - not run
+     - killed (bound assertion)
 
 Rows in the ingress, the tag pipeline and the AXI master have no test, because only the
 top-level bench reaches those units. Rebuilding the top-level bench for one mutant (M2,
