@@ -16,7 +16,6 @@ int unsigned write_lat_max;
 int unsigned rresp_err_pct;
 int unsigned bresp_err_pct;
 int unsigned replay_pct;
-int unsigned forward_from;  // first cycle after T0 whose outcome the bench pipeline forwards
 logic [NUM_WAYS-1:0] eligible[NUM_PARTS];
 logic ready_phases;  // readies in stretches of stall, pulses and full rate
 longint reset_at;  // second reset in the middle of the run, -1 when none
@@ -185,6 +184,7 @@ typedef struct {
   int snap_tail;
   int snap_victim;
   longint snap_tail_entry;
+  longint snap_victim_entry;
 } pipe_op_t;
 pipe_op_t pipe[5];
 
@@ -200,6 +200,7 @@ logic replay_line_valid;
 logic [LINE_ADDR_W-1:0] replay_line;
 longint replay_issued;
 longint entry_at[NUM_TRK];
+longint vic_entry_at[NUM_TRK];  // miss outcome that made the write-back entry
 
 // MEMORY, LINE BUFFER AND DATA ARRAY MODELS
 typedef struct {
@@ -264,7 +265,6 @@ function automatic void env_reset();
   rresp_err_pct = 0;
   bresp_err_pct = 0;
   replay_pct = 0;
-  forward_from = 2;
   for (int p = 0; p < NUM_PARTS; p++) eligible[p] = 16'h000f;
   eligible[13] = 16'h0003;
   eligible[14] = 16'h0001;
@@ -305,8 +305,9 @@ function automatic void env_clear();
   rsp_done_now = 1'b0;
   bank_now = '0;
   for (int t = 0; t < trackers; t++) begin
-    entry_at[t]   = 0;
-    free_late[t]  = 0;
+    entry_at[t] = 0;
+    vic_entry_at[t] = 0;
+    free_late[t] = 0;
     free_early[t] = -1;
   end
   replay_line_valid = 1'b0;
@@ -404,6 +405,7 @@ function automatic void drive_inputs();
   issue.snap_tail = -1;
   issue.snap_victim = -1;
   issue.snap_tail_entry = 0;
+  issue.snap_victim_entry = 0;
   tp_trk_wake_pop_i = 1'b0;
   if (chance(issue_pct)) begin
     if (trk_tp_wake_valid_o) begin
@@ -525,16 +527,22 @@ function automatic void check_cam(input pipe_op_t op, input lgn_cam_rsp_t cam);
       fail($sformatf(
            "CAM names tracker %0d as the tail of line %h, which holds no entry for it", u, op.line
            ));
+    else if (entry_at[u] > op.issued)
+      fail($sformatf(
+           "CAM tail of line %h is tracker %0d, whose entry was made at %0d, after the T0 at %0d",
+           op.line,
+           u,
+           entry_at[u],
+           op.issued
+           ));
     else if (op.snap_tail >= 0 && op.snap_alive[op.snap_tail] && entry_alive(
             op.snap_tail
-        ) && u != op.snap_tail && entry_at[u] <= op.issued + 1 &&
-            !(forward_from == 1 && entry_at[op.snap_tail] == op.issued + 1))
+        ) && u != op.snap_tail)
       fail($sformatf("CAM tail of line %h is tracker %0d, expected %0d", op.line, u, op.snap_tail));
-    if (op.snap_tail >= 0 && op.snap_tail_entry == op.issued + 1 && u == op.snap_tail)
+    if (op.snap_tail >= 0 && op.snap_tail_entry == op.issued && u == op.snap_tail)
       cover_cam_forward++;
   end else if (!has_entry[op.trk]) begin
     for (int v = 0; v < trackers; v++) begin
-      if (forward_from == 1 && entry_at[v] == op.issued + 1) continue;
       if (op.snap_alive[v] && entry_alive(v))
         fail($sformatf(
              "CAM lookup of line %h at cycle %0d missed the entry of %s made at %0d",
@@ -556,8 +564,8 @@ function automatic void check_cam(input pipe_op_t op, input lgn_cam_rsp_t cam);
     else cover_vic_ended_free++;
   end
 
-  // The B is registered and the entry lasts one cycle after it, and the answer reflects
-  // T0 + 1, so a victim match may show up to two cycles after the B
+  // The B is registered and the entry lasts one cycle after it, so a victim match may show
+  // up to two cycles after the B
   if (cam.victim_hit) begin
     u = cam.victim_trk;
     if (wb_done[u] && cycle - wb_done_at[u] > vic_lag_max) vic_lag_max = cycle - wb_done_at[u];
@@ -574,11 +582,17 @@ function automatic void check_cam(input pipe_op_t op, input lgn_cam_rsp_t cam);
            u,
            vic_captured_at[u]
            ));
-    if (op.snap_victim >= 0 && outcome_at[op.snap_victim] == op.issued + 1 && u == op.snap_victim)
+    else if (vic_entry_at[u] > op.issued)
+      fail($sformatf(
+           "CAM names the write-back of line %h by tracker %0d, made at %0d, after the T0 at %0d",
+           op.line,
+           u,
+           vic_entry_at[u],
+           op.issued
+           ));
+    if (op.snap_victim >= 0 && op.snap_victim_entry == op.issued && u == op.snap_victim)
       cover_victim_forward++;
-  end else if (op.snap_victim >= 0 && victim_live(
-          op.snap_victim, op.line
-      ) && !(forward_from == 1 && outcome_at[op.snap_victim] == op.issued + 1)) begin
+  end else if (op.snap_victim >= 0 && victim_live(op.snap_victim, op.line)) begin
     fail($sformatf(
          "CAM lookup of line %h at cycle %0d missed the write-back of tracker %0d",
          op.line,
@@ -603,6 +617,7 @@ function automatic pipe_op_t snapshot(input pipe_op_t op);
     end
   end
   op.snap_victim = victim_holder(op.line);
+  op.snap_victim_entry = (op.snap_victim >= 0) ? vic_entry_at[op.snap_victim] : 0;
   return op;
 endfunction
 
@@ -626,6 +641,13 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
   out.trk = t;
   out.line = op.line;
 
+  // The bench's tag entry already holds the allocation, so every install is clean
+  if (op.op == TP_OP_INSTALL) begin
+    out.kind = TP_OUT_INSTALL;
+    out.way  = way[t];
+    return out;
+  end
+
   if (op.op == TP_OP_FILL_FAIL) begin
     out.kind = TP_OUT_FILL_FAIL;
     out.way = way[t];
@@ -643,17 +665,21 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
   vic_trk = op.cam.victim_trk;
   foreach (past_outs[index]) begin
     lgn_tp_out_t older;
+    logic next_cycle;
     older = past_outs[index].out;
-    if (past_outs[index].at < op.issued + forward_from) continue;
+    if (past_outs[index].at <= op.issued) continue;
+    next_cycle = past_outs[index].at == op.issued + 1;
     if (older.line == op.line && older.trk != t &&
         older.kind inside {TP_OUT_MISS, TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC,
         TP_OUT_VIC_WAIT, TP_OUT_REPLAY}) begin
       chain_hit = 1'b1;
       tail = older.trk;
+      if (next_cycle && !has_entry[t]) cover_cam_late++;
     end
     if (older.kind == TP_OUT_MISS && older.victim_wb && older.victim_line == op.line) begin
       vic_hit = 1'b1;
       vic_trk = older.trk;
+      if (next_cycle) cover_cam_late++;
     end
   end
 
@@ -703,8 +729,7 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
       for (int v = 0; v < trackers; v++)
       if (way[v] == w && set_of(
               attr[v].line
-          ) == set && alloc_end_at[v] >= 0 && (alloc_end_at[v] >= cycle - 2 || install_done_at[v] <
-                                               alloc_end_at[v] || install_done_at[v] >= cycle - 2))
+          ) == set && alloc_end_at[v] >= 0 && alloc_end_at[v] >= cycle - 2)
         owner = v;
       if (owner < 0) fail($sformatf("way %0d of set %0d shown busy with no allocation", w, set));
       else busy[w] = 1'b1;  // the end is a cycle old, take the design's view
@@ -716,17 +741,16 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
     entry = tag_get(set, w);
     if (entry.valid && entry.line == op.line) hit_way = w;
   end
+  // A busy way never hits. Its line is in flight, so the lookup parks behind the
+  // allocating tracker, whose line entry has ended, and goes again at once.
+  if (hit_way >= 0 && tag_get(set, hit_way).owner >= 0) begin
+    out.kind = TP_OUT_PARKED;
+    out.link = tag_get(set, hit_way).owner;
+    cover_busy_hit++;
+    return out;
+  end
   if (hit_way >= 0) begin
-    entry = tag_get(set, hit_way);
-    if (entry.owner >= 0) begin
-      fail($sformatf(
-           "lookup of line %h by tracker %0d hits way %0d with the allocation of %0d in flight",
-           op.line,
-           t,
-           hit_way,
-           entry.owner
-           ));
-    end
+    entry   = tag_get(set, hit_way);
     out.way = hit_way;
     if (is_write(t)) begin
       out.kind = TP_OUT_WRITE_HIT;
@@ -968,6 +992,7 @@ function automatic void observe();
     if (out_now.kind inside {TP_OUT_MISS, TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC,
                              TP_OUT_VIC_WAIT, TP_OUT_REPLAY} && !has_entry[t])
       entry_at[t] = cycle;
+    if (out_now.kind == TP_OUT_MISS && out_now.victim_wb) vic_entry_at[t] = cycle;
     model_outcome(
         out_now,
         (pipe[4].cam.line_hit && out_now.kind == TP_OUT_REPLAY) ? int'(pipe[4].cam.line_tail) : -1);
@@ -998,8 +1023,8 @@ function automatic void observe();
     end
   end
 
-  // CAM state seen one cycle after T0
-  if (pipe[1].valid && pipe[1].op == TP_OP_REQ) pipe[1] = snapshot(pipe[1]);
+  // CAM state left by the outcome of the T0 cycle
+  if (pipe[0].valid && pipe[0].op == TP_OP_REQ) pipe[0] = snapshot(pipe[0]);
 
   check_deadlines();
 endfunction
@@ -1036,8 +1061,9 @@ function automatic void print_summary();
   $display("cycles %0d of a budget of %0d, allocations %0d, most memory reads outstanding %0d",
            cycle, budget, alloc_seq, reads_outstanding_max);
   foreach (cover_outcome[kind]) $display("outcome %-16s %0d", kind.name(), cover_outcome[kind]);
-  $display("stale links %0d, set-wait races %0d, CAM entries one cycle old %0d and %0d",
+  $display("stale links %0d, set-wait races %0d, CAM entries made at T0 %0d and %0d",
            cover_stale_link, cover_set_wait_race, cover_cam_forward, cover_victim_forward);
+  $display("outcomes one cycle after T0 forwarded by the pipeline %0d", cover_cam_late);
   $display("write-back buffer reads %0d, error events %0d", cover_vic_hit_served, cover_err_events);
   $display("wakes %0d, cycles of a wake not taken %0d, set waiters ahead of a younger one %0d",
            cover_wakes, cover_wake_held, cover_set_order);

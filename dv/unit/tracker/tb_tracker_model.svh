@@ -39,7 +39,6 @@ longint wake_by[NUM_TRK];  // 0 when no deadline
 int way[NUM_TRK];
 logic alloc_busy[NUM_TRK];
 longint alloc_end_at[NUM_TRK];
-longint install_done_at[NUM_TRK];
 longint last_alloc_end[int unsigned];  // per set
 
 // Memory read
@@ -73,6 +72,8 @@ logic direct_err[NUM_TRK];
 // Data array accesses
 logic hit_issued[NUM_TRK];
 logic install_issued[NUM_TRK];
+logic install_op_issued[NUM_TRK];  // install op taken from the wake port
+logic install_op_done[NUM_TRK];
 int da_beats_left[NUM_TRK];
 
 // Error events not sent yet
@@ -105,9 +106,12 @@ int unsigned cover_stale_link;
 int unsigned cover_set_wait_race;
 int unsigned cover_cam_forward;
 int unsigned cover_victim_forward;
+int unsigned cover_cam_late;  // lookups that took an outcome of T0 + 1 from the pipeline
 int unsigned cover_vic_hit_served;
 int unsigned cover_err_events;
 int unsigned cover_same_cycle_errors;
+int unsigned cover_busy_hit;  // lookups of a line whose way is still busy
+int unsigned cover_extra_events;  // events carried in the extra count of another
 int unsigned cover_reset_busy;  // trackers in use when the second reset came
 int unsigned cover_vic_ended_alive;  // lookups of a victim line after its B, tracker in use
 int unsigned cover_vic_ended_free;  // the same once the tracker is free
@@ -146,7 +150,6 @@ function automatic void clear_tracker(input int t);
   way[t] = -1;
   alloc_busy[t] = 1'b0;
   alloc_end_at[t] = -100;
-  install_done_at[t] = -100;
   fill_need[t] = 1'b0;
   fill_issued[t] = 1'b0;
   fill_done[t] = 1'b0;
@@ -171,6 +174,8 @@ function automatic void clear_tracker(input int t);
   direct_err[t] = 1'b0;
   hit_issued[t] = 1'b0;
   install_issued[t] = 1'b0;
+  install_op_issued[t] = 1'b0;
+  install_op_done[t] = 1'b0;
   da_beats_left[t] = 0;
   lbuf_rsp_given[t] = 1'b0;
   rsp_given[t] = 1'b0;
@@ -280,6 +285,7 @@ function automatic void try_free(input int t);
   if (direct_write[t]) done &= direct_done[t];
   if (fill_need[t] && fill_issued[t]) done &= fill_done[t];
   if (fill_err[t] && state[t] == ST_MISS) done &= fail_op_done[t];
+  if (!fill_err[t] && state[t] == ST_MISS) done &= install_op_done[t];
   if (!done) return;
   note($sformatf("free %0d", t));
   if (has_entry[t] && !completed[t]) complete_point(t);
@@ -405,6 +411,14 @@ function automatic void model_outcome(input lgn_tp_out_t out, input int replay_t
       else allow_wake(t);
       join_chain(t);
     end
+    // The install op comes after the data array write of the line and ends the allocation
+    TP_OUT_INSTALL: begin
+      if (!install_issued[t])
+        fail($sformatf("install op of %s reached T4 before its data array write", who(t)));
+      install_op_done[t] = 1'b1;
+      alloc_end(t);
+      try_free(t);
+    end
     TP_OUT_FILL_FAIL: begin
       fail_op_done[t] = 1'b1;
       complete_point(t);
@@ -427,6 +441,14 @@ function automatic void on_wake(input int t, input lgn_tp_op_e op);
     if (!(state[t] == ST_MISS && fill_done[t] && fill_err[t] && !fail_op_issued[t]))
       fail($sformatf("fill-fail wake of %s without a failed fill", who(t)));
     fail_op_issued[t] = 1'b1;
+    wake_by[t] = 0;
+    return;
+  end
+  if (op == TP_OP_INSTALL) begin
+    if (!(state[t] == ST_MISS && alloc_busy[t] && !install_op_issued[t] &&
+          !(fill_need[t] && !(fill_done[t] && !fill_err[t]))))
+      fail($sformatf("install wake of %s in state %s not expected", who(t), state[t].name()));
+    install_op_issued[t] = 1'b1;
     wake_by[t] = 0;
     return;
   end
@@ -583,8 +605,7 @@ function automatic void on_da_req(input lgn_da_req_t req);
          ));
   install_issued[t] = 1'b1;
   complete_point(t);
-  // The bank queues keep arrival order, so the way may be used once the install is queued
-  alloc_end(t);
+  wake_by[t] = cycle + WAKE_BOUND;
 endfunction
 
 function automatic void on_da_done(input lgn_da_done_t done);
@@ -596,12 +617,6 @@ function automatic void on_da_done(input lgn_da_done_t done);
   end
   da_beats_left[t]--;
   if (done.op == DA_RD_HIT && da_beats_left[t] == 0) rsp_complete[t] = 1'b1;
-  // The design may hold the way busy until the install is written, which wakes the set again
-  if (done.op == DA_WR_FILL && da_beats_left[t] == 0) begin
-    install_done_at[t] = cycle;
-    last_alloc_end[set_of(attr[t].line)] = cycle;
-    wake_set(set_of(attr[t].line));
-  end
   try_free(t);
 endfunction
 
@@ -712,22 +727,49 @@ function automatic void on_bdone(input lgn_mem_done_t done);
   try_free(t);
 endfunction
 
+function automatic void take_event(input int index);
+  err_expect[index].seen = 1'b1;
+  events_owed[err_expect[index].trk]--;
+  try_free(err_expect[index].trk);
+endfunction
+
+// One event stands for the failed R and B of one cycle, with the other in its extra count.
+// The B is registered on its way in, so the two may reach the bench a cycle apart.
 function automatic void on_err_event(input lgn_err_evt_t evt);
-  logic found;
-  found = 1'b0;
-  note($sformatf("error event %s info %h", evt.code.name(), evt.info));
+  int first;
+  int left;
+  first = -1;
+  note($sformatf("error event %s info %h extra %0d", evt.code.name(), evt.info, evt.extra));
   cover_err_events++;
   foreach (err_expect[index]) begin
     if (!err_expect[index].seen && err_expect[index].code == evt.code &&
         err_expect[index].info == evt.info) begin
-      err_expect[index].seen = 1'b1;
-      found = 1'b1;
-      events_owed[err_expect[index].trk]--;
-      try_free(err_expect[index].trk);
+      first = index;
+      take_event(index);
       break;
     end
   end
-  if (!found) fail($sformatf("error event %s info %h not expected", evt.code.name(), evt.info));
+  if (first < 0) begin
+    fail($sformatf("error event %s info %h not expected", evt.code.name(), evt.info));
+    return;
+  end
+  left = evt.extra;
+  foreach (err_expect[index]) begin
+    if (left == 0) break;
+    if (err_expect[index].seen || err_expect[index].at > err_expect[first].at + 1 ||
+        err_expect[index].at + 1 < err_expect[first].at)
+      continue;
+    take_event(index);
+    cover_extra_events++;
+    left--;
+  end
+  if (left > 0)
+    fail($sformatf(
+         "error event %s info %h counts %0d further events that were not expected",
+         evt.code.name(),
+         evt.info,
+         left
+         ));
 endfunction
 
 // PERIODIC CHECKS
@@ -750,17 +792,15 @@ function automatic void check_deadlines();
 endfunction
 
 // Flags for maintenance: an allocation in flight, and a write-back chosen or outstanding.
-// Each may lag its cause by a cycle and its end by three, and an allocation may end when
-// its install is queued or when it is written. A write without allocation may or may not
-// count as pending.
+// Each may lag its cause by a cycle and its end by three. A write without allocation may
+// or may not count as pending.
 function automatic void check_maint_flags(input logic [NUM_TRK-1:0] alloc_flags,
                                           input logic [NUM_TRK-1:0] write_flags);
   logic settled;
   logic recent;
   for (int t = 0; t < trackers; t++) begin
     settled = state[t] != ST_FREE && cycle > outcome_at[t] + 1;
-    recent = cycle - alloc_end_at[t] <= 3 || cycle - install_done_at[t] <= 3 ||
-        (install_issued[t] && install_done_at[t] < alloc_end_at[t]);
+    recent  = cycle - alloc_end_at[t] <= 3;
     if (alloc_busy[t] && settled && !alloc_flags[t])
       fail($sformatf("%s has an allocation in flight but no busy flag", who(t)));
     if (alloc_flags[t] && !alloc_busy[t] && !recent && !(state[t] == ST_MISS && !settled))

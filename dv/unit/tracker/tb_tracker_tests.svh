@@ -10,6 +10,7 @@ typedef struct {
 } cover_need_t;
 cover_need_t cover_needs[$];
 int unsigned need_forward;
+int unsigned need_late;
 int unsigned need_stale;
 int unsigned need_reads_max;
 int unsigned need_vic_served;
@@ -45,6 +46,7 @@ endfunction
 function automatic void configure_test(input string name);
   random_left = 0;
   need_forward = 0;
+  need_late = 0;
   need_stale = 0;
   need_reads_max = 0;
   need_vic_served = 0;
@@ -61,10 +63,9 @@ function automatic void configure_test(input string name);
   need_wake_held = 0;
   need_long_stalls = 0;
   per_request = 16;
+  cover_cam_forward = 0;
   cover_victim_forward = 0;
-
-  // Only the CAM test leaves the outcome one cycle after T0 to the CAM
-  forward_from = (name == "tracker_cam_forward") ? 2 : 1;
+  cover_cam_late = 0;
 
   case (name)
     // Bursts of requests to one line, each joining the chain of the one before
@@ -109,8 +110,9 @@ function automatic void configure_test(input string name);
       per_request = read_lat_max + 40;
     end
 
-    // Lookups of one line a set number of cycles apart, so the CAM must see an entry
-    // made at T4 one cycle after the younger lookup's T0
+    // Lookups of one line one to six cycles apart, so that an entry is made at T4 in the
+    // younger lookup's T0 cycle, which the CAM must show, or one cycle later, which only
+    // the pipeline forwards
     "tracker_cam_forward": begin
       issue_pct = 100;
       alloc_pct = 100;
@@ -145,6 +147,7 @@ function automatic void configure_test(input string name);
       // The preload above only decides the stimulus, the run starts from the first line
       preload_set(8, 200, 16'h0001);
       need_forward = 8;
+      need_late = 8;
       need(TP_OUT_PARKED, 20);
       need(TP_OUT_VIC_HIT, 4);
       need(TP_OUT_VIC_WAIT, 4);
@@ -481,9 +484,15 @@ function automatic void check_cover();
   end
   if (cover_cam_forward + cover_victim_forward < need_forward)
     fail($sformatf(
-         "case not reached: %0d CAM answers with an entry one cycle old, %0d needed",
+         "case not reached: %0d CAM answers with an entry made at T0, %0d needed",
          cover_cam_forward + cover_victim_forward,
          need_forward
+         ));
+  if (cover_cam_late < need_late)
+    fail($sformatf(
+         "case not reached: %0d outcomes of T0 + 1 forwarded by the pipeline, %0d needed",
+         cover_cam_late,
+         need_late
          ));
   if (reads_outstanding_max < need_reads_max)
     fail($sformatf(
@@ -506,7 +515,9 @@ function automatic void check_cover();
   end
   $display("failed fills %0d, failed writes %0d, same-kind pairs within two cycles %0d", rresp,
            bresp, close_pairs);
-  $display("failed fill and failed write in one cycle %0d", cover_same_cycle_errors);
+  $display("failed fill and failed write in one cycle %0d, events in an extra count %0d",
+           cover_same_cycle_errors, cover_extra_events);
+  $display("lookups of a line in a busy way %0d", cover_busy_hit);
   if (cover_reset_busy < need_reset_busy)
     fail($sformatf(
          "case not reached: %0d trackers in use at the second reset, %0d needed",
