@@ -199,6 +199,7 @@ lgn_tp_out_t out_now;
 logic replay_line_valid;
 logic [LINE_ADDR_W-1:0] replay_line;
 longint replay_issued;
+int replay_tail_now;  // chain tail that a replay of this cycle goes behind, -1 for none
 longint entry_at[NUM_TRK];
 longint vic_entry_at[NUM_TRK];  // miss outcome that made the write-back entry
 
@@ -683,6 +684,10 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
     end
   end
 
+  // A replay goes behind the tail that the tracker knows at T4, which includes the
+  // outcomes forwarded past the CAM answer
+  replay_tail_now = (chain_hit && !has_entry[t]) ? tail : -1;
+
   // Younger lookups of a replayed line follow it
   if (replay_line_valid && replay_line == op.line && op.issued > replay_issued) begin
     out.kind = TP_OUT_REPLAY;
@@ -993,9 +998,7 @@ function automatic void observe();
                              TP_OUT_VIC_WAIT, TP_OUT_REPLAY} && !has_entry[t])
       entry_at[t] = cycle;
     if (out_now.kind == TP_OUT_MISS && out_now.victim_wb) vic_entry_at[t] = cycle;
-    model_outcome(
-        out_now,
-        (pipe[4].cam.line_hit && out_now.kind == TP_OUT_REPLAY) ? int'(pipe[4].cam.line_tail) : -1);
+    model_outcome(out_now, (out_now.kind == TP_OUT_REPLAY) ? replay_tail_now : -1);
     if (out_now.kind inside {TP_OUT_READ_HIT, TP_OUT_WRITE_HIT})
       bank_push(out_now.kind == TP_OUT_READ_HIT ? DA_RD_HIT : DA_WR_HIT, t, out_now.line,
                 attr[t].beats);

@@ -337,6 +337,13 @@ function automatic void configure_test(input string name);
         add_random(chance(55) ? KIND_READ : KIND_WRITE, part, line[(part==14)?k%2 : 0],
                    burst * 30 + k);
       end
+      // Streams of new lines into sets where partition 14 has way 0 and partition 12 way 1,
+      // so that the end of one partition's allocation lands among the other's set waits
+      eligible[12] = 16'h0002;
+      for (int set = 0; set < 2; set++) begin
+        for (int k = 0; k < 16; k++)
+        add_random(KIND_READ, (k % 2 == 0) ? 14 : 12, make_line(400 + k, set), 1500 + k);
+      end
       stim.sort() with (item.release_at);
       need_wakes = 120;
       need_races = 2;
