@@ -575,9 +575,10 @@ function automatic void check_cover();
   if (rresp < need_rresp || bresp < need_bresp || close_pairs < need_close_pairs ||
       cover_same_cycle_errors < need_same_cycle)
     fail($sformatf(
-         "case not reached: %0d failed fills, %0d failed writes, %0d close pairs",
+         "case not reached: %0d failed fills, %0d failed writes, %0d close pairs, %0d in one cycle",
          rresp,
          bresp,
-         close_pairs
+         close_pairs,
+         cover_same_cycle_errors
          ));
 endfunction
