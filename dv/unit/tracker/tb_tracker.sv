@@ -9,6 +9,7 @@ module tb_tracker
   localparam int unsigned WAKE_BOUND = 400;  // cycles from a wake cause to the wake
   localparam int unsigned FREE_BOUND = 6;  // cycles from the last duty to the free flag
   localparam int unsigned FREE_COUNT_LAG = 2;  // cycles from the last duty to the class count
+  localparam int unsigned FREE_COUNT_LAG_B = 3;  // the same when the last duty is a B
   localparam int unsigned EVENT_BOUND = 16;  // cycles from a failed access to its error event
   localparam int unsigned FAIL_TAG = 3000;  // every access to a tag from here fails
   localparam int unsigned STALL_BOUND = 3000;  // cycles without a handshake before a hang is called

@@ -636,6 +636,13 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
     return out;
   end
 
+  // A clean install, since the bench's tag entries never go bad
+  if (op.op == TP_OP_INSTALL) begin
+    out.kind = TP_OUT_INSTALL;
+    out.way  = way[t];
+    return out;
+  end
+
   // Forward the outcomes that the CAM answer could not see yet
   chain_hit = op.cam.line_hit;
   tail = op.cam.line_tail;
@@ -701,11 +708,7 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
       int owner;
       owner = -1;
       for (int v = 0; v < trackers; v++)
-      if (way[v] == w && set_of(
-              attr[v].line
-          ) == set && alloc_end_at[v] >= 0 && (alloc_end_at[v] >= cycle - 2 || install_done_at[v] <
-                                               alloc_end_at[v] || install_done_at[v] >= cycle - 2))
-        owner = v;
+      if (way[v] == w && set_of(attr[v].line) == set && alloc_end_at[v] >= cycle - 2) owner = v;
       if (owner < 0) fail($sformatf("way %0d of set %0d shown busy with no allocation", w, set));
       else busy[w] = 1'b1;  // the end is a cycle old, take the design's view
     end
@@ -718,6 +721,13 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
   end
   if (hit_way >= 0) begin
     entry = tag_get(set, hit_way);
+    // Busy ways never hit. Once the fill is queued the chain has gone on, so a lookup of the
+    // line may meet the way before its install, and it waits for the end of the allocation.
+    if (entry.owner >= 0 && install_issued[entry.owner]) begin
+      out.kind = TP_OUT_SET_WAIT;
+      cover_busy_line_wait++;
+      return out;
+    end
     if (entry.owner >= 0) begin
       fail($sformatf(
            "lookup of line %h by tracker %0d hits way %0d with the allocation of %0d in flight",
@@ -829,8 +839,8 @@ function automatic void bank_push(input lgn_da_op_e op, input int t,
 endfunction
 
 // The counts may lag an allocation by a few cycles and may include the allocation of
-// this cycle. A free shows within two cycles of the last duty, so that a request is
-// retried at most two cycles after its tracker became free.
+// this cycle. A free shows within two cycles of the last duty, or three when that duty is
+// a B, so that a request is retried at most that long after its tracker became free.
 function automatic void check_count(input string name, input int value, input logic cls);
   int low;
   int high;
@@ -839,10 +849,10 @@ function automatic void check_count(input string name, input int value, input lo
   for (int t = 0; t < trackers; t++) begin
     if (attr[t].cls != cls) continue;
     if (state[t] != ST_FREE && cycle - alloc_at[t] >= 3) low++;
-    if (state[t] != ST_FREE || cycle - freed_at[t] <= FREE_COUNT_LAG) high++;
+    if (state[t] != ST_FREE || cycle - freed_at[t] <= free_lag[t]) high++;
   end
   if (alloc_now && alloc_attr_now.cls == cls && state[alloc_trk_now] == ST_FREE &&
-      cycle - freed_at[alloc_trk_now] > FREE_COUNT_LAG)
+      cycle - freed_at[alloc_trk_now] > free_lag[alloc_trk_now])
     high++;
   if (value < low || value > high)
     fail($sformatf("%s-class count %0d, model %0d to %0d", name, value, low, high));
@@ -1039,6 +1049,7 @@ function automatic void print_summary();
   $display("stale links %0d, set-wait races %0d, CAM entries one cycle old %0d and %0d",
            cover_stale_link, cover_set_wait_race, cover_cam_forward, cover_victim_forward);
   $display("write-back buffer reads %0d, error events %0d", cover_vic_hit_served, cover_err_events);
+  $display("lookups of a line waiting for its install %0d", cover_busy_line_wait);
   $display("wakes %0d, cycles of a wake not taken %0d, set waiters ahead of a younger one %0d",
            cover_wakes, cover_wake_held, cover_set_order);
   $display("trackers in use at the second reset %0d, victim hit latest %0d cycles after its B",

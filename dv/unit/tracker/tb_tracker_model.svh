@@ -40,6 +40,9 @@ int way[NUM_TRK];
 logic alloc_busy[NUM_TRK];
 longint alloc_end_at[NUM_TRK];
 longint install_done_at[NUM_TRK];
+logic install_op_issued[NUM_TRK];  // install op taken from the wake port
+logic install_op_done[NUM_TRK];  // its outcome, the end of the allocation
+longint free_lag[NUM_TRK];  // cycles from the free to the class counts
 longint last_alloc_end[int unsigned];  // per set
 
 // Memory read
@@ -115,6 +118,7 @@ int unsigned cover_wakes;
 int unsigned cover_parked_on[track_state_e];  // state of the link that a lookup parked behind
 int unsigned cover_wake_held;  // cycles with a wake request not taken
 int unsigned cover_set_order;  // set waiters woken ahead of a younger one of the same cause
+int unsigned cover_busy_line_wait;  // lookups of a line whose way waits for its install
 
 function automatic void model_reset();
   alloc_seq = 0;
@@ -128,6 +132,7 @@ function automatic void model_reset();
   for (int t = 0; t < trackers; t++) begin
     state[t] = ST_FREE;
     freed_at[t] = -100;
+    free_lag[t] = FREE_COUNT_LAG;
     alloc_at[t] = -100;
     attr[t] = '0;
     clear_tracker(t);
@@ -147,6 +152,8 @@ function automatic void clear_tracker(input int t);
   alloc_busy[t] = 1'b0;
   alloc_end_at[t] = -100;
   install_done_at[t] = -100;
+  install_op_issued[t] = 1'b0;
+  install_op_done[t] = 1'b0;
   fill_need[t] = 1'b0;
   fill_issued[t] = 1'b0;
   fill_done[t] = 1'b0;
@@ -280,11 +287,16 @@ function automatic void try_free(input int t);
   if (direct_write[t]) done &= direct_done[t];
   if (fill_need[t] && fill_issued[t]) done &= fill_done[t];
   if (fill_err[t] && state[t] == ST_MISS) done &= fail_op_done[t];
+  if (!fill_err[t] && state[t] == ST_MISS) done &= install_op_done[t];
   if (!done) return;
   note($sformatf("free %0d", t));
   if (has_entry[t] && !completed[t]) complete_point(t);
   state[t] = ST_FREE;
   freed_at[t] = cycle;
+  // A B is registered before it reaches the trackers, so the counts see it a cycle later
+  free_lag[t] = FREE_COUNT_LAG;
+  if ((wb_need[t] && wb_done_at[t] == cycle) || (direct_write[t] && direct_done_at[t] == cycle))
+    free_lag[t] = FREE_COUNT_LAG_B;
   // A tracker waiting on a link that is freed may go on as well
   release_links(t);
 endfunction
@@ -312,7 +324,7 @@ function automatic void model_outcome(input lgn_tp_out_t out, input int replay_t
        out.link
        ));
   cover_outcome[out.kind]++;
-  outcome_at[t] = cycle;
+  if (out.kind != TP_OUT_INSTALL) outcome_at[t] = cycle;
   if (out.kind != TP_OUT_SET_WAIT) wait_since[t] = -1;
   wake_from[t] = -1;
   wake_by[t] = 0;
@@ -411,6 +423,11 @@ function automatic void model_outcome(input lgn_tp_out_t out, input int replay_t
       alloc_end(t);
       try_free(t);
     end
+    TP_OUT_INSTALL: begin
+      install_op_done[t] = 1'b1;
+      alloc_end(t);
+      try_free(t);
+    end
     default: fail($sformatf("bench sent outcome %s", out.kind.name()));
   endcase
 endfunction
@@ -426,7 +443,22 @@ function automatic void on_wake(input int t, input lgn_tp_op_e op);
   if (op == TP_OP_FILL_FAIL) begin
     if (!(state[t] == ST_MISS && fill_done[t] && fill_err[t] && !fail_op_issued[t]))
       fail($sformatf("fill-fail wake of %s without a failed fill", who(t)));
+    if (install_op_issued[t]) fail($sformatf("fill-fail wake of %s after its install", who(t)));
     fail_op_issued[t] = 1'b1;
+    wake_by[t] = 0;
+    return;
+  end
+
+  // Install once per allocation, after the fill is written into the data array
+  if (op == TP_OP_INSTALL) begin
+    if (state[t] != ST_MISS)
+      fail($sformatf("install wake of %s in state %s", who(t), state[t].name()));
+    else if (install_op_issued[t]) fail($sformatf("second install wake of %s", who(t)));
+    else if (fill_err[t] || fail_op_issued[t])
+      fail($sformatf("install wake of %s after a failed fill", who(t)));
+    else if (!install_issued[t] || da_beats_left[t] != 0 || install_done_at[t] < 0)
+      fail($sformatf("install wake of %s before its fill is written", who(t)));
+    install_op_issued[t] = 1'b1;
     wake_by[t] = 0;
     return;
   end
@@ -583,8 +615,6 @@ function automatic void on_da_req(input lgn_da_req_t req);
          ));
   install_issued[t] = 1'b1;
   complete_point(t);
-  // The bank queues keep arrival order, so the way may be used once the install is queued
-  alloc_end(t);
 endfunction
 
 function automatic void on_da_done(input lgn_da_done_t done);
@@ -596,11 +626,10 @@ function automatic void on_da_done(input lgn_da_done_t done);
   end
   da_beats_left[t]--;
   if (done.op == DA_RD_HIT && da_beats_left[t] == 0) rsp_complete[t] = 1'b1;
-  // The design may hold the way busy until the install is written, which wakes the set again
+  // The allocation goes on until the outcome of the install op, which is now due
   if (done.op == DA_WR_FILL && da_beats_left[t] == 0) begin
     install_done_at[t] = cycle;
-    last_alloc_end[set_of(attr[t].line)] = cycle;
-    wake_set(set_of(attr[t].line));
+    wake_by[t] = cycle + WAKE_BOUND;
   end
   try_free(t);
 endfunction
@@ -750,17 +779,15 @@ function automatic void check_deadlines();
 endfunction
 
 // Flags for maintenance: an allocation in flight, and a write-back chosen or outstanding.
-// Each may lag its cause by a cycle and its end by three, and an allocation may end when
-// its install is queued or when it is written. A write without allocation may or may not
-// count as pending.
+// Each may lag its cause by a cycle and its end by three, and an allocation ends at the
+// outcome of its install op. A write without allocation may or may not count as pending.
 function automatic void check_maint_flags(input logic [NUM_TRK-1:0] alloc_flags,
                                           input logic [NUM_TRK-1:0] write_flags);
   logic settled;
   logic recent;
   for (int t = 0; t < trackers; t++) begin
     settled = state[t] != ST_FREE && cycle > outcome_at[t] + 1;
-    recent = cycle - alloc_end_at[t] <= 3 || cycle - install_done_at[t] <= 3 ||
-        (install_issued[t] && install_done_at[t] < alloc_end_at[t]);
+    recent  = cycle - alloc_end_at[t] <= 3;
     if (alloc_busy[t] && settled && !alloc_flags[t])
       fail($sformatf("%s has an allocation in flight but no busy flag", who(t)));
     if (alloc_flags[t] && !alloc_busy[t] && !recent && !(state[t] == ST_MISS && !settled))
