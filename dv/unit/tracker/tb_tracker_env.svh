@@ -1049,7 +1049,8 @@ function automatic void print_summary();
   $display("stale links %0d, set-wait races %0d, CAM entries one cycle old %0d and %0d",
            cover_stale_link, cover_set_wait_race, cover_cam_forward, cover_victim_forward);
   $display("write-back buffer reads %0d, error events %0d", cover_vic_hit_served, cover_err_events);
-  $display("lookups of a line waiting for its install %0d", cover_busy_line_wait);
+  $display("lookups of a line waiting for its install %0d, error events standing for others %0d",
+           cover_busy_line_wait, cover_merged_events);
   $display("wakes %0d, cycles of a wake not taken %0d, set waiters ahead of a younger one %0d",
            cover_wakes, cover_wake_held, cover_set_order);
   $display("trackers in use at the second reset %0d, victim hit latest %0d cycles after its B",

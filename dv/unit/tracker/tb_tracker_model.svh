@@ -119,6 +119,7 @@ int unsigned cover_parked_on[track_state_e];  // state of the link that a lookup
 int unsigned cover_wake_held;  // cycles with a wake request not taken
 int unsigned cover_set_order;  // set waiters woken ahead of a younger one of the same cause
 int unsigned cover_busy_line_wait;  // lookups of a line whose way waits for its install
+int unsigned cover_merged_events;  // error events that stand for others of their cycle
 
 function automatic void model_reset();
   alloc_seq = 0;
@@ -741,22 +742,57 @@ function automatic void on_bdone(input lgn_mem_done_t done);
   try_free(t);
 endfunction
 
+// Events of one record in one cycle go out as one, with the number of the others in extra.
+// Which one is sent is not specified, so the others are taken from the events due in this
+// cycle, then from the oldest owed. An event is due two cycles after its fill completion
+// and three after its B, which is registered first.
+function automatic void mark_event_seen(input int index);
+  err_expect[index].seen = 1'b1;
+  events_owed[err_expect[index].trk]--;
+  try_free(err_expect[index].trk);
+endfunction
+
+function automatic longint event_due(input int index);
+  return err_expect[index].at + ((err_expect[index].code == ERR_AXI_BRESP) ? 3 : 2);
+endfunction
+
 function automatic void on_err_event(input lgn_err_evt_t evt);
   logic found;
+  int   others;
   found = 1'b0;
-  note($sformatf("error event %s info %h", evt.code.name(), evt.info));
+  note($sformatf("error event %s info %h extra %0d", evt.code.name(), evt.info, evt.extra));
   cover_err_events++;
   foreach (err_expect[index]) begin
     if (!err_expect[index].seen && err_expect[index].code == evt.code &&
         err_expect[index].info == evt.info) begin
-      err_expect[index].seen = 1'b1;
+      mark_event_seen(index);
       found = 1'b1;
-      events_owed[err_expect[index].trk]--;
-      try_free(err_expect[index].trk);
       break;
     end
   end
   if (!found) fail($sformatf("error event %s info %h not expected", evt.code.name(), evt.info));
+  others = evt.extra;
+  if (others > 0) cover_merged_events++;
+  foreach (err_expect[index]) begin
+    if (others > 0 && !err_expect[index].seen && event_due(index) == cycle) begin
+      mark_event_seen(index);
+      others--;
+    end
+  end
+  foreach (err_expect[index]) begin
+    if (others > 0 && !err_expect[index].seen) begin
+      mark_event_seen(index);
+      others--;
+    end
+  end
+  if (others > 0)
+    fail($sformatf(
+         "error event %s info %h counts %0d further events, %0d more than are owed",
+         evt.code.name(),
+         evt.info,
+         evt.extra,
+         others
+         ));
 endfunction
 
 // PERIODIC CHECKS
