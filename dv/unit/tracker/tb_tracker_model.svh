@@ -108,9 +108,12 @@ int unsigned cover_stale_link;
 int unsigned cover_set_wait_race;
 int unsigned cover_cam_forward;
 int unsigned cover_victim_forward;
+int unsigned cover_cam_late;  // lookups that took an outcome of T0 + 1 from the pipeline
 int unsigned cover_vic_hit_served;
 int unsigned cover_err_events;
 int unsigned cover_same_cycle_errors;
+int unsigned cover_busy_hit;  // lookups of a line whose way is still busy
+int unsigned cover_extra_events;  // events carried in the extra count of another
 int unsigned cover_reset_busy;  // trackers in use when the second reset came
 int unsigned cover_vic_ended_alive;  // lookups of a victim line after its B, tracker in use
 int unsigned cover_vic_ended_free;  // the same once the tracker is free
@@ -118,8 +121,6 @@ int unsigned cover_wakes;
 int unsigned cover_parked_on[track_state_e];  // state of the link that a lookup parked behind
 int unsigned cover_wake_held;  // cycles with a wake request not taken
 int unsigned cover_set_order;  // set waiters woken ahead of a younger one of the same cause
-int unsigned cover_busy_line_wait;  // lookups of a line whose way waits for its install
-int unsigned cover_merged_events;  // error events that stand for others of their cycle
 
 function automatic void model_reset();
   alloc_seq = 0;
@@ -772,16 +773,17 @@ function automatic void on_err_event(input lgn_err_evt_t evt);
   end
   if (!found) fail($sformatf("error event %s info %h not expected", evt.code.name(), evt.info));
   others = evt.extra;
-  if (others > 0) cover_merged_events++;
   foreach (err_expect[index]) begin
     if (others > 0 && !err_expect[index].seen && event_due(index) == cycle) begin
       mark_event_seen(index);
+      cover_extra_events++;
       others--;
     end
   end
   foreach (err_expect[index]) begin
     if (others > 0 && !err_expect[index].seen) begin
       mark_event_seen(index);
+      cover_extra_events++;
       others--;
     end
   end
