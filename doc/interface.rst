@@ -305,8 +305,9 @@ use. The WRITE class follows the same rule with the READ-class count in place of
 A credited request with a reservation is always admitted.
 
 A tracker's last duty is the latest of these events: its response handed to the slice
-response unit, the outcome of its install op, the last read of its victim line by
-another tracker, the B of its memory write, and its AXI error event on the error port.
+response unit, the outcome of its install or fill-fail op, the last read of its victim
+line by another tracker, the B of its memory write, and its AXI error event on the error
+port.
 The slice's tracker counts drop a tracker two cycles after its last duty, or three
 cycles after it when the last duty is the B, because a B is registered before it
 reaches the trackers. A request can therefore be retried up to that many cycles after
@@ -446,7 +447,8 @@ one that decides its result.
   owned by the requesting partition. A dirty valid victim is written back. A read or a
   write that is not full-line fetches the line from memory, and the written bytes are
   merged over the fill. A full-line write needs no fill. The way is busy from this
-  lookup until the line's data has been written into it (or the fill has failed).
+  lookup until the line has been written into it and installed (or until a failed fill
+  has set it invalid).
 - Miss without allocation. No way is eligible under the way mask and quota, or the
   request is a STASH and its partition's ``STASH.EN`` is clear. A read is served from a
   fill that is not installed. A write or stash is written to memory with its strobes
