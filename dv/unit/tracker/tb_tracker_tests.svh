@@ -346,8 +346,7 @@ function automatic void configure_test(input string name);
       end
       stim.sort() with (item.release_at);
       need_wakes = 120;
-      // A set wait cannot race an allocation end, because every end is the outcome of an
-      // install or fill-fail op in lookup order, so races are counted but not required.
+      need_races = 2;
       need_wake_held = 100;
       need(TP_OUT_PARKED, 60);
       need(TP_OUT_SET_WAIT, 40);
