@@ -732,10 +732,7 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
       int owner;
       owner = -1;
       for (int v = 0; v < trackers; v++)
-      if (way[v] == w && set_of(
-              attr[v].line
-          ) == set && alloc_end_at[v] >= 0 && alloc_end_at[v] >= cycle - 2)
-        owner = v;
+      if (way[v] == w && set_of(attr[v].line) == set && alloc_end_at[v] >= cycle - 2) owner = v;
       if (owner < 0) fail($sformatf("way %0d of set %0d shown busy with no allocation", w, set));
       else busy[w] = 1'b1;  // the end is a cycle old, take the design's view
     end
@@ -746,16 +743,24 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
     entry = tag_get(set, w);
     if (entry.valid && entry.line == op.line) hit_way = w;
   end
-  // A busy way never hits. Its line is in flight, so the lookup parks behind the
-  // allocating tracker, whose line entry has ended, and goes again at once.
-  if (hit_way >= 0 && tag_get(set, hit_way).owner >= 0) begin
-    out.kind = TP_OUT_PARKED;
-    out.link = tag_get(set, hit_way).owner;
-    cover_busy_hit++;
-    return out;
-  end
   if (hit_way >= 0) begin
-    entry   = tag_get(set, hit_way);
+    entry = tag_get(set, hit_way);
+    // Busy ways never hit. Once the fill is queued the chain has gone on, so a lookup of the
+    // line may meet the way before its install, and it waits for the end of the allocation.
+    if (entry.owner >= 0 && install_issued[entry.owner]) begin
+      out.kind = TP_OUT_SET_WAIT;
+      cover_busy_hit++;
+      return out;
+    end
+    if (entry.owner >= 0) begin
+      fail($sformatf(
+           "lookup of line %h by tracker %0d hits way %0d with the allocation of %0d in flight",
+           op.line,
+           t,
+           hit_way,
+           entry.owner
+           ));
+    end
     out.way = hit_way;
     if (is_write(t)) begin
       out.kind = TP_OUT_WRITE_HIT;
@@ -858,8 +863,8 @@ function automatic void bank_push(input lgn_da_op_e op, input int t,
 endfunction
 
 // The counts may lag an allocation by a few cycles and may include the allocation of
-// this cycle. A free shows within two cycles of the last duty, so that a request is
-// retried at most two cycles after its tracker became free.
+// this cycle. A free shows within two cycles of the last duty, or three when that duty is
+// a B, so that a request is retried at most that long after its tracker became free.
 function automatic void check_count(input string name, input int value, input logic cls);
   int low;
   int high;
@@ -868,10 +873,10 @@ function automatic void check_count(input string name, input int value, input lo
   for (int t = 0; t < trackers; t++) begin
     if (attr[t].cls != cls) continue;
     if (state[t] != ST_FREE && cycle - alloc_at[t] >= 3) low++;
-    if (state[t] != ST_FREE || cycle - freed_at[t] <= FREE_COUNT_LAG) high++;
+    if (state[t] != ST_FREE || cycle - freed_at[t] <= free_lag[t]) high++;
   end
   if (alloc_now && alloc_attr_now.cls == cls && state[alloc_trk_now] == ST_FREE &&
-      cycle - freed_at[alloc_trk_now] > FREE_COUNT_LAG)
+      cycle - freed_at[alloc_trk_now] > free_lag[alloc_trk_now])
     high++;
   if (value < low || value > high)
     fail($sformatf("%s-class count %0d, model %0d to %0d", name, value, low, high));

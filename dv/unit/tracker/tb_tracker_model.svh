@@ -39,6 +39,10 @@ longint wake_by[NUM_TRK];  // 0 when no deadline
 int way[NUM_TRK];
 logic alloc_busy[NUM_TRK];
 longint alloc_end_at[NUM_TRK];
+longint install_done_at[NUM_TRK];
+logic install_op_issued[NUM_TRK];  // install op taken from the wake port
+logic install_op_done[NUM_TRK];  // its outcome, the end of the allocation
+longint free_lag[NUM_TRK];  // cycles from the free to the class counts
 longint last_alloc_end[int unsigned];  // per set
 
 // Memory read
@@ -72,8 +76,6 @@ logic direct_err[NUM_TRK];
 // Data array accesses
 logic hit_issued[NUM_TRK];
 logic install_issued[NUM_TRK];
-logic install_op_issued[NUM_TRK];  // install op taken from the wake port
-logic install_op_done[NUM_TRK];
 int da_beats_left[NUM_TRK];
 
 // Error events not sent yet
@@ -132,6 +134,7 @@ function automatic void model_reset();
   for (int t = 0; t < trackers; t++) begin
     state[t] = ST_FREE;
     freed_at[t] = -100;
+    free_lag[t] = FREE_COUNT_LAG;
     alloc_at[t] = -100;
     attr[t] = '0;
     clear_tracker(t);
@@ -150,6 +153,9 @@ function automatic void clear_tracker(input int t);
   way[t] = -1;
   alloc_busy[t] = 1'b0;
   alloc_end_at[t] = -100;
+  install_done_at[t] = -100;
+  install_op_issued[t] = 1'b0;
+  install_op_done[t] = 1'b0;
   fill_need[t] = 1'b0;
   fill_issued[t] = 1'b0;
   fill_done[t] = 1'b0;
@@ -174,8 +180,6 @@ function automatic void clear_tracker(input int t);
   direct_err[t] = 1'b0;
   hit_issued[t] = 1'b0;
   install_issued[t] = 1'b0;
-  install_op_issued[t] = 1'b0;
-  install_op_done[t] = 1'b0;
   da_beats_left[t] = 0;
   lbuf_rsp_given[t] = 1'b0;
   rsp_given[t] = 1'b0;
@@ -291,6 +295,10 @@ function automatic void try_free(input int t);
   if (has_entry[t] && !completed[t]) complete_point(t);
   state[t] = ST_FREE;
   freed_at[t] = cycle;
+  // A B is registered before it reaches the trackers, so the counts see it a cycle later
+  free_lag[t] = FREE_COUNT_LAG;
+  if ((wb_need[t] && wb_done_at[t] == cycle) || (direct_write[t] && direct_done_at[t] == cycle))
+    free_lag[t] = FREE_COUNT_LAG_B;
   // A tracker waiting on a link that is freed may go on as well
   release_links(t);
 endfunction
@@ -318,7 +326,7 @@ function automatic void model_outcome(input lgn_tp_out_t out, input int replay_t
        out.link
        ));
   cover_outcome[out.kind]++;
-  outcome_at[t] = cycle;
+  if (out.kind != TP_OUT_INSTALL) outcome_at[t] = cycle;
   if (out.kind != TP_OUT_SET_WAIT) wait_since[t] = -1;
   wake_from[t] = -1;
   wake_by[t] = 0;
@@ -411,17 +419,14 @@ function automatic void model_outcome(input lgn_tp_out_t out, input int replay_t
       else allow_wake(t);
       join_chain(t);
     end
-    // The install op comes after the data array write of the line and ends the allocation
-    TP_OUT_INSTALL: begin
-      if (!install_issued[t])
-        fail($sformatf("install op of %s reached T4 before its data array write", who(t)));
-      install_op_done[t] = 1'b1;
-      alloc_end(t);
-      try_free(t);
-    end
     TP_OUT_FILL_FAIL: begin
       fail_op_done[t] = 1'b1;
       complete_point(t);
+      alloc_end(t);
+      try_free(t);
+    end
+    TP_OUT_INSTALL: begin
+      install_op_done[t] = 1'b1;
       alloc_end(t);
       try_free(t);
     end
@@ -440,14 +445,21 @@ function automatic void on_wake(input int t, input lgn_tp_op_e op);
   if (op == TP_OP_FILL_FAIL) begin
     if (!(state[t] == ST_MISS && fill_done[t] && fill_err[t] && !fail_op_issued[t]))
       fail($sformatf("fill-fail wake of %s without a failed fill", who(t)));
+    if (install_op_issued[t]) fail($sformatf("fill-fail wake of %s after its install", who(t)));
     fail_op_issued[t] = 1'b1;
     wake_by[t] = 0;
     return;
   end
+
+  // Install once per allocation, after the fill is written into the data array
   if (op == TP_OP_INSTALL) begin
-    if (!(state[t] == ST_MISS && alloc_busy[t] && !install_op_issued[t] &&
-          !(fill_need[t] && !(fill_done[t] && !fill_err[t]))))
-      fail($sformatf("install wake of %s in state %s not expected", who(t), state[t].name()));
+    if (state[t] != ST_MISS)
+      fail($sformatf("install wake of %s in state %s", who(t), state[t].name()));
+    else if (install_op_issued[t]) fail($sformatf("second install wake of %s", who(t)));
+    else if (fill_err[t] || fail_op_issued[t])
+      fail($sformatf("install wake of %s after a failed fill", who(t)));
+    else if (!install_issued[t] || da_beats_left[t] != 0 || install_done_at[t] < 0)
+      fail($sformatf("install wake of %s before its fill is written", who(t)));
     install_op_issued[t] = 1'b1;
     wake_by[t] = 0;
     return;
@@ -605,7 +617,6 @@ function automatic void on_da_req(input lgn_da_req_t req);
          ));
   install_issued[t] = 1'b1;
   complete_point(t);
-  wake_by[t] = cycle + WAKE_BOUND;
 endfunction
 
 function automatic void on_da_done(input lgn_da_done_t done);
@@ -617,6 +628,11 @@ function automatic void on_da_done(input lgn_da_done_t done);
   end
   da_beats_left[t]--;
   if (done.op == DA_RD_HIT && da_beats_left[t] == 0) rsp_complete[t] = 1'b1;
+  // The allocation goes on until the outcome of the install op, which is now due
+  if (done.op == DA_WR_FILL && da_beats_left[t] == 0) begin
+    install_done_at[t] = cycle;
+    wake_by[t] = cycle + WAKE_BOUND;
+  end
   try_free(t);
 endfunction
 
@@ -727,48 +743,57 @@ function automatic void on_bdone(input lgn_mem_done_t done);
   try_free(t);
 endfunction
 
-function automatic void take_event(input int index);
+// Events of one record in one cycle go out as one, with the number of the others in extra.
+// Which one is sent is not specified, so the others are taken from the events due in this
+// cycle, then from the oldest owed. An event is due two cycles after its fill completion
+// and three after its B, which is registered first.
+function automatic void mark_event_seen(input int index);
   err_expect[index].seen = 1'b1;
   events_owed[err_expect[index].trk]--;
   try_free(err_expect[index].trk);
 endfunction
 
-// One event stands for the failed R and B of one cycle, with the other in its extra count.
-// The B is registered on its way in, so the two may reach the bench a cycle apart.
+function automatic longint event_due(input int index);
+  return err_expect[index].at + ((err_expect[index].code == ERR_AXI_BRESP) ? 3 : 2);
+endfunction
+
 function automatic void on_err_event(input lgn_err_evt_t evt);
-  int first;
-  int left;
-  first = -1;
+  logic found;
+  int   others;
+  found = 1'b0;
   note($sformatf("error event %s info %h extra %0d", evt.code.name(), evt.info, evt.extra));
   cover_err_events++;
   foreach (err_expect[index]) begin
     if (!err_expect[index].seen && err_expect[index].code == evt.code &&
         err_expect[index].info == evt.info) begin
-      first = index;
-      take_event(index);
+      mark_event_seen(index);
+      found = 1'b1;
       break;
     end
   end
-  if (first < 0) begin
-    fail($sformatf("error event %s info %h not expected", evt.code.name(), evt.info));
-    return;
-  end
-  left = evt.extra;
+  if (!found) fail($sformatf("error event %s info %h not expected", evt.code.name(), evt.info));
+  others = evt.extra;
   foreach (err_expect[index]) begin
-    if (left == 0) break;
-    if (err_expect[index].seen || err_expect[index].at > err_expect[first].at + 1 ||
-        err_expect[index].at + 1 < err_expect[first].at)
-      continue;
-    take_event(index);
-    cover_extra_events++;
-    left--;
+    if (others > 0 && !err_expect[index].seen && event_due(index) == cycle) begin
+      mark_event_seen(index);
+      cover_extra_events++;
+      others--;
+    end
   end
-  if (left > 0)
+  foreach (err_expect[index]) begin
+    if (others > 0 && !err_expect[index].seen) begin
+      mark_event_seen(index);
+      cover_extra_events++;
+      others--;
+    end
+  end
+  if (others > 0)
     fail($sformatf(
-         "error event %s info %h counts %0d further events that were not expected",
+         "error event %s info %h counts %0d further events, %0d more than are owed",
          evt.code.name(),
          evt.info,
-         left
+         evt.extra,
+         others
          ));
 endfunction
 
@@ -792,8 +817,8 @@ function automatic void check_deadlines();
 endfunction
 
 // Flags for maintenance: an allocation in flight, and a write-back chosen or outstanding.
-// Each may lag its cause by a cycle and its end by three. A write without allocation may
-// or may not count as pending.
+// Each may lag its cause by a cycle and its end by three, and an allocation ends at the
+// outcome of its install op. A write without allocation may or may not count as pending.
 function automatic void check_maint_flags(input logic [NUM_TRK-1:0] alloc_flags,
                                           input logic [NUM_TRK-1:0] write_flags);
   logic settled;
