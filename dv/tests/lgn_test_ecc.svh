@@ -222,7 +222,8 @@ class lgn_test_ecc extends lgn_test_checked;
       "rand_poison_flips": set_budget(8 * 60 / 2, 0, 2000);
       "req_owed_saturation", "req_credit": set_budget(120, 0, 4000);
       "req_rsv_timeout": set_budget(120, 0, 4096 + 4000);
-      "ecc_lbuf_victim_single", "ecc_lbuf_victim_double": set_budget(40, 0, 1000);
+      "ecc_lbuf_victim_single", "ecc_lbuf_victim_double", "ecc_lbuf_victim_behind_aw":
+      set_budget(48, 0, 1000);
       "ecc_lbuf_request": set_budget(40, 0, 1000);
       "ecc_drain_over_quota": set_budget(40, 2, 4000);
       "ecc_stash_rresp": set_budget(120, 0, 4000);
@@ -266,6 +267,7 @@ class lgn_test_ecc extends lgn_test_checked;
       "record_all_slices": record_all_slices();
       "ecc_lbuf_victim_single": buffer_victim(1'b0);
       "ecc_lbuf_victim_double": buffer_victim(1'b1);
+      "ecc_lbuf_victim_behind_aw": buffer_victim(1'b1, 1'b1);
       "ecc_lbuf_request": buffer_request();
       "ecc_drain_over_quota": drain_over_quota();
       "ecc_stash_rresp": stash_rresp();
@@ -1152,9 +1154,11 @@ class lgn_test_ecc extends lgn_test_checked;
   // Two dirty victims wait in their victim lines behind a stalled W channel, and reads of
   // the second line are served from its victim line. W beats follow AW order, so the second
   // burst's data is read for W after the flip unless the master fetched it earlier. The
-  // final count tells which, and so what memory must hold.
-  task buffer_victim(bit double_bit);
-    int unsigned slice = double_bit ? 6 : 7;
+  // final count tells which, and so what memory must hold. With hold_aw the AW channel
+  // stalls too, so the second write-back is not even issued before the flip; its tracker is
+  // then told by the AR of the miss that chose it.
+  task buffer_victim(bit double_bit, bit hold_aw = 1'b0);
+    int unsigned slice = hold_aw ? 4 : double_bit ? 6 : 7;
     int unsigned set = double_bit ? 22 : 20;
     int unsigned which = double_bit ? 2 : 1;
     lgn_err_code_e code = double_bit ? ERR_LBUF_UE : ERR_LBUF_CE;
@@ -1168,15 +1172,29 @@ class lgn_test_ecc extends lgn_test_checked;
     fill_set(0, slice, set, NUM_WAYS, 0, 1'b1);
     fill_set(0, slice, set + 1, NUM_WAYS, 0, 1'b1);
     env.mem[slice].w_ready_percent = 0;
+    if (hold_aw) env.mem[slice].aw_ready_percent = 0;
     foreach (evictors[index]) begin
+      int unsigned reads_before = env.mem[slice].reads;
       evictors[index] = lgn_tb_request::make_read(
           lgn_env::addr_of(env.line_in(slice, set + index, NUM_WAYS)), 63, 0);
       env.port[3*index].send(evictors[index]);
+      while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
+      tracker = env.mem[slice].last_ar_id;
       env.wait_cycles(20);
     end
-    while (env.mem[slice].write_queue.size() < 2) env.wait_cycles(1);
-    victim  = env.mem[slice].write_queue[1].line;
-    tracker = env.mem[slice].write_queue[1].id;
+    if (hold_aw) begin
+      // Sixteen dirty lines inserted in order leave way 0 with the largest HG
+      victim = env.line_in(slice, set + 1, 0);
+    end else begin
+      while (env.mem[slice].write_queue.size() < 2) env.wait_cycles(1);
+      victim = env.mem[slice].write_queue[1].line;
+      if (tracker != env.mem[slice].write_queue[1].id)
+        fail($sformatf(
+             "write-back with ID %0d, the miss that chose it read with ID %0d",
+             env.mem[slice].write_queue[1].id,
+             tracker
+             ));
+    end
     foreach (evictors[index])
       expect_response(evictors[index], RSP_DATA, "read that evicted a dirty line");
     env.wait_cycles(40);
@@ -1213,7 +1231,8 @@ class lgn_test_ecc extends lgn_test_checked;
     env.regs.check_record(which, slice, "record after a second read of the victim line", int'(code),
                           2, buffer_info(tracker, 1, 1, 2), 1);
 
-    env.mem[slice].w_ready_percent = 100;
+    env.mem[slice].w_ready_percent  = 100;
+    env.mem[slice].aw_ready_percent = 100;
     wait_slice_idle(slice);
     settle();
     expect_record_at_least(which, slice, "record after the write-back", code, buffer_info(

@@ -71,7 +71,7 @@ function automatic lgn_test lgn_select_test(string name);
         "ecc_drain_over_quota", "ecc_stash_rresp", "ecc_tag_busy_long", "ecc_tag_busy_dirty",
         "ecc_tag_busy_waiters", "ecc_tag_busy_failed_fill", "ecc_tag_busy_walk",
         "ecc_tag_busy_scrub", "ecc_tag_busy_long_alone", "ecc_tag_busy_dirty_alone",
-        "ecc_tag_busy_failed_fill_alone": begin
+        "ecc_tag_busy_failed_fill_alone", "ecc_lbuf_victim_behind_aw": begin
       ecc  = new(name, name);
       test = ecc;
     end
