@@ -124,8 +124,10 @@ its install op has had its outcome, its memory write has had its B, no other tra
 still has to read its victim line, and its AXI error event, if it has one, has been
 sent. A B is registered as a one-hot
 vector before it reaches the 64 entries, so a victim entry lasts until one cycle after
-its B. Each tracker keeps one pending bit per AXI error kind, and a round-robin sends one
-event per cycle, so no event is lost and the AXI channels never wait for the records.
+its B. A failed read or write holds its tracker for one more cycle, in which the line
+address is read for the error event. A BRESP and an RRESP error of the same cycle leave
+as one event that counts both, so no event waits and the AXI channels never wait for
+the records.
 
 Hazards and forwarding
 ----------------------
@@ -140,7 +142,9 @@ or hanging.
 - The CAM compares at T1 against the tracker state left by the outcome of the
   operation's T0 cycle, so its answer at T2 reflects every outcome up to that cycle. The
   tag pipeline forwards the outcomes of the three cycles after T0 itself (at T2, at T3
-  and into T4), and an operation whose inputs went stale is replayed in order.
+  and into T4), and an operation whose inputs went stale is replayed in order: a replay
+  goes behind the chain tail that the tracker knows at T4, which includes the outcomes
+  forwarded after the CAM answer.
 - A set-waiting tracker enters the CAM at its T4 outcome and keeps the entry through
   every reissue, so a later request to its line chains behind it rather than
   overtaking it. A reissue ignores its own entry.
@@ -150,7 +154,10 @@ or hanging.
   in its last cycle, so no wake is missed.
 - Busy ways (an allocation in flight) never hit, are never victims, and are skipped by
   maintenance and scrubbing. The busy-way test at T4 uses the tracker state of that
-  cycle, and every end of an allocation wakes its set, oldest waiter first.
+  cycle, and every end of an allocation wakes its set, oldest waiter first. A set
+  waiter's age is the cycle of its set-wait outcome, so a waiter that is woken and waits
+  again goes behind every waiter already in its set. A lookup that finds its line in a
+  busy way parks behind the tracker that owns the way.
 - An allocation ends at the outcome of its install op, not when the fill is written into
   the data array. Until then its way is busy and its tracker is held, so a tag entry
   that became uncorrectable after the miss is still rebuilt from the tracker, either by
