@@ -772,6 +772,38 @@ class lgn_test_errors extends lgn_test_checked;
     check_record_timed(0, 0, list, "request record after sixteen illegal requests a port");
     foreach (requests[index]) expect_response(requests[index], RSP_ERROR, "illegal request");
     foreach (legal[index]) expect_response(legal[index], RSP_DATA, "legal read among illegal ones");
+    // Eight request errors and a refused register write in the same cycles. Which of them
+    // reaches the shared record first is not visible from outside, so any may be captured.
+    env.regs.clear_record(0, 0);
+    requests.delete();
+    kinds.delete();
+    list.delete();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      requests.push_back(illegal(port % 4, env.line_in(port, 70 + port, 0), port));
+      kinds.push_back(port % 4);
+    end
+    fork
+      foreach (requests[port]) env.port[port].send(requests[port]);
+      begin
+        bit slverr;
+        logged_t expected;
+        env.regs.write(lgn_reg_helper::part_register(7, REG_PART_WAYMASK), 32'h0, slverr);
+        if (!slverr) fail("empty way mask written without PSLVERR");
+        expected.cycle = env.apb.done_cycle;
+        expected.key   = 0;
+        expected.code  = int'(ERR_REG_REFUSED);
+        expected.info  = longint'(lgn_reg_helper::part_register(7, REG_PART_WAYMASK));
+        expected.slice = 0;
+        list.push_back(expected);
+      end
+    join
+    wait_transferred(requests);
+    foreach (requests[index]) begin
+      add_request_event(requests[index], illegal_code(kinds[index]), list);
+      list[list.size()-1].key = 0;
+    end
+    check_record_timed(0, 0, list, "request record after request errors and a refused write");
+    foreach (requests[index]) expect_response(requests[index], RSP_ERROR, "illegal request");
     read_expect(0, env.line_in(3, 90, 0), 1'b0, "read after the bursts");
   endtask
 
