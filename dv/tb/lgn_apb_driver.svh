@@ -10,6 +10,8 @@ class lgn_apb_driver;
   bit queued;
   bit finished;
   bit owner;
+  int unsigned tickets;  // transfers asked for, served in order
+  int unsigned serving;
   bit op_write;
   logic [lgn_pkg::APB_ADDR_W-1:0] op_addr;
   logic [lgn_pkg::APB_DATA_W-1:0] op_data;
@@ -47,7 +49,10 @@ class lgn_apb_driver;
 
   task transfer(bit write, logic [lgn_pkg::APB_ADDR_W-1:0] addr,
                 inout logic [lgn_pkg::APB_DATA_W-1:0] data, output bit slverr);
-    while (owner) @(posedge vif.clk_i);
+    // Callers are served in the order they asked, so a thread that polls a register back
+    // to back cannot keep another thread off the bus
+    int unsigned ticket = tickets++;
+    while (owner || serving != ticket) @(posedge vif.clk_i);
     owner = 1'b1;
     op_write = write;
     op_addr = addr;
@@ -58,6 +63,7 @@ class lgn_apb_driver;
     if (!write) data = read_data;
     slverr = slave_error;
     owner  = 0;
+    serving++;
   endtask
 
   task write(logic [lgn_pkg::APB_ADDR_W-1:0] addr, logic [lgn_pkg::APB_DATA_W-1:0] data,
