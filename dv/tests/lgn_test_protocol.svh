@@ -219,9 +219,12 @@ class lgn_test_protocol extends lgn_test;
             fail($sformatf("ID read in the first cycle after reset: %h, PSLVERR %0b", id, slverr));
         end
       join
+
+      // Answered before the next round's reset, which would drop them
+      env.wait_ports_idle();
+      check_all_answered(first, RSP_DATA);
+      first.delete();
     end
-    env.wait_ports_idle();
-    check_all_answered(first, RSP_DATA);
   endtask
 
   // REGISTERS
