@@ -156,8 +156,7 @@ or hanging.
   maintenance and scrubbing. The busy-way test at T4 uses the tracker state of that
   cycle, and every end of an allocation wakes its set, oldest waiter first. A set
   waiter's age is the cycle of its set-wait outcome, so a waiter that is woken and waits
-  again goes behind every waiter already in its set. A lookup that finds its line in a
-  busy way parks behind the tracker that owns the way.
+  again goes behind every waiter already in its set.
 - An allocation ends at the outcome of its install op, not when the fill is written into
   the data array. Until then its way is busy and its tracker is held, so a tag entry
   that became uncorrectable after the miss is still rebuilt from the tracker, either by
