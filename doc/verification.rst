@@ -137,10 +137,30 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``ecc_poison_flip``, ``ecc_poison_refill`` (a poisoned word written back and
        filled again poisons its whole beat), ``ecc_tag_double_busy``,
        ``ecc_tag_double_busy_alone`` (no lookup of the set before the fill ends),
-       ``ecc_tag_double_occupancy``,
+       ``ecc_tag_double_occupancy``, busy tag entries that fail in other timings
+       (``ecc_tag_busy_long``, ``_dirty``, ``_waiters``, ``_failed_fill``, ``_walk``,
+       ``_scrub``, and the ``_alone`` forms of ``_long``, ``_dirty`` and
+       ``_failed_fill``), line buffer flips in a victim line and a request line
+       (``ecc_lbuf_victim_single``, ``ecc_lbuf_victim_double``,
+       ``ecc_lbuf_victim_behind_aw``, ``ecc_lbuf_request``), a drain that ends over
+       quota (``ecc_drain_over_quota``), an RRESP error on a stash that allocates
+       (``ecc_stash_rresp``),
        one test a request error (``req_opcode``, ``req_cross``, ``req_part``,
        ``req_credit``, ``req_owed_saturation``, ``req_rsv_timeout``),
        ``record_all_slices``, ``reg_refused``.
+   * - Error records
+     - Bursts of events with exact counts, first event and overflow, each record read
+       16 cycles after its last event: failed write-backs of a clean in three slices
+       (``err_bresp_clean``), failed fills in four slices (``err_rresp_slices``), a
+       failed fill with six requests on its line (``err_rresp_waiters``), runs of
+       stray R and B in five slices (``err_stray_run``), request errors on every port
+       and slice in one cycle (``err_req_burst``), owed-count saturation on three
+       ports (``err_req_owed_ports``), 24 reservation time-outs
+       (``err_rsv_timeouts``), correctable errors in every slice
+       (``err_ce_slices``). Also count saturation of the request record
+       (``err_count_saturation``), an event swept across a record clear and an
+       interrupt clear (``err_clear_same_cycle``), interrupt enables and status
+       (``err_irq_masking``) and refused register writes (``err_reg_refused_kept``).
    * - Configuration and counters
      - ``waymask_dirty``, ``quota_occupancy``, ``stash_enable``, ``apb_registers``,
        ``counters_partition``.
@@ -154,7 +174,9 @@ PASSED`` or ``TEST FAILED`` with its first reason.
    * - Trackers (``dv/unit/tracker``)
      - ``tracker_chains``, ``tracker_set_wait``, ``tracker_cam_forward``,
        ``tracker_writeback``, ``tracker_memory``, ``tracker_errors``,
-       ``tracker_random_1`` to ``tracker_random_3``, described below.
+       ``tracker_random_1`` to ``tracker_random_3``, ``tracker_reset``,
+       ``tracker_backpressure``, ``tracker_victim_window``, ``tracker_wakes``,
+       ``tracker_set_order``, ``tracker_chain_heads``, described below.
 
 Unit benches (``dv/unit``) check the replacement unit, the data array, the line
 buffer, SECDED, the registers and the trackers against models of their own. The results of the last
@@ -172,7 +194,8 @@ Its neighbours are behavioural models in the bench:
 - the tag pipeline model issues one operation a cycle, woken trackers first and then
   the class queue heads in turn, looks up the CAM at T0, reads its answer at T2 and
   decides the outcome at T4 from its own tag array, the CAM answer, the busy ways and
-  the two outcomes after T0 + 1, which it forwards itself. It sends read hits, write
+  the three outcomes after T0, which it forwards itself. It answers an install op with
+  the tracker's own way, and that outcome ends the allocation. It sends read hits, write
   hits and victim reads to the data array model at T4;
 - memory completes fills and write responses in any order after a latency from a
   range, with SLVERR on chosen fills and writes;
@@ -190,20 +213,21 @@ and architecture documents and checks each handshake of the tracker against it:
 - memory reads and writes only for a tracker that needs them, never for a line whose
   write-back is chosen or outstanding, never two open on one line, and at most 48
   reads outstanding;
-- a write-back only after its victim data is captured, an install only after a good
-  fill, the response of each outcome (DATA from the line buffer, ACK or ERROR) once;
-- the CAM answer at T2 against the entries that exist one cycle after T0, and the
-  busy ways and their trackers at T4;
+- a write-back only after its victim data is captured, an install op exactly once for
+  each allocation whose fill was written (never after a failed fill), the response of
+  each outcome (DATA from the line buffer, ACK or ERROR) once;
+- the CAM answer at T2 against the entries left by the outcomes up to the lookup's T0,
+  never an entry made later, and the busy ways and their trackers at T4;
 - wakes only with a cause, a chain member after the one it waits on has reached its
   install or hit, set waiters oldest first, and each waiter woken within 400 cycles of
   its cause (of the set waiters, the oldest);
-- a tracker is shown free only once its response, write response, data array beats
-  and victim readers are done, and within six cycles of that;
+- a tracker is shown free only after its last duty as the interface lists them, and
+  the class counts drop it within two cycles of that duty, three after a B;
 - the maintenance flags show every allocation in flight and every write-back chosen or
   outstanding, a cycle after its outcome at the latest, and drop within three cycles
   of its end;
 - ``ERR_AXI_RRESP`` and ``ERR_AXI_BRESP`` once for every failed fill and write, with
-  the line address, within 16 cycles.
+  the line address, within 16 cycles, counting an event's ``extra`` field.
 
 A test fails on any of these, on a cycle budget, on 3,000 cycles without a handshake,
 or when the case that it was written for is not reached.
@@ -235,23 +259,36 @@ or when the case that it was written for is not reached.
    * - ``tracker_random_1`` to ``3``
      - 1,500 requests over six sets and every partition kind, 3% replays, 4% errors,
        60% ready on every channel.
+   * - ``tracker_reset``
+     - A second reset in the middle of traffic; no CAM answer before the first lookup.
+   * - ``tracker_backpressure``
+     - Long stretches without ready on every output; an item offered must stay
+       offered and unchanged until taken.
+   * - ``tracker_victim_window``
+     - Reads and writes of a line around its write-back's B; the victim match holds
+       only while the write-back is live.
+   * - ``tracker_wakes``
+     - Two streams into one set from partitions of one way each, so set waits race
+       the ends of allocations; each woken tracker issues again exactly once.
+   * - ``tracker_set_order``
+     - Many set waiters woken by one end, in the order of their set-wait outcomes.
+   * - ``tracker_chain_heads``
+     - Chains of three to five behind a miss, a set waiter, a request without
+       allocation and a write waiting for a write-back.
 
-Only ``tracker_cam_forward`` leaves the outcome at T0 + 1 to the CAM. The other tests
-forward it in the tag pipeline model as well and do not check that case, so that a
-fault there shows in one test.
+``tracker_cam_forward`` places outcomes in the lookup's T0 cycle and in the cycles
+after it, and checks both sides of the boundary: the first in the CAM answer, the
+others through the tag pipeline's forwarding.
 
 The documents leave some of the tracker's side of the protocol open. The model
 expects a lookup told REPLAY to take a line entry and go again after the tail that
 its CAM answer named, or at once when there is none. It accepts either choice in the
 cases below, because the ports stay correct with both:
 
-- a way stops being busy when its install is queued or when it is written, and both
-  points wake the set;
 - the ERROR of a failed fill may leave before the fill-fail op reaches T4;
 - a read served from the write-back buffer whose victim's write response arrives in
   the same cycle may be served or sent again;
-- the class counts may include the allocation of the cycle and lag a free by up to
-  three cycles.
+- the class counts may include the allocation of the cycle.
 
 The bench does not drive maintenance trackers or maintenance outcomes, and it accepts
 a write without allocation whether or not it shows in ``trk_mt_wr_pending_o``. Data,
