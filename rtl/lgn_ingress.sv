@@ -327,7 +327,7 @@ module lgn_ingress
       .req_retry_i         (outcome == OUT_RETRY),
       .req_consume_i       (credited && rsv_here),
       .req_cancel_i        (credited && !rsv_here),
-      .req_err_i           (req_err),
+      .req_err_i           (1'b0),
       .owed_sat_o          (owed_sat),
       .rsv_avail_o         (rsv_avail),
       .owed_any_o          (owed_any),
@@ -340,6 +340,8 @@ module lgn_ingress
   );
 
   // ERROR EVENTS
+  // A request error and a reservation time-out can meet in one cycle. The credit block
+  // expires at most one reservation a cycle, so extra is at most one here.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ing_err_o <= '0;
@@ -349,10 +351,12 @@ module lgn_ingress
         ing_err_o.valid <= 1'b1;
         ing_err_o.code  <= check_code;
         ing_err_o.info  <= header.req.addr;
+        ing_err_o.extra <= ERR_EXTRA_W'(timeout_valid);
       end else if (req_err) begin
         ing_err_o.valid <= 1'b1;
         ing_err_o.code  <= ERR_REQ_OWED_SAT;
         ing_err_o.info  <= ERR_INFO_W'({cls, port});
+        ing_err_o.extra <= ERR_EXTRA_W'(timeout_valid);
       end else if (timeout_valid) begin
         ing_err_o.valid <= 1'b1;
         ing_err_o.code  <= ERR_REQ_RSV_TIMEOUT;
