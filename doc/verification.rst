@@ -468,6 +468,47 @@ updates the 64 tracker entries, their age matrix and the ingress credit state, a
 build of ``main`` the pair scan of ``lgn_tracker_chk`` took about 3% and the other bound
 checkers under 1% each, so the rate is set by the design's own logic.
 
+We then changed that logic where it did work on every cycle for nothing. A tracker
+entry's flops load only in a cycle in which something happens to that entry, the age
+matrix keeps its upper triangle as 64-bit rows that one touch updates with a mask, and
+the ingress credit skips its reservation time-out scans while no reservation is held.
+Each changed module was run in lock-step against its previous version with every output
+compared in every cycle (2 million cycles for the entry, 3 million for the credit
+state, 200,000 for the age matrix) with no mismatch, and the top-level logs of the
+tests compared were identical. The figures below are CPU time, because the build
+machine was loaded (load average 25 to 36), which makes wall time meaningless.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Figure
+     - Before
+     - After
+     - Measured with
+   * - ``rand_mix`` (seed 7), 41,800 cycles, both benches side by side
+     - 81 s to 86 s CPU, about 500 cycles/s
+     - 52 s to 55 s CPU, about 780 cycles/s
+     - the bench binary of ``make test`` (512 sets), Verilator's CPU time at ``$finish``
+   * - The same test, the first 400 cycles under ``valgrind --tool=callgrind``
+     - 1,318.5 M instructions
+     - 941.4 M instructions
+     - start-up included in both
+   * - ``perf_miss_throughput_clean`` (2048 sets)
+     - 60.4 s CPU
+     - 37.8 s CPU
+     - the bench binary of ``make test``
+   * - ``perf_hit_bandwidth_uniform`` (2048 sets)
+     - 53.6 s CPU
+     - 29.3 s CPU
+     - the bench binary of ``make test``
+
+The aim of 1,500 cycles per second is still missed. In a callgrind profile of the new
+build the rest is spread thin: the data array and line buffer take about 11%, the tag
+pipeline's ECC encode and check about 5% and its replacement update about 5%, the
+bound checkers' sampling about 4%, the CAM compares about 4% and the per-bank decode of
+the data array completions in the tracker about 3%.
+
 The lint of ``lgn_llc`` runs Verilator's whole optimizer over the eight inlined slices,
 and its data-flow stages take about 140 s of the 388 s, so ``make lint`` leaves them out
 (``-fno-dfg``). The elaboration check flattens the eight slices, and ``read_slang``
