@@ -263,7 +263,7 @@ module lgn_repl_tb;
       parity = corrupted[slot.set];
       if (parity) begin
         corrupted[slot.set] = 1'b0;
-        stage.expect_error = '{valid: 1'b1, code: ERR_REPL_PARITY, info: '0};
+        stage.expect_error = '{valid: 1'b1, code: ERR_REPL_PARITY, info: '0, extra: '0};
         stage.expect_error.info = ERR_INFO_W'((longint'(slot.set) << 8) | corrupted_way[slot.set]);
       end
 
