@@ -112,27 +112,27 @@ test` on the design as landed (eight cores).
 | Target (per slice) | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded hit latency | at most 16 cycles | 14 cycles worst, 192 hits (2048 sets) | `make test` (perf_hit_latency) |
-| Hit bandwidth, uniform full-line reads from eight ports | at least 0.90 beats per cycle | 0.958 on the lowest slice, 0.973 mean (2048 sets) | `make test` (perf_hit_bandwidth_uniform) |
+| Hit bandwidth, uniform full-line reads from eight ports | at least 0.90 beats per cycle | 0.950 on the lowest slice, 0.971 mean (2048 sets) | `make test` (perf_hit_bandwidth_uniform) |
 | Hit bandwidth, one-beat reads into one slice | at least 0.90 beats per cycle | 1.000 (2048 sets) | `make test` (perf_hit_bandwidth_one_slice) |
 | Miss throughput, 160-cycle memory, clean victims | one fill every 4 cycles (0.25) | 0.271 fills per cycle on the lowest slice (2048 sets) | `make test` (perf_miss_throughput_clean) |
-| Miss throughput, dirty victims | one fill every 4 cycles (0.25) | 0.276 fills per cycle on the lowest slice (2048 sets) | `make test` (perf_miss_throughput_dirty) |
+| Miss throughput, dirty victims | one fill every 4 cycles (0.25) | 0.273 fills per cycle on the lowest slice (2048 sets) | `make test` (perf_miss_throughput_dirty) |
 | Isolation beside a full-rate streamer, no way masks | at least 90% of solo hit rate | 100% at 2048 sets, 90.6% at 512 sets | `make test` (perf_isolation, perf_isolation_512) |
 | Isolation with a pause in the reuse partition | at least 90% of solo hit rate | 98.4% (2048 sets) | `make test` (perf_isolation_pause) |
 
 | Check | Result | Make target |
 |---|---|---|
-| Top-level tests | 89 of 90 pass (89 tests at 512 sets, `rand_long` at 2048); `ecc_tag_double_busy_alone` is a known issue | `make test` |
+| Top-level tests | 117 of 117 pass (116 at 512 sets, `rand_long` at 2048) | `make test` |
 | Performance tests | 8 of 8 pass | `make test` |
-| Unit benches | 36 of 41 pass: replacement 18, registers 5, data array 3, line buffer 5, SECDED 1, trackers 4 of 9 (the other five are known issues) | `make test` |
-| CI | passes in 967 s (lint, elab and the 139 tests above) on eight cores, against a limit of 30 minutes | `.ci/run` |
-| Mutants with a test (data array and line buffer rows) | 13 killed, 2 waived (M23, M27), before the data path's last changes (see known issues) | `make mutants` |
-| One slice at 2048 sets, ASAP7 | 637,039 cells, 364 macros | `make synth-slice` |
-| Its timing at 450 MHz | setup WNS -1,499.6 ps, TNS -2,761,249 ps over 4,254 endpoints; hold WNS -1.0 ps (macro write data, ideal clocks) | `make synth-sta-slice` |
-| Top level without the slices | 164,299 cells; alone, setup WNS -308.4 ps on the APB read paths | `make synth-top` |
-| Top level with all eight slice netlists at 450 MHz | setup WNS -1,499.6 ps, TNS -22,063,462 ps over 33,818 endpoints; hold WNS -1.0 ps | `make synth-sta-top` |
-| Protocol models | 11 runs, each under five minutes, no error (`doc/models.rst`) | `make model` |
+| Unit benches | 49 of 49 pass: replacement 18, trackers 15, registers 6, line buffer 6, data array 3, SECDED 1 | `make test` |
+| CI | CI_RESULT | `.ci/run` |
+| Mutants with a unit test (data array, line buffer and tracker rows) | MUT_RESULT | `make mutants` |
+| One slice at 2048 sets, ASAP7, previous RTL (see known issues) | 637,039 cells, 364 macros | `make synth-slice` |
+| Its timing at 450 MHz, previous RTL | setup WNS -1,499.6 ps, TNS -2,761,249 ps over 4,254 endpoints; hold WNS -1.0 ps (macro write data, ideal clocks) | `make synth-sta-slice` |
+| Top level without the slices, previous RTL | 164,299 cells; alone, setup WNS -308.4 ps on the APB read paths | `make synth-top` |
+| Top level with all eight slice netlists at 450 MHz, previous RTL | setup WNS -1,499.6 ps, TNS -22,063,462 ps over 33,818 endpoints; hold WNS -1.0 ps | `make synth-sta-top` |
+| Protocol models | 11 runs, each under five minutes, no error (`doc/models.rst`), not run again on this version | `make model` |
 
-Cells of one slice by unit (`make synth-slice`): trackers with their CAM 210,240, slice
+Cells of one slice by unit (`make synth-slice`, previous RTL): trackers with their CAM 210,240, slice
 response 133,526, data array 112,058, tag pipeline 86,269 (of which replacement 49,426),
 ingress 43,577, line buffer 38,470, AXI master 8,914, maintenance 3,985. The logic that
 does not shrink with the set count (trackers, response queues, data array control)
