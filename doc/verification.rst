@@ -605,15 +605,18 @@ the tests run at the same time). The bench's own C++ does not change between mut
 so a mutant recompiles only the few files that hold the changed module.
 
 M31 to M33 were drawn in place of M4, M5 and M8, whose lines left the data bank with
-its registered macro request. M26 is waived because the value it changes is never read.
-M3 is equivalent by the same kind of reasoning, but the table allows two waivers, so it
-stays without a test. The results below come from ``scripts/mutants.sh run`` on the
-loaded build machine. M31 survived ``data_array_random_1``, because the unit bench never
-fills the bank's error queue, so the row names no test until one does. The whole run of 18 rows took
-3,426 s of wall time with 4 jobs at a load average of about 30 but 2,047 s of CPU time,
-and the run before these changes took 1,148 s for its 10 rows at a load average of about
-20 (``time make mutants`` with ``MUTANT_JOBS=4``). A run on an idle machine has not been
-timed yet.
+its registered macro request, and M34 and M35 in place of M22 and M25, whose lines left
+the tracker entry when its flops moved to event enables. M26 is waived because the value
+it changes is never read. M3 is equivalent by the same kind of reasoning, but the table
+allows two waivers, so it stays without a test. M31 survived ``data_array_random_1``,
+because the unit bench never fills the bank's error queue, and M34 survived
+``tracker_chain_heads`` and ``tracker_random_1``, so neither names a test until one
+catches it.
+
+The results below come from ``make mutants`` inside ``.ci/run`` on an idle eight-core
+machine, where the run of its 16 rows took 567 s beside the tests (``MUTANT_JOBS`` of
+4), and for M34 and M35 from ``scripts/mutants.sh run`` of those rows alone. On the loaded
+build machine the run of 18 rows had taken 3,426 s of wall time and 2,047 s of CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -714,11 +717,6 @@ timed yet.
      - data
      - none
      - no test
-   * - M22
-     - ``lgn_tracker_entry.sv``
-     - data
-     - ``tracker_chains``
-     - killed (cycle watchdog)
    * - M23
      - ``lgn_data_bank.sv``
      - data
@@ -728,11 +726,6 @@ timed yet.
      - ``lgn_line_buffer.sv``
      - data
      - ``line_buffer_unwritten_beat``
-     - killed (verdict)
-   * - M25
-     - ``lgn_tracker_entry.sv``
-     - data
-     - ``tracker_chains``
      - killed (verdict)
    * - M26
      - ``lgn_tracker_age.sv``
@@ -774,6 +767,16 @@ timed yet.
      - control
      - ``data_array_random_1``
      - killed (bound assertion)
+   * - M34
+     - ``lgn_tracker_entry.sv``
+     - data
+     - none (``tracker_chain_heads`` and ``tracker_random_1`` survived)
+     - no test
+   * - M35
+     - ``lgn_tracker_entry.sv``
+     - data
+     - ``tracker_wakes``
+     - killed (cycle watchdog)
 
 Rows in the ingress, the tag pipeline and the AXI master have no test, because only the
 top-level bench reaches those units. Rebuilding the top-level bench for one mutant (M2,

@@ -184,8 +184,8 @@ its reason. Tests named here are marked `known` in their list.
   CAM) names no test: it changes a reset value that the tracker's ports never show, which
   is equivalent by reasoning, and the table allows only two waivers (M23, M26). M31
   (data bank) survives `data_array_random_1`, whose stimulus never fills the bank's
-  error queue, so it names no test. M21 (tracker entry) names no test: a tracker test
-  killed it on an earlier version of the tracker bench, and it has not been run since.
+  error queue, so it names no test. M21 and M34 (tracker entry) name no test: no
+  tracker test has been found to fail on them.
 - A double-bit flip in a victim line is not carried out on a write-back at the top
   level, because the AXI master has read the victim data before a flip from the bench
   can land (`ecc_lbuf_victim_*` accept either timing).
