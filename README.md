@@ -124,8 +124,8 @@ test` on the design as landed (eight cores).
 | Top-level tests | 117 of 117 pass (116 at 512 sets, `rand_long` at 2048) | `make test` |
 | Performance tests | 8 of 8 pass | `make test` |
 | Unit benches | 49 of 49 pass: replacement 18, trackers 15, registers 6, line buffer 6, data array 3, SECDED 1 | `make test` |
-| CI | CI_RESULT | `.ci/run` |
-| Mutants with a unit test (data array, line buffer and tracker rows) | MUT_RESULT | `make mutants` |
+| CI | lint, elab and all 174 tests pass in 1,237 s on eight cores (limit 30 minutes); the run failed only on two mutant rows whose lines had gone, which the table now replaces | `.ci/run` |
+| Mutants (deliberate test bugs) with a unit test (data array, line buffer and tracker rows) | 16 killed, none survived, 2 waived (M23, M26), 12 rows without a test (see known issues), 313 s on eight idle cores | `make mutants` |
 | One slice at 2048 sets, ASAP7, previous RTL (see known issues) | 637,039 cells, 364 macros | `make synth-slice` |
 | Its timing at 450 MHz, previous RTL | setup WNS -1,499.6 ps, TNS -2,761,249 ps over 4,254 endpoints; hold WNS -1.0 ps (macro write data, ideal clocks) | `make synth-sta-slice` |
 | Top level without the slices, previous RTL | 164,299 cells; alone, setup WNS -308.4 ps on the APB read paths | `make synth-top` |
