@@ -96,28 +96,37 @@ corrected row that the operation read, and takes an issue slot of its own.
    * - Stage
      - Work
    * - T0
-     - issue, set index to the tag RAM and the replacement RAM, line address to the CAM,
-       response space reserved for a read
+     - issue, set index to the tag RAM and the replacement RAM from their own address
+       registers, line address to the CAM, response space reserved for a read
    * - T1
-     - RAM reads
+     - RAM reads, CAM compare
    * - T2
      - SECDED correction of the 16 tag entries, forwarding of same-set writes, tag
-       compare, CAM result
+       compare, CAM result, busy-way query
    * - T3
-     - hit way, busy ways, per-way victim keys
+     - hit way, per-way victim keys, victim choice among the idle candidates
    * - T4
-     - victim choice, outcome, replacement update, tracker update, data array request
+     - outcome, replacement update, data array request, write-back order searches
+   * - T5
+     - outcome register at the tracker boundary, tracker update, maintenance engine
+       and wake order see the outcome
 
-Outcomes at T4 are read hit, write hit, miss (victim allocated), parked (joined the
-chain of a tracker holding the line), set wait, no allocation, hit on a victim line,
-wait for a victim's write response, and replay. A miss rewrites the victim's tag entry
-at once with the new tag and owner, and a dirty victim is read into the tracker's
-victim line and written back. A read or partial write issues an AXI read, and the fill
-lands in the request line under the write strobes. The merged line is written into the
-data array, the requested beats are returned from the line buffer, and the chain behind
-the tracker is woken. The tracker then sends an install op through the wake port, which
-checks the way's tag entry against the allocation and ends the allocation at its
-outcome. A miss therefore takes two issue slots and one row write.
+Outcomes are decided at T4 and are read hit, write hit, miss (victim allocated), parked
+(joined the chain of a tracker holding the line), set wait, no allocation, hit on a
+victim line, wait for a victim's write response, and replay. The data array request
+and the replacement update leave at T4. The trackers, the maintenance engine and the
+wake order take the outcome one cycle later, from a register at the tracker boundary
+(T5). A miss rewrites the victim's tag entry at once with the new tag and owner, and a
+dirty victim is read into the tracker's victim line and written back. A read or
+partial write issues an AXI read, and the fill lands in the request line under the
+write strobes. The merged line is written into the data array, the requested beats are
+returned from the line buffer, and the chain behind the tracker is woken. The tracker
+then sends an install op through the wake port, which checks the way's tag entry
+against the allocation and ends the allocation at its outcome. A miss therefore takes
+two issue slots and one row write.
+
+The first data array completion of an outcome (hit beat or captured victim) comes at
+least three cycles after T4, so it always finds its tracker updated by T5.
 
 A tracker is free again when its response has been handed to the slice response unit,
 its install op has had its outcome, its memory write has had its B, no other tracker
@@ -129,42 +138,101 @@ address is read for the error event. A BRESP and an RRESP error of the same cycl
 as one event that counts both, so no event waits and the AXI channels never wait for
 the records.
 
+Outcome stage
+-------------
+
+At T4 the tracker side of the outcome is built from registered inputs only, and the
+result is registered (T5) before it reaches the 64 entries:
+
+- the outcome's tracker index is decoded to a one-hot select;
+- the join decision and the chain link come from the tag pipeline, which carries the
+  CAM's tail answer and the forwarded outcomes from T1 to T4, so nothing searches the
+  tail at T4;
+- the old tail's select (it loses its tail bit) and the victim holder's select (it
+  gains a reader) are decoded from that link;
+- the write-back order searches compare the outcome's line and its victim line with
+  the 64 victim entries, as described below.
+
+An entry's next state then depends on the registered selects, the registered outcome
+fields and its own flops. The outcome kind is decoded once to one-hot bits in the T5
+register.
+
+The class-busy counts are popcounts of the trackers that stay busy in the next cycle
+without this cycle's allocation. The allocation of the cycle is added after the
+popcount, as a choice between the count and the count plus one, so the request path
+from the ingress does not pass through the adder tree. The counts therefore still
+include the allocation of the previous cycle.
+
+The tag RAM and the replacement RAM take their T0 set index from address registers of
+their own. The address is chosen a cycle earlier, from the row write of the outcome
+then at T4 or else the operation that the issue register will hold, so no select or
+shared fanout sits between those registers and the macros.
+
 Hazards and forwarding
 ----------------------
 
 These rules are what keep two operations on one line or one set from corrupting data
-or hanging.
+or hanging. Cycles are counted from an operation's T0 in cycle c, so its T4 is c+4 and
+its T5 is c+5. Tracker state in cycle k holds every outcome applied at T5 before k,
+which are the outcomes decided at T4 up to cycle k-2.
 
-- CAM entries are made at the T4 outcome, never at acceptance. A tracker holds its line
-  address while its fill or memory write is outstanding or while it is parked, and its
-  victim address from victim choice to the write-back's B. Hits never enter the CAM, so
-  hot-line reads never wait on each other.
-- The CAM compares at T1 against the tracker state left by the outcome of the
-  operation's T0 cycle, so its answer at T2 reflects every outcome up to that cycle. The
-  tag pipeline forwards the outcomes of the three cycles after T0 itself (at T2, at T3
-  and into T4), and an operation whose inputs went stale is replayed in order: a replay
-  goes behind the chain tail that the tracker knows at T4, which includes the outcomes
-  forwarded after the CAM answer.
-- A set-waiting tracker enters the CAM at its T4 outcome and keeps the entry through
-  every reissue, so a later request to its line chains behind it rather than
-  overtaking it. A reissue ignores its own entry.
-- When a tracker is told to wait on a link whose entry has ended since the lookup, it
-  reissues at once instead of waiting for a wake that will not come. A parked tracker
-  wakes one cycle after its link's entry ends, and no tracker can join behind an entry
-  in its last cycle, so no wake is missed.
+- CAM entries are made at the T5 of an outcome, never at acceptance. A tracker holds its
+  line address while its fill or memory write is outstanding or while it is parked, and
+  its victim address from its miss's T5 to the write-back's B. Hits never enter the CAM,
+  so hot-line reads never wait on each other.
+- The CAM compares at T1 (cycle c+1), so its answer covers the outcomes decided up to
+  c-1. The tag pipeline forwards the four outcomes decided in cycles c to c+3 itself
+  (at T1, T2, T3 and into T4), and a newer forwarded outcome overrides an older one
+  and the CAM answer. An operation therefore knows at T4 every line entry and victim
+  entry made before it. The CAM also reports whether the looking tracker already holds
+  an entry for its own line.
+- An outcome makes its tracker the new tail of its line's chain when it is a lookup
+  that enters the CAM (parked, set wait, no allocation, victim wait, miss or replay)
+  and its tracker did not already hold the entry. A reissued chain head that already
+  holds the entry leaves the tail where it is. An install that rewrote its entry is
+  forwarded as a block on its line, not as a tail, because it holds no line entry. A
+  lookup behind it is answered parked and reissues, or joins the real tail when one
+  exists.
+- A lookup with a chain ahead of it is answered parked (or replay, when its hit went
+  stale) and joins behind the link that T4 names, unless it already holds the entry,
+  in which case it reissues. At T5 the joiner takes the entry and the tail bit, and
+  the old tail loses its tail bit. A lookup without a chain takes a new entry.
+- A parked tracker waits until its link no longer holds a line entry, and a tracker
+  waiting on a write-back waits until the holder's victim entry is gone. These waits
+  read the other tracker's flop every cycle instead of catching an end pulse, so a join
+  behind an entry that ended between the CAM compare and T5, or in the T5 cycle itself,
+  wakes one cycle after T5. A tracker that ends an entry cannot hold a new one within
+  eight cycles (it must be freed, allocated again and pass the whole tag pipeline), so
+  the flag a waiter reads belongs to the entry it was linked to.
+- A read told to take its data from a victim line, or a write told to wait for a
+  write-back, checks at T4 that the holder's victim entry is still valid and not in
+  the cycle of its B, with the victim made by the outcome now in T5 forwarded. If it
+  is not, the outcome's tracker reissues. A reader is counted on the holder at T5, and
+  the holder cannot be freed while its count is not zero.
+- A miss checks at T4 for a write-back of its own line, and a new write-back for an
+  older write-back of its victim line. Both search the victim entries of that cycle,
+  leave out entries in the cycle of their B, and add the victim of the outcome in T5.
+  The miss's memory read, or the newer write-back, waits until the older victim entry
+  is gone.
 - Busy ways (an allocation in flight) never hit, are never victims, and are skipped by
-  maintenance and scrubbing. The busy-way test at T4 uses the tracker state of that
-  cycle, and every end of an allocation wakes its set, oldest waiter first. A set
-  waiter's age is the cycle of its set-wait outcome, so a waiter that is woken and waits
-  again goes behind every waiter already in its set.
-- An allocation ends at the outcome of its install op, not when the fill is written into
-  the data array. Until then its way is busy and its tracker is held, so a tag entry
+  maintenance and scrubbing. The busy ways of the set are queried from the trackers at
+  T2 (cycle c+2), which covers allocations decided up to c. The allocations of c+1 and
+  c+2 are added at T3 as one-way masks from the outcome registers, and the allocation
+  of c+3 is added at T4. That last one needs no mask for the victim choice, because
+  its row write makes a same-set miss behind it replay.
+- An allocation ends at the outcome of its install op (or of its failed fill), applied
+  at T5. The query at T2 sees the ends decided up to c. An end of the same set decided
+  in c+1 to c+3 is forwarded with the outcomes, and a lookup that would then be a miss
+  or a set wait is replayed instead, because its busy ways may be stale. Every end of
+  an allocation wakes its set, oldest waiter first. A set waiter sees the ends applied
+  after its own T5, and the ones before that were forwarded, so no end is missed. A
+  set waiter's age is the cycle of its set-wait outcome at T5, so a waiter that is woken
+  and waits again goes behind every waiter already in its set.
+- Until its install outcome the way is busy and its tracker is held, so a tag entry
   that became uncorrectable after the miss is still rebuilt from the tracker, either by
   a lookup of the set or by the install itself. An install rewrites its entry only when
   the entry read differs from the allocation, so a clean install takes one issue slot
-  and no row write. It changes neither the replacement state nor the occupancy. A lookup
-  of the line within three cycles behind an install that did rewrite the entry is
-  answered parked and reissues.
+  and no row write. It changes neither the replacement state nor the occupancy.
 - The replacement unit keeps its own same-set bypass. A miss whose victim keys (formed
   at T3) could be stale because the previous operation changed the same row, an
   interval ended, or a quota status changed, is replayed.
@@ -175,6 +243,10 @@ or hanging.
   data.
 - Accesses to one data array entry are performed in arrival order, and a correction is
   an atomic read, correct and write inside the bank.
+
+The maintenance engine counts its steps and reads the trackers' write-back flags
+against the outcomes at T5, the cycle in which the trackers apply them, so a write-back
+chosen by a step is always pending when the engine looks for it.
 
 Ordering
 --------
@@ -194,10 +266,13 @@ partition recency list with one parity bit per 16 bits (228 bits). Valid and own
 also in the tag entry, so a parity error can be repaired from the tags and occupancy
 never depends on one array alone.
 
-The 16-way victim choice does not fit one cycle as a comparator tree (about 30 gate
-levels). T3 builds a key per way (rule, remaining life, recency rank) and T4 compares
-all pairs and reduces. Per-partition state (PHG, sPHG, flags, thrash state, occupancy,
-active configuration) is in flops, 16 entries per slice.
+The victim choice leaves T4 so that the outcome only reads a registered way. T3 builds a
+key per way (rule, remaining life, recency rank), compares all pairs, masks the busy
+ways and picks the first idle candidate, and the chosen way, the candidate and
+eligible vectors are registered for T4. The busy ways at T3 are the ones queried at T2
+with the allocations of the two outcomes since then added as masks, so the choice
+reads registered ways only. Per-partition state (PHG, sPHG, flags, thrash state,
+occupancy, active configuration) is in flops, 16 entries per slice.
 
 Data array and line buffer
 --------------------------
@@ -306,7 +381,8 @@ cycle in which the step ends is given.
      -
 
 Both beats of a two-beat read are read by their banks in the same cycles, so the second
-beat follows the first without a gap. ``perf_hit_latency`` (``make test``, 2048 sets)
+beat follows the first without a gap. The outcome register at T5 is not on this path,
+because the data array request leaves at T4. ``perf_hit_latency`` (``make test``, 2048 sets)
 measures 14 cycles for every port, slice and read shape, which matches the table.
 
 Bandwidth and miss throughput
