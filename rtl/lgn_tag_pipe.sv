@@ -246,6 +246,25 @@ module lgn_tag_pipe
     end
   end
 
+  // RAM ADDRESS REGISTERS
+  // The T0 set index of both RAMs is chosen a cycle early and held in registers of its
+  // own, so the macro address pins see no select and no share of the CAM line fanout.
+  logic [SET_W-1:0] next_req_set;
+  logic [SET_W-1:0] tag_addr_q;
+  logic [SET_W-1:0] repl_addr_q;
+
+  assign next_req_set = issue_valid ? set_of(issue_attr.line) : set_of(req_q.attr.line);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_addr_q  <= '0;
+      repl_addr_q <= '0;
+    end else begin
+      tag_addr_q  <= result.tag_write ? result.set : next_req_set;
+      repl_addr_q <= next_req_set;
+    end
+  end
+
   assign tp_trk_cam_valid_o = t0_valid && req_q.op == TP_OP_REQ;
   assign tp_trk_cam_line_o  = req_q.attr.line;
   assign tp_trk_cam_trk_o   = req_q.trk;
@@ -298,7 +317,7 @@ module lgn_tag_pipe
       .clk_i  (clk_i),
       .req_i  (result_q.tag_write || t0_valid),
       .we_i   (result_q.tag_write || t0_sweep),
-      .addr_i (result_q.tag_write ? result_q.set : set_of(req_q.attr.line)),
+      .addr_i (tag_addr_q),
       .wdata_i(result_q.tag_write ? write_code : '0),
       .rdata_o(read_code)
   );
@@ -546,7 +565,7 @@ module lgn_tag_pipe
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .tp_repl_valid_i         (t0_valid),
-      .tp_repl_set_i           (set_of(req_q.attr.line)),
+      .tp_repl_set_i           (repl_addr_q),
       .tp_repl_op_i            (req_q.op),
       .tp_repl_part_i          (req_q.attr.part),
       .tp_repl_kind_i          (req_q.attr.kind),

@@ -95,8 +95,7 @@ module lgn_tracker
   // TRACKER STATE
   logic          [      NUM_TRK-1:0]                  free;
   logic          [      NUM_TRK-1:0]                  pipe;
-  logic          [      NUM_TRK-1:0]                  busy_next;
-  lgn_kind_e     [      NUM_TRK-1:0]                  kind_next;
+  logic          [      NUM_TRK-1:0]                  busy_stay;
   lgn_trk_attr_t [      NUM_TRK-1:0]                  attr;
   logic          [      NUM_TRK-1:0][LINE_ADDR_W-1:0] line;
   logic          [      NUM_TRK-1:0][      WAY_W-1:0] way;
@@ -182,6 +181,15 @@ module lgn_tracker
   logic          [      NUM_TRK-1:0]                  busy_read_vec;
   logic          [      NUM_TRK-1:0]                  busy_write_vec;
   logic          [      NUM_TRK-1:0]                  busy_maint_vec;
+  logic          [      COUNT_W-1:0]                  busy_read_base;
+  logic          [      COUNT_W-1:0]                  busy_write_base;
+  logic          [      COUNT_W-1:0]                  busy_maint_base;
+  logic          [      COUNT_W-1:0]                  busy_read_inc;
+  logic          [      COUNT_W-1:0]                  busy_write_inc;
+  logic          [      COUNT_W-1:0]                  busy_maint_inc;
+  logic                                               alloc_read;
+  logic                                               alloc_write;
+  logic                                               alloc_maint;
   logic          [      COUNT_W-1:0]                  busy_read_d;
   logic          [      COUNT_W-1:0]                  busy_write_d;
   logic          [      COUNT_W-1:0]                  busy_maint_d;
@@ -375,8 +383,7 @@ module lgn_tracker
         .err_hold_i         (free_hold[trk]),
         .free_o             (free[trk]),
         .pipe_o             (pipe[trk]),
-        .busy_next_o        (busy_next[trk]),
-        .kind_next_o        (kind_next[trk]),
+        .busy_stay_o        (busy_stay[trk]),
         .attr_o             (attr[trk]),
         .way_o              (way[trk]),
         .link_o             (link[trk]),
@@ -617,18 +624,32 @@ module lgn_tracker
   assign rd_done = lbuf_trk_fill_done_valid_i && rd_out[lbuf_trk_fill_done_i.trk];
 
   // BUSY COUNTS
+  // The allocation of the cycle arrives late from the ingress, so it only chooses between
+  // the count and the count plus one after the popcount.
   always_comb begin
     for (int trk = 0; trk < NUM_TRK; trk++) begin
-      busy_read_vec[trk] = busy_next[trk] && (kind_next[trk] == KIND_READ);
-      busy_write_vec[trk] = busy_next[trk] &&
-          ((kind_next[trk] == KIND_WRITE) || (kind_next[trk] == KIND_STASH));
-      busy_maint_vec[trk] = busy_next[trk] && (kind_next[trk] == KIND_MAINT);
+      busy_read_vec[trk] = busy_stay[trk] && (attr[trk].kind == KIND_READ);
+      busy_write_vec[trk] = busy_stay[trk] &&
+          ((attr[trk].kind == KIND_WRITE) || (attr[trk].kind == KIND_STASH));
+      busy_maint_vec[trk] = busy_stay[trk] && (attr[trk].kind == KIND_MAINT);
     end
   end
 
-  assign busy_read_d  = popcount(busy_read_vec);
-  assign busy_write_d = popcount(busy_write_vec);
-  assign busy_maint_d = popcount(busy_maint_vec);
+  assign busy_read_base  = popcount(busy_read_vec);
+  assign busy_write_base = popcount(busy_write_vec);
+  assign busy_maint_base = popcount(busy_maint_vec);
+  assign busy_read_inc   = busy_read_base + COUNT_W'(1);
+  assign busy_write_inc  = busy_write_base + COUNT_W'(1);
+  assign busy_maint_inc  = busy_maint_base + COUNT_W'(1);
+
+  assign alloc_read  = ing_trk_alloc_valid_i && (ing_trk_alloc_attr_i.kind == KIND_READ);
+  assign alloc_write = ing_trk_alloc_valid_i &&
+      ((ing_trk_alloc_attr_i.kind == KIND_WRITE) || (ing_trk_alloc_attr_i.kind == KIND_STASH));
+  assign alloc_maint = ing_trk_alloc_valid_i && (ing_trk_alloc_attr_i.kind == KIND_MAINT);
+
+  assign busy_read_d  = alloc_read ? busy_read_inc : busy_read_base;
+  assign busy_write_d = alloc_write ? busy_write_inc : busy_write_base;
+  assign busy_maint_d = alloc_maint ? busy_maint_inc : busy_maint_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -75,8 +75,7 @@ module lgn_tracker_entry
     // STATE
     output logic                            free_o,
     output logic                            pipe_o,
-    output logic                            busy_next_o,
-    output lgn_kind_e                       kind_next_o,
+    output logic                            busy_stay_o,   // busy next cycle, allocation aside
     output lgn_trk_attr_t                   attr_o,
     output logic          [      WAY_W-1:0] way_o,
     output logic          [      TRK_W-1:0] link_o,
@@ -568,8 +567,7 @@ module lgn_tracker_entry
   // OUTPUTS
   assign free_o = state_q == ST_FREE;
   assign pipe_o = state_q == ST_PIPE;
-  assign busy_next_o = alloc_i || ((state_q != ST_FREE) && !free_evt);
-  assign kind_next_o = alloc_i ? alloc_attr_i.kind : attr_q.kind;
+  assign busy_stay_o = (state_q != ST_FREE) && !free_evt;
   assign attr_o = attr_q;
   assign way_o = entry_q.way;
   assign link_o = entry_q.link;

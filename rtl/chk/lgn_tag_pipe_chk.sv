@@ -40,7 +40,9 @@ module lgn_tag_pipe_chk
     input logic       [         4:1] merge_compare,
     input logic       [         1:0] busy_q,
     input logic       [         1:0] busy_compare,
-    input lgn_tp_op_e                s4_op
+    input lgn_tp_op_e                s4_op,
+    input logic                      tag_addr_ok,
+    input logic                      repl_addr_ok
 );
 
   localparam int unsigned WAIT_W = 8;
@@ -69,6 +71,13 @@ module lgn_tag_pipe_chk
       settled_q <= settled_q + 3'd1;
     end
   end
+
+  // RAM ADDRESS REGISTERS
+  a_tag_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_addr_ok);
+
+  a_repl_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) repl_addr_ok);
 
   // ISSUE
   a_one_source :
@@ -244,5 +253,7 @@ bind lgn_tag_pipe lgn_tag_pipe_chk u_lgn_tag_pipe_chk (
       result_q.valid && result_q.alloc && result_q.set == s4_q.attr.line[SET_W-1:0],
       result2_set_q == s4_q.attr.line[SET_W-1:0]
     }),
-    .s4_op(s4_q.op)
+    .s4_op(s4_q.op),
+    .tag_addr_ok(tag_addr_q == (result_q.tag_write ? result_q.set : req_q.attr.line[SET_W-1:0])),
+    .repl_addr_ok(repl_addr_q == req_q.attr.line[SET_W-1:0])
 );
