@@ -155,7 +155,7 @@ result is registered (T5) before it reaches the 64 entries:
 
 An entry's next state then depends on the registered selects, the registered outcome
 fields and its own flops. The outcome kind is decoded once to one-hot bits in the T5
-register.
+register. Every field and select of the T5 register is reset.
 
 The class-busy counts are popcounts of the trackers that stay busy in the next cycle
 without this cycle's allocation. The allocation of the cycle is added after the
@@ -193,10 +193,15 @@ which are the outcomes decided at T4 up to cycle k-2.
   forwarded as a block on its line, not as a tail, because it holds no line entry. A
   lookup behind it is answered parked and reissues, or joins the real tail when one
   exists.
-- A lookup with a chain ahead of it is answered parked (or replay, when its hit went
-  stale) and joins behind the link that T4 names, unless it already holds the entry,
-  in which case it reissues. At T5 the joiner takes the entry and the tail bit, and
-  the old tail loses its tail bit. A lookup without a chain takes a new entry.
+- A tracker that holds the line entry when it issues is always the head of its chain,
+  because a member issues only after its link's entry has gone. Its lookup therefore
+  ignores the tail answer and every forwarded join, and only a forwarded install block
+  on its line makes it reissue.
+- Any other lookup with a chain ahead of it is answered parked (or replay, when its hit
+  went stale) and joins behind the link that T4 names. At T5 the joiner takes the entry
+  and the tail bit, and the old tail loses its tail bit. A joiner waits on its link as
+  a parked tracker does, also after a replay. A lookup without a chain takes a new
+  entry.
 - A parked tracker waits until its link no longer holds a line entry, and a tracker
   waiting on a write-back waits until the holder's victim entry is gone. These waits
   read the other tracker's flop every cycle instead of catching an end pulse, so a join
@@ -205,21 +210,35 @@ which are the outcomes decided at T4 up to cycle k-2.
   eight cycles (it must be freed, allocated again and pass the whole tag pipeline), so
   the flag a waiter reads belongs to the entry it was linked to.
 - A read told to take its data from a victim line, or a write told to wait for a
-  write-back, checks at T4 that the holder's victim entry is still valid and not in
-  the cycle of its B, with the victim made by the outcome now in T5 forwarded. If it
-  is not, the outcome's tracker reissues. A reader is counted on the holder at T5, and
-  the holder cannot be freed while its count is not zero.
+  write-back, checks at T4 that the holder's victim entry is still valid and that the
+  registered B does not reach the holder in that cycle, with the victim made by the
+  outcome now in T5 forwarded. If the check fails, the outcome's tracker reissues. A
+  reader is counted on the holder at T5. A holder whose B reached it at T4 or later
+  still has its victim entry in the T5 cycle, so it cannot be freed before the count
+  lands, and it is not freed while the count is not zero.
 - A miss checks at T4 for a write-back of its own line, and a new write-back for an
   older write-back of its victim line. Both search the victim entries of that cycle,
-  leave out entries in the cycle of their B, and add the victim of the outcome in T5.
-  The miss's memory read, or the newer write-back, waits until the older victim entry
-  is gone.
+  leave out entries that the registered B reaches in that cycle, and add the victim of
+  the outcome in T5. When two write-backs of one line overlap, the newer one is
+  named. The miss's memory read, or the newer write-back, waits until the named victim
+  entry is gone.
 - Busy ways (an allocation in flight) never hit, are never victims, and are skipped by
-  maintenance and scrubbing. The busy ways of the set are queried from the trackers at
-  T2 (cycle c+2), which covers allocations decided up to c. The allocations of c+1 and
-  c+2 are added at T3 as one-way masks from the outcome registers, and the allocation
-  of c+3 is added at T4. That last one needs no mask for the victim choice, because
-  its row write makes a same-set miss behind it replay.
+  maintenance and scrubbing. A lookup whose tag matches a busy way is a set wait, and
+  the end of that allocation wakes it, also when the allocator's line entry has
+  already ended. The busy ways of the set and their trackers are queried at T2 (cycle
+  c+2), which covers allocations decided up to c. The allocations of c+1 and c+2 are
+  added at T3 from the outcome registers, each as one way with its tracker, and the
+  allocation of c+3 is added at T4 in the same way. The busy test of maintenance and
+  scrub steps at T4 uses all of them, so a step that meets a busy way links its
+  revisit to the allocating tracker. The victim choice at T3 needs no mask for the
+  allocation of c+3, because that miss rewrites the row, so a lookup behind it on the
+  same set is replayed (see the next rule).
+- Every lookup whose result rests on a row that changed after it was read is replayed
+  and never turned into another result at T4. This covers a hit on a way that a row
+  write of c+3 changed (a stale hit, with or without a chain), a miss in a set whose
+  row was written at c+3, and every result formed from the T3 keys and eligible ways
+  (miss, no allocation and set wait) when the replacement row of the set was written
+  at c+3, an interval ended or a quota status changed.
 - An allocation ends at the outcome of its install op (or of its failed fill), applied
   at T5. The query at T2 sees the ends decided up to c. An end of the same set decided
   in c+1 to c+3 is forwarded with the outcomes, and a lookup that would then be a miss
@@ -233,9 +252,8 @@ which are the outcomes decided at T4 up to cycle k-2.
   a lookup of the set or by the install itself. An install rewrites its entry only when
   the entry read differs from the allocation, so a clean install takes one issue slot
   and no row write. It changes neither the replacement state nor the occupancy.
-- The replacement unit keeps its own same-set bypass. A miss whose victim keys (formed
-  at T3) could be stale because the previous operation changed the same row, an
-  interval ended, or a quota status changed, is replayed.
+- The replacement unit keeps its own same-set bypass, and its keys at T3 see every
+  row written before that cycle.
 - No AXI read or write is issued for a line while a write-back of it is chosen or
   outstanding. A read that finds the line in the victim buffer is served from there,
   and a write waits for the B and then misses.
@@ -400,8 +418,8 @@ Bandwidth and miss throughput
 - Misses. With 160-cycle memory latency a fill holds one of 48 read slots for about
   165 cycles, which gives 0.29 fills a cycle against the 0.25 needed. A miss holds its
   tracker for about 190 cycles, and reads can use 58 trackers (64 less the write and
-  maintenance reserves), which gives 0.30. Each miss costs two tag slots (lookup and
-  row write), two bank writes and at most three response transfers (two DATA beats
+  maintenance reserves), which gives 0.30. Each miss costs three tag slots (lookup, row
+  write and install op, four when the install rewrites its entry), two bank writes and at most three response transfers (two DATA beats
   and a RETRY), and its grant goes on a sideband without ready.
 
 Reset

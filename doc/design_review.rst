@@ -262,3 +262,100 @@ corruption, hang or lost response. The findings below are the ones it could show
      - The revisit links to the tracker of the allocation two outcomes back.
      - an assertion in the tag pipeline checker (a step that meets a busy way links to
        another tracker); no directed test
+
+Review of the outcome stage
+---------------------------
+
+Registering the outcome at the tracker boundary (T5), moving the victim choice to T3
+and querying the busy ways at T2 changed the architecture, so the new text was reviewed
+the same way before its RTL was written, by a reviewer who saw only the requirements
+and the architecture. The reviewer traced two lookups of one line in consecutive
+cycles, joins on tails that end between the CAM compare and T5, set waits racing the
+ends of allocations, victim reads around the B, interval boundaries, reset with
+outcomes in every stage, the class counts and the hit latency, and found the cases
+below. It also asked for a timing run of T3, which now holds the key formation, the
+pairwise compare and the pick.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - OR-1
+     - A read of a victim line reaches T4 in the cycle of the AXI B of the holder, whose
+       B is its last duty. If the check at T4 only rejects the cycle in which the
+       registered B reaches the holder, the holder could be freed before the reader
+       select lands at T5, and a new miss would overwrite the victim line.
+     - data corruption
+     - The check rejects the cycle in which the registered B reaches the holder (one
+       cycle after the AXI B). A holder whose registered B comes at T4 or later still
+       has its victim entry in the T5 cycle, so the reader count lands before it can
+       be freed. A checker assertion requires every reader select to name a tracker
+       with a live victim entry.
+     - ``tracker_vic_reader_b`` (reads of a victim line at T4 from two cycles before
+       to two after the B), the tracker checker
+   * - OR-2
+     - A chain head that holds its line entry reissues while a joiner sits behind it.
+       If any tail other than itself counted as a chain ahead, it would reissue
+       forever and the joiner would never wake.
+     - hang
+     - A tracker that holds its line entry when it issues is the head, so its lookup
+       ignores the tail answer and the forwarded joins. Only a forwarded install block
+       makes it reissue. A joiner after a replay waits on its link like a parked
+       tracker.
+     - ``tracker_chain_heads``, ``tracker_head_reissue`` (a replay, then a second
+       request to the line; a set waiter with a joiner behind it), the tag pipeline
+       checker
+   * - OR-3
+     - A hit at T3 on the way that the miss one operation ahead allocates at T4. If
+       only a stale hit with a chain were replayed, the lookup could become a miss at
+       T4 with the same victim, and two trackers would allocate one way.
+     - data corruption
+     - Every lookup whose hit or miss rests on a row written at c+3 is replayed and is
+       never turned into another result at T4.
+     - top-level race tests (hit on the way allocated one operation ahead), the tag
+       pipeline checker
+   * - OR-4
+     - A chain member is woken by its link's fill before the link's install op. Its
+       lookup matches the tag of the still busy way, and the text gave no outcome.
+     - data corruption
+     - A tag match on a busy way is a set wait, woken by the end of that allocation
+       (or a replay when an end of the set was forwarded).
+     - top-level race tests (member woken by the fill ahead of the install op)
+   * - OR-5
+     - A lookup with no eligible way (or only busy ones) is decided from keys formed
+       before an interval boundary of the operation one ahead, against the rule that
+       the next lookup uses the new values.
+     - minor
+     - Every result formed from the T3 keys (miss, no allocation, set wait) is replayed
+       when the row was written at c+3, an interval ended or a quota status changed.
+     - the replacement checker
+   * - OR-6
+     - An install or fill-fail outcome reaches its tracker at T5, so the class counts
+       drop three cycles after it, while the specification said two.
+     - minor
+     - The specification now gives three cycles for these outcomes, as for the B.
+     - tracker bench count checks
+   * - OR-7
+     - The miss cost in tag slots left out the install op (three slots, four with an
+       install rewrite, 0.75 of the pipeline at the miss throughput target).
+     - minor
+     - The bandwidth note gives three or four slots per miss.
+     - ``perf_miss_throughput_clean``, ``perf_miss_throughput_dirty``
+   * - OR-8
+     - A walk step that meets a way busy only through a forwarded allocation cannot
+       link its revisit to the allocator if the forwarded masks carry no tracker.
+     - performance
+     - Each forwarded allocation carries its tracker, at T3 and at T4.
+     - the tag pipeline checker (MR-3 assertion)
+   * - OR-9
+     - The fixes of DR-1, DR-4, DR-19 and SR-2, and the tag pipeline model, describe
+       the stage timing before this change.
+     - minor
+     - Those rows record each fix as it was first made. The architecture document
+       describes the current stages, and the tag pipeline model follows them.
+     - ``make model`` (tag pipeline model)
