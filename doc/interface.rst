@@ -309,8 +309,8 @@ response unit, the outcome of its install or fill-fail op, the last read of its 
 line by another tracker, the B of its memory write, and its AXI error event on the error
 port.
 The slice's tracker counts drop a tracker two cycles after its last duty, or three
-cycles after it when the last duty is the B, because a B is registered before it
-reaches the trackers. A request can therefore be retried up to that many cycles after
+cycles after it when the last duty is the B or the outcome of an install or fill-fail
+op, because both are registered before they reach the trackers. A request can therefore be retried up to that many cycles after
 the last duty of a tracker. A failed read or write sends its error event in the cycle
 after its R or B, and its tracker is held for that cycle.
 
