@@ -194,7 +194,8 @@ Its neighbours are behavioural models in the bench:
 - the tag pipeline model issues one operation a cycle, woken trackers first and then
   the class queue heads in turn, looks up the CAM at T0, reads its answer at T2 and
   decides the outcome at T4 from its own tag array, the CAM answer, the busy ways and
-  the three outcomes after T0, which it forwards itself. It answers an install op with
+  the four outcomes from the T0 cycle on, which it forwards itself. The tracker applies
+  each outcome one cycle later, from its T5 register. It answers an install op with
   the tracker's own way, and that outcome ends the allocation. It sends read hits, write
   hits and victim reads to the data array model at T4;
 - memory completes fills and write responses in any order after a latency from a
@@ -216,13 +217,16 @@ and architecture documents and checks each handshake of the tracker against it:
 - a write-back only after its victim data is captured, an install op exactly once for
   each allocation whose fill was written (never after a failed fill), the response of
   each outcome (DATA from the line buffer, ACK or ERROR) once;
-- the CAM answer at T2 against the entries left by the outcomes up to the lookup's T0,
-  never an entry made later, and the busy ways and their trackers at T4;
+- the CAM answer at T2 against the entries left by the outcomes before the lookup's T0
+  cycle, never an entry made later, whether the looking tracker holds its line entry,
+  and the busy ways and their trackers at T4, which may lack the allocation of the last
+  cycle;
 - wakes only with a cause, a chain member after the one it waits on has reached its
   install or hit, set waiters oldest first, and each waiter woken within 400 cycles of
   its cause (of the set waiters, the oldest);
 - a tracker is shown free only after its last duty as the interface lists them, and
-  the class counts drop it within two cycles of that duty, three after a B;
+  the class counts drop it within two cycles of that duty, three after a B or an
+  install or fill-fail outcome;
 - the maintenance flags show every allocation in flight and every write-back chosen or
   outstanding, a cycle after its outcome at the latest, and drop within three cycles
   of its end;
@@ -275,10 +279,16 @@ or when the case that it was written for is not reached.
    * - ``tracker_chain_heads``
      - Chains of three to five behind a miss, a set waiter, a request without
        allocation and a write waiting for a write-back.
+   * - ``tracker_vic_reader_b``
+     - Reads of a victim line decided from two cycles before to two cycles after the
+       B of its holder, a full-line write whose last duty is that B (OR-1).
+   * - ``tracker_head_reissue``
+     - Replayed lookups and set waiters that hold their line entry and go again with
+       requests to their line joined behind them (OR-2).
 
-``tracker_cam_forward`` places outcomes in the lookup's T0 cycle and in the cycles
-after it, and checks both sides of the boundary: the first in the CAM answer, the
-others through the tag pipeline's forwarding.
+``tracker_cam_forward`` places outcomes in the cycle before the lookup's T0 and in the
+cycles from T0 on, and checks both sides of the boundary: the first in the CAM answer,
+the others through the tag pipeline's forwarding.
 
 The documents leave some of the tracker's side of the protocol open. The model
 expects a lookup told REPLAY to take a line entry and go again after the tail that

@@ -316,6 +316,7 @@ package lgn_pkg;
     logic victim_wb;  // dirty victim to write back
     logic [LINE_ADDR_W-1:0] victim_line;
     logic [TRK_W-1:0] link;  // chain predecessor or victim holder
+    logic joins;  // joins the chain behind link
   } lgn_tp_out_t;
 
   // Address CAM lookup result, valid at T2 for the line sent at T0
@@ -325,6 +326,7 @@ package lgn_pkg;
     logic victim_hit;  // a write-back of the line is chosen or outstanding
     logic [TRK_W-1:0] victim_trk;
     logic victim_captured;  // victim data is in the line buffer
+    logic own_entry;  // the looking tracker holds the line entry
   } lgn_cam_rsp_t;
 
   // Maintenance operation through the tag pipeline's maintenance slot

@@ -22,7 +22,8 @@ module lgn_repl
     input logic [NUM_WAYS-1:0][PART_W-1:0] tp_repl_tag_owner_t3_i,
     input logic [NUM_WAYS-1:0]             tp_repl_tag_ue_t3_i,
 
-    // RESOLUTION AT T4
+    // BUSY WAYS AT T3 AND RESOLUTION AT T4
+    input  logic         [ NUM_WAYS-1:0] tp_repl_busy_t3_i,
     input  logic         [ NUM_WAYS-1:0] tp_repl_busy_t4_i,
     input  logic         [ NUM_WAYS-1:0] tp_repl_ue_t4_i,
     input  logic                         tp_repl_cancel_t4_i,
@@ -369,7 +370,7 @@ module lgn_repl
       .at_quota_t3_i  (at_quota[s3_q.part]),
       .over_quota_t3_i(over_quota),
       .phg_t3_i       (phg),
-      .busy_t4_i      (tp_repl_busy_t4_i),
+      .busy_t3_i      (tp_repl_busy_t3_i),
       .eligible_t4_o  (eligible_t4),
       .avail_t4_o     (avail_t4),
       .victim_t4_o    (victim_t4),

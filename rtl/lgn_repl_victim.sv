@@ -1,4 +1,4 @@
-// Victim choice: per-way keys and their pairwise order at T3, the idle winner at T4.
+// Victim choice at T3: per-way keys, their pairwise order and the idle winner.
 module lgn_repl_victim
   import lgn_pkg::*;
 #(
@@ -21,9 +21,9 @@ module lgn_repl_victim
     input logic                             at_quota_t3_i,
     input logic [NUM_PARTS-1:0]             over_quota_t3_i,
     input logic [NUM_PARTS-1:0][  HG_W-1:0] phg_t3_i,
+    input logic [ NUM_WAYS-1:0]             busy_t3_i,
 
-    // CHOICE AT T4
-    input  logic [NUM_WAYS-1:0] busy_t4_i,
+    // CHOICE, REGISTERED FOR T4
     output logic [NUM_WAYS-1:0] eligible_t4_o,
     output logic [NUM_WAYS-1:0] avail_t4_o,
     output logic [NUM_WAYS-1:0] victim_t4_o,
@@ -100,8 +100,7 @@ module lgn_repl_victim
   end
 
   // PAIRWISE ORDER
-  // The key comparisons are made at T3, so that T4 only masks the busy ways. A way
-  // precedes another with a smaller key, and the lower way wins a tie.
+  // A way precedes another with a smaller key, and the lower way wins a tie.
   logic [NUM_WAYS-1:0][NUM_WAYS-1:0] precedes;
 
   always_comb begin
@@ -118,48 +117,45 @@ module lgn_repl_victim
     end
   end
 
-  // T4 REGISTERS
-  logic [NUM_WAYS-1:0][NUM_WAYS-1:0] precedes_q;
-  logic [NUM_WAYS-1:0]               eligible_q;
-  logic [NUM_WAYS-1:0]               candidate_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      precedes_q  <= '0;
-      eligible_q  <= '0;
-      candidate_q <= '0;
-    end else if (t3_valid_i) begin
-      precedes_q  <= precedes;
-      eligible_q  <= eligible;
-      candidate_q <= candidate;
-    end
-  end
-
   // CHOICE AMONG IDLE CANDIDATES
-  logic [NUM_WAYS-1:0] avail;
+  logic [NUM_WAYS-1:0]               avail;
   logic [NUM_WAYS-1:0][NUM_WAYS-1:0] wins;
+  logic [NUM_WAYS-1:0]               victim;
+  logic [   WAY_W-1:0]               victim_way;
 
-  assign avail = candidate_q & ~busy_t4_i;
+  assign avail = candidate & ~busy_t3_i;
 
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
       for (int unsigned other = 0; other < NUM_WAYS; other++) begin
-        wins[way][other] = !avail[other] || precedes_q[way][other];
+        wins[way][other] = !avail[other] || precedes[way][other];
       end
     end
   end
 
   always_comb begin
-    victim_way_t4_o = '0;
+    victim_way = '0;
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-      victim_t4_o[way] = avail[way] && (&wins[way]);
-      if (victim_t4_o[way]) begin
-        victim_way_t4_o = victim_way_t4_o | WAY_W'(way);
+      victim[way] = avail[way] && (&wins[way]);
+      if (victim[way]) begin
+        victim_way = victim_way | WAY_W'(way);
       end
     end
   end
 
-  assign eligible_t4_o = eligible_q;
-  assign avail_t4_o    = avail;
+  // T4 REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible_t4_o   <= '0;
+      avail_t4_o      <= '0;
+      victim_t4_o     <= '0;
+      victim_way_t4_o <= '0;
+    end else if (t3_valid_i) begin
+      eligible_t4_o   <= eligible;
+      avail_t4_o      <= avail;
+      victim_t4_o     <= victim;
+      victim_way_t4_o <= victim_way;
+    end
+  end
 
 endmodule

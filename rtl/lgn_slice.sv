@@ -99,6 +99,8 @@ module lgn_slice
   logic                                           rsp_trk_ready;
   lgn_slice_rsp_t                                 trk_rsp;
   logic              [    NUM_TRK-1:0]            trk_mt_wr_pending;
+  logic                                           trk_mt_out_valid;
+  lgn_tp_out_t                                    trk_mt_out;
   logic              [    NUM_TRK-1:0]            trk_mt_alloc_busy;
 
   // TAG PIPELINE
@@ -297,6 +299,8 @@ module lgn_slice
       .trk_rsp_valid_o           (trk_rsp_valid),
       .rsp_trk_ready_i           (rsp_trk_ready),
       .trk_rsp_o                 (trk_rsp),
+      .trk_mt_out_valid_o        (trk_mt_out_valid),
+      .trk_mt_out_o              (trk_mt_out),
       .trk_mt_wr_pending_o       (trk_mt_wr_pending),
       .trk_mt_alloc_busy_o       (trk_mt_alloc_busy),
       .trk_err_o                 (slice_regs_err_o[ERR_SRC_TRK])
@@ -442,8 +446,8 @@ module lgn_slice
       .mt_tp_req_valid_o     (mt_tp_req_valid),
       .tp_mt_req_ready_i     (tp_mt_req_ready),
       .mt_tp_req_o           (mt_tp_req),
-      .tp_out_valid_i        (tp_out_valid),
-      .tp_out_i              (tp_out),
+      .tp_out_valid_i        (trk_mt_out_valid),
+      .tp_out_i              (trk_mt_out),
       .tp_mt_over_quota_i    (tp_mt_over_quota),
       .mt_ing_alloc_req_o    (mt_ing_alloc_req),
       .mt_ing_alloc_attr_o   (mt_ing_alloc_attr),

@@ -31,8 +31,10 @@ module lgn_tag_outcome
     input logic                                hit_i,
     input logic                                stale_i,
     input logic                                merge_i,        // the row was written one cycle ago
-    input logic                                chain_i,
+    input logic                                chain_i,        // a chain to join, tail at link
     input logic [   TRK_W-1:0]                 chain_link_i,
+    input logic                                block_i,        // install rewrote the line's entry
+    input logic                                set_end_i,      // busy ways may be stale
     input logic                                victim_i,
     input logic [   TRK_W-1:0]                 victim_link_i,
     input logic [   TRK_W-1:0]                 busy_trk_i,     // holder of the target way
@@ -147,12 +149,14 @@ module lgn_tag_outcome
       TP_OP_REQ: begin
         repl_cancel_o = 1'b1;
         if (hit_i && stale_i) begin
-          outcome = TP_OUT_REPLAY;
-        end else if (chain_i) begin
+          outcome  = TP_OUT_REPLAY;
+          out_link = chain_link_i;
+        end else if (chain_i || block_i) begin
           outcome  = TP_OUT_PARKED;
           out_link = chain_link_i;
         end else if (hit_i && hit_busy) begin
-          outcome = TP_OUT_SET_WAIT;
+          // A busy way that ended after the busy-way query would give no wake
+          outcome = set_end_i ? TP_OUT_REPLAY : TP_OUT_SET_WAIT;
         end else if (hit_i) begin
           outcome       = is_read ? TP_OUT_READ_HIT : TP_OUT_WRITE_HIT;
           repl_cancel_o = 1'b0;
@@ -161,6 +165,10 @@ module lgn_tag_outcome
           out_link = victim_link_i;
         end else if (merge_i) begin
           // The victim keys were built without the row written one cycle ago
+          outcome = TP_OUT_REPLAY;
+        end else if (repl_valid_i && set_end_i &&
+                     (repl_res_i == TP_OUT_MISS || repl_res_i == TP_OUT_SET_WAIT)) begin
+          // The victim choice or the set wait rests on busy ways that may have ended
           outcome = TP_OUT_REPLAY;
         end else if (repl_valid_i) begin
           outcome       = repl_res_i;
@@ -195,7 +203,9 @@ module lgn_tag_outcome
   assign outcome_o = outcome;
   assign victim_wb_o  = (outcome == TP_OUT_MISS && victim_entry.valid && victim_entry.dirty)
                       || outcome == TP_OUT_MT_WB;
-  assign victim_tag_o = (outcome == TP_OUT_MISS) ? victim_entry.tag : target_entry.tag;
+  // The victim line is given for every lookup, so the write-back searches at T4 need not
+  // wait for the outcome.
+  assign victim_tag_o = (op_i == TP_OP_REQ) ? victim_entry.tag : target_entry.tag;
 
   // NEW TAG ROW
   // An install writes its way only when the entry read differs from the allocation, so
@@ -303,7 +313,9 @@ module lgn_tag_outcome
     tp_out_o.link        = out_link;
     tp_out_o.need_fill   = outcome == TP_OUT_MISS && need_fill;
     tp_out_o.victim_wb   = victim_wb_o;
-    tp_out_o.victim_line = tp_out_o.victim_wb ? {victim_tag_o, set} : '0;
+    tp_out_o.victim_line = {victim_tag_o, set};
+    tp_out_o.joins        = op_i == TP_OP_REQ && chain_i &&
+        (outcome == TP_OUT_PARKED || outcome == TP_OUT_REPLAY);
     if (op_i inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL, TP_OP_MT_SCRUB} && hit_i) begin
       tp_out_o.line = {base[out_way].tag, set};
     end

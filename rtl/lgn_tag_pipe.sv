@@ -88,12 +88,16 @@ module lgn_tag_pipe
     logic             rsv;
   } op_t;
 
-  // Line chains and write-backs made by outcomes that the CAM has not seen yet
+  // Line chains, write-backs and allocation ends made by outcomes that the CAM or the
+  // busy-way query has not seen yet
   typedef struct packed {
     logic             chain;
-    logic [TRK_W-1:0] chain_link;
+    logic [TRK_W-1:0] chain_link;   // tail of the line's chain
+    logic             block;        // install that rewrote the line's entry
     logic             victim;
     logic [TRK_W-1:0] victim_link;
+    logic             set_end;      // allocation of the set ended after the busy-way query
+    logic             own_entry;    // the op's tracker holds the line entry
   } hazard_t;
 
   typedef struct packed {
@@ -107,7 +111,9 @@ module lgn_tag_pipe
     logic [TRK_W-1:0]       repair_trk;
     logic                   alloc;
     logic [WAY_W-1:0]       alloc_way;
-    logic                   chain_enter;
+    logic                   new_tail;
+    logic                   block;
+    logic                   alloc_end;
     logic [LINE_ADDR_W-1:0] line;
     logic [TRK_W-1:0]       trk;
     logic                   victim_enter;
@@ -131,20 +137,26 @@ module lgn_tag_pipe
     return line[LINE_ADDR_W-1:SET_W];
   endfunction
 
-  // A reissued chain member can meet entries queued behind it here. It is answered PARKED,
-  // and the tracker reissues it because it already holds the line entry.
+  // The newest outcome wins. The end of an allocation decided in the T0 cycle is already
+  // in the busy-way query at T2, so only the later ones are taken.
   function automatic hazard_t check_hazard(input hazard_t hazard, input op_t op,
-                                           input result_t result);
+                                           input result_t result, input logic take_ends);
     hazard_t next;
     next = hazard;
     if (result.valid && op.valid && op.op == TP_OP_REQ) begin
-      if (result.chain_enter && result.line == op.attr.line) begin
+      if (result.new_tail && result.line == op.attr.line) begin
         next.chain      = 1'b1;
         next.chain_link = result.trk;
+      end
+      if (result.block && result.line == op.attr.line) begin
+        next.block = 1'b1;
       end
       if (result.victim_enter && result.victim_line == op.attr.line) begin
         next.victim      = 1'b1;
         next.victim_link = result.trk;
+      end
+      if (take_ends && result.alloc_end && result.set == set_of(op.attr.line)) begin
+        next.set_end = 1'b1;
       end
     end
     return next;
@@ -156,8 +168,9 @@ module lgn_tag_pipe
   // Row writes and allocations of the outcome one cycle ahead, decided against the set
   // of the op behind it, so that every stage reads its select from a flop
   logic          [         4:1] merge_q;
-  logic                         result1_busy_q;
-  logic                         result2_busy_q;
+  logic                         t3_result1_busy_q;
+  logic                         t3_result2_busy_q;
+  logic                         t4_result1_busy_q;
   logic          [NUM_WAYS-1:0] result2_alloc_q;  // allocation two outcomes back, by way
   logic          [   SET_W-1:0] result2_set_q;
   logic          [   TRK_W-1:0] result2_trk_q;
@@ -343,6 +356,8 @@ module lgn_tag_pipe
   tag_err_t                                s3_err_q;
   logic                                    s3_hit_q;
   logic     [NUM_WAYS-1:0]                 s3_match_q;
+  logic     [NUM_WAYS-1:0]                 s3_busy_q;
+  logic     [NUM_WAYS-1:0][     TRK_W-1:0] s3_busy_trk_q;
 
   row_t                                    s4_row_q;
   logic                                    s4_ce_q;
@@ -385,7 +400,7 @@ module lgn_tag_pipe
   hazard_t t1_hazard;
 
   assign t1_merge  = merge_q[1];
-  assign t1_hazard = check_hazard('0, s1_q, result_q);
+  assign t1_hazard = check_hazard('0, s1_q, result_q, 1'b0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -440,33 +455,42 @@ module lgn_tag_pipe
     t2_err.ce_way = lowest_way(t2_ce);
     t2_err.ue_way = lowest_way(t2_ue);
 
-    // The CAM answers for outcomes before this op's issue, the forwarded ones are newer
-    t2_hazard     = check_hazard(s2_hazard_q, s2_q, result_q);
+    // The CAM answers for outcomes before this op's T0 cycle, the forwarded ones are newer
+    t2_hazard     = check_hazard(s2_hazard_q, s2_q, result_q, 1'b1);
     if (!t2_hazard.chain && s2_q.op == TP_OP_REQ && trk_tp_cam_i.line_hit) begin
       t2_hazard.chain      = 1'b1;
       t2_hazard.chain_link = trk_tp_cam_i.line_tail;
     end
+    t2_hazard.own_entry = s2_q.op == TP_OP_REQ && trk_tp_cam_i.own_entry;
     if (!t2_hazard.victim && s2_q.op == TP_OP_REQ && trk_tp_cam_i.victim_hit) begin
       t2_hazard.victim      = 1'b1;
       t2_hazard.victim_link = trk_tp_cam_i.victim_trk;
     end
   end
 
+  // The busy ways of the set are queried here and registered, with the trackers state
+  // left by the outcomes decided up to this op's T0 cycle.
+  assign tp_trk_busy_line_o = s2_q.attr.line;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_row_q    <= '0;
-      s3_ce_q     <= 1'b0;
-      s3_err_q    <= '0;
-      s3_hit_q    <= 1'b0;
-      s3_match_q  <= '0;
-      s3_hazard_q <= '0;
+      s3_row_q      <= '0;
+      s3_ce_q       <= 1'b0;
+      s3_err_q      <= '0;
+      s3_hit_q      <= 1'b0;
+      s3_match_q    <= '0;
+      s3_hazard_q   <= '0;
+      s3_busy_q     <= '0;
+      s3_busy_trk_q <= '0;
     end else if (s2_q.valid) begin
-      s3_row_q    <= t2_row;
-      s3_ce_q     <= t2_err.ce;
-      s3_err_q    <= t2_err;
-      s3_hit_q    <= t2_match != '0;
-      s3_match_q  <= t2_match;
-      s3_hazard_q <= t2_hazard;
+      s3_row_q      <= t2_row;
+      s3_ce_q       <= t2_err.ce;
+      s3_err_q      <= t2_err;
+      s3_hit_q      <= t2_match != '0;
+      s3_match_q    <= t2_match;
+      s3_hazard_q   <= t2_hazard;
+      s3_busy_q     <= trk_tp_busy_ways_i;
+      s3_busy_trk_q <= trk_tp_busy_trk_i;
     end
   end
 
@@ -482,7 +506,27 @@ module lgn_tag_pipe
 
   assign t3_merge  = merge_q[3];
   assign t3_row    = t3_merge ? result_q.row : s3_row_q;
-  assign t3_hazard = check_hazard(s3_hazard_q, s3_q, result_q);
+  assign t3_hazard = check_hazard(s3_hazard_q, s3_q, result_q, 1'b1);
+
+  // Allocations of the two outcomes since the query are added one way each, with their
+  // trackers, from the outcome registers.
+  logic [NUM_WAYS-1:0]            t3_busy;
+  logic [NUM_WAYS-1:0][TRK_W-1:0] t3_busy_trk;
+
+  always_comb begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      t3_busy[way]     = s3_busy_q[way];
+      t3_busy_trk[way] = s3_busy_trk_q[way];
+      if (t3_result1_busy_q && result_q.alloc_way == WAY_W'(way)) begin
+        t3_busy[way]     = 1'b1;
+        t3_busy_trk[way] = result_q.trk;
+      end
+      if (t3_result2_busy_q && result2_alloc_q[way]) begin
+        t3_busy[way]     = 1'b1;
+        t3_busy_trk[way] = result2_trk_q;
+      end
+    end
+  end
 
   // A failed fill or an install finds its way through its own allocation, which stays busy
   // until this op, so an unreadable or repaired tag entry cannot hide it.
@@ -490,7 +534,7 @@ module lgn_tag_pipe
 
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-      t3_own_busy[way] = trk_tp_busy_ways_i[way] && trk_tp_busy_trk_i[way] == s3_q.trk;
+      t3_own_busy[way] = t3_busy[way] && t3_busy_trk[way] == s3_q.trk;
     end
   end
 
@@ -514,8 +558,6 @@ module lgn_tag_pipe
     endcase
   end
 
-  assign tp_trk_busy_line_o = s3_q.attr.line;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s4_row_q      <= '0;
@@ -534,9 +576,9 @@ module lgn_tag_pipe
       s4_hit_q      <= t3_found;
       s4_match_q    <= t3_target;
       s4_stale_q    <= t3_stale;
-      s4_busy_q     <= trk_tp_busy_ways_i;
-      s4_busy_trk_q <= trk_tp_busy_trk_i;
-      s4_hazard_q   <= check_hazard(t3_hazard, s3_q, result);
+      s4_busy_q     <= t3_busy;
+      s4_busy_trk_q <= t3_busy_trk;
+      s4_hazard_q   <= check_hazard(t3_hazard, s3_q, result, 1'b1);
     end
   end
 
@@ -574,6 +616,7 @@ module lgn_tag_pipe
       .tp_repl_tag_valid_t3_i  (t3_tag_valid),
       .tp_repl_tag_owner_t3_i  (t3_tag_owner),
       .tp_repl_tag_ue_t3_i     (t3_row.bad),
+      .tp_repl_busy_t3_i       (t3_busy),
       .tp_repl_busy_t4_i       (busy),
       .tp_repl_ue_t4_i         (base.bad),
       .tp_repl_cancel_t4_i     (repl_cancel),
@@ -601,40 +644,28 @@ module lgn_tag_pipe
   assign t4_hazard = s4_hazard_q;
   assign t4_stale  = s4_stale_q || (t4_merge && ((result_q.changed & s4_match_q) != '0));
 
-  // Own allocations of the last two outcomes are not yet in the trackers' answer
-  logic result1_busy;
-  logic result2_busy;
-
-  assign result1_busy = result1_busy_q;
-  assign result2_busy = result2_busy_q;
+  // The allocation of the outcome one cycle ahead is added here with its tracker
+  logic [NUM_WAYS-1:0][TRK_W-1:0] t4_busy_trk;
 
   always_comb begin
-    busy = s4_busy_q;
-    if (result1_busy) begin
-      busy[result_q.alloc_way] = 1'b1;
-    end
-    if (result2_busy) begin
-      busy = busy | result2_alloc_q;
+    busy        = s4_busy_q;
+    t4_busy_trk = s4_busy_trk_q;
+    if (t4_result1_busy_q) begin
+      busy[result_q.alloc_way]        = 1'b1;
+      t4_busy_trk[result_q.alloc_way] = result_q.trk;
     end
   end
 
   // A maintenance step that meets a busy way links its revisit to the allocation holding it
   logic [WAY_W-1:0] t4_way;
   logic [TRK_W-1:0] busy_trk;
+  logic             t4_chain;
 
-  assign t4_way = lowest_way(s4_match_q);
+  assign t4_way   = lowest_way(s4_match_q);
+  assign busy_trk = busy[t4_way] ? t4_busy_trk[t4_way] : s4_q.trk;
 
-  always_comb begin
-    if (s4_busy_q[t4_way]) begin
-      busy_trk = s4_busy_trk_q[t4_way];
-    end else if (result1_busy && result_q.alloc_way == t4_way) begin
-      busy_trk = result_q.trk;
-    end else if (result2_busy && result2_alloc_q[t4_way]) begin
-      busy_trk = result2_trk_q;
-    end else begin
-      busy_trk = s4_q.trk;
-    end
-  end
+  // A tracker that holds its line entry is the head of its chain, so it never joins
+  assign t4_chain = t4_hazard.chain && !t4_hazard.own_entry;
 
   // T4 OUTCOME AND NEW TAG ROW
   lgn_tp_out_e                                outcome;
@@ -669,8 +700,10 @@ module lgn_tag_pipe
       .hit_i             (s4_hit_q),
       .stale_i           (t4_stale),
       .merge_i           (t4_merge),
-      .chain_i           (t4_hazard.chain),
+      .chain_i           (t4_chain),
       .chain_link_i      (t4_hazard.chain_link),
+      .block_i           (t4_hazard.block),
+      .set_end_i         (t4_hazard.set_end),
       .victim_i          (t4_hazard.victim),
       .victim_link_i     (t4_hazard.victim_link),
       .busy_trk_i        (busy_trk),
@@ -719,20 +752,21 @@ module lgn_tag_pipe
     result.changed = changed;
     result.repair = repair;
     result.repair_way = repair_way;
-    result.repair_trk = s4_busy_trk_q[repair_way];
+    result.repair_trk = t4_busy_trk[repair_way];
     result.tag_write = s4_q.valid && s4_q.op != TP_OP_SWEEP &&
         (s4_ce_q || row_change || repair || changed != '0);
     result.alloc = s4_q.valid && outcome == TP_OUT_MISS;
     result.alloc_way = repl_way;
     result.line = s4_q.attr.line;
     result.trk = s4_q.trk;
+    result.new_tail = s4_q.valid && s4_q.op == TP_OP_REQ && !t4_hazard.own_entry &&
+        (outcome inside {TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC, TP_OUT_VIC_WAIT,
+                         TP_OUT_MISS, TP_OUT_REPLAY});
     // A lookup of the line behind an install that rewrote its entry may have read the
     // unreadable entry as a miss. It is answered PARKED and reissues, because the install
     // holds no line entry to join.
-    result.chain_enter  = s4_q.valid && ((s4_q.op == TP_OP_REQ
-                        && (outcome inside {TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC,
-                                            TP_OUT_VIC_WAIT, TP_OUT_MISS, TP_OUT_REPLAY}))
-                        || (s4_q.op == TP_OP_INSTALL && changed != '0));
+    result.block = s4_q.valid && s4_q.op == TP_OP_INSTALL && changed != '0;
+    result.alloc_end = s4_q.valid && (s4_q.op inside {TP_OP_INSTALL, TP_OP_FILL_FAIL});
     result.victim_enter = s4_q.valid && victim_wb;
     result.victim_line = {victim_tag, s4_set};
   end
@@ -765,16 +799,18 @@ module lgn_tag_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merge_q        <= '0;
-      result1_busy_q <= 1'b0;
-      result2_busy_q <= 1'b0;
+      merge_q           <= '0;
+      t3_result1_busy_q <= 1'b0;
+      t3_result2_busy_q <= 1'b0;
+      t4_result1_busy_q <= 1'b0;
     end else begin
       merge_q[1] <= t0_valid && result.tag_write && result.set == set_of(req_q.attr.line);
       merge_q[2] <= s1_q.valid && result.tag_write && result.set == set_of(s1_q.attr.line);
       merge_q[3] <= s2_q.valid && result.tag_write && result.set == set_of(s2_q.attr.line);
       merge_q[4] <= s3_q.valid && result.tag_write && result.set == set_of(s3_q.attr.line);
-      result1_busy_q <= result.valid && result.alloc && result.set == set_of(s3_q.attr.line);
-      result2_busy_q <= result2_set_next == set_of(s3_q.attr.line);
+      t3_result1_busy_q <= result.valid && result.alloc && result.set == set_of(s2_q.attr.line);
+      t3_result2_busy_q <= result2_set_next == set_of(s2_q.attr.line);
+      t4_result1_busy_q <= result.valid && result.alloc && result.set == set_of(s3_q.attr.line);
     end
   end
 

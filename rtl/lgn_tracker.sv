@@ -70,6 +70,8 @@ module lgn_tracker
     output lgn_slice_rsp_t trk_rsp_o,
 
     // MAINTENANCE AND ERRORS
+    output logic                       trk_mt_out_valid_o,
+    output lgn_tp_out_t                trk_mt_out_o,
     output logic         [NUM_TRK-1:0] trk_mt_wr_pending_o,
     output logic         [NUM_TRK-1:0] trk_mt_alloc_busy_o,
     output lgn_err_evt_t               trk_err_o
@@ -79,22 +81,30 @@ module lgn_tracker
   localparam int unsigned COUNT_W = TRK_W + 1;
   localparam int unsigned NUM_OUT_KINDS = 1 << $bits(lgn_tp_out_e);
 
+  // Outcome register at the tracker boundary, with the searches made for it at T4
+  typedef struct packed {
+    logic                     valid;
+    lgn_tp_out_t              out;
+    logic [NUM_OUT_KINDS-1:0] kind;
+    logic                     link_vic_ok;
+    logic                     mo_hit;
+    logic [TRK_W-1:0]         mo_trk;
+    logic                     vic_order_hit;
+    logic [TRK_W-1:0]         vic_order_trk;
+  } out_stage_t;
+
   // EVENTS PER TRACKER
   logic          [      NUM_TRK-1:0]                  alloc_vec;
-  logic          [      NUM_TRK-1:0]                  out_vec;
   logic          [      NUM_TRK-1:0]                  fill_vec;
   logic          [      NUM_TRK-1:0]                  vic_done_vec;
   logic          [      NUM_TRK-1:0]                  bdone_vec_d;
   logic          [      NUM_TRK-1:0]                  bdone_vec_q;
   logic                                               bdone_err_q;
   logic          [      NUM_TRK-1:0]                  rsp_done_vec;
-  logic          [      NUM_TRK-1:0]                  lose_tail_vec;
-  logic          [      NUM_TRK-1:0]                  reader_inc_vec;
   logic          [      NUM_TRK-1:0]                  reader_dec_vec;
 
   // TRACKER STATE
   logic          [      NUM_TRK-1:0]                  free;
-  logic          [      NUM_TRK-1:0]                  pipe;
   logic          [      NUM_TRK-1:0]                  busy_stay;
   lgn_trk_attr_t [      NUM_TRK-1:0]                  attr;
   logic          [      NUM_TRK-1:0][LINE_ADDR_W-1:0] line;
@@ -108,9 +118,6 @@ module lgn_tracker
   // verilator lint_on UNUSEDSIGNAL
   logic          [      NUM_TRK-1:0]                  lentry;
   logic          [      NUM_TRK-1:0]                  tail;
-  logic          [      NUM_TRK-1:0]                  line_end;
-  logic          [      NUM_TRK-1:0]                  line_end_q;
-  logic          [      NUM_TRK-1:0]                  line_end_evt;
   logic          [      NUM_TRK-1:0]                  vic_valid;
   logic          [      NUM_TRK-1:0]                  vic_cap;
   logic          [      NUM_TRK-1:0]                  vic_end;
@@ -129,21 +136,24 @@ module lgn_tracker
   logic          [      NUM_TRK-1:0]                  aw_rdy;
   logic          [      NUM_TRK-1:0]                  aw_vic;
 
-  // OUTCOME CHECKS
-  logic          [NUM_OUT_KINDS-1:0]                  out_kind;
-  logic                                               out_own;
-  logic                                               out_join;
-  logic          [      NUM_TRK-1:0]                  out_tail_vec;
-  logic                                               out_tail_hit;
-  logic          [        TRK_W-1:0]                  out_tail_trk;
-  logic                                               out_link_vic_ok;
-  logic          [      NUM_TRK-1:0]                  order_vec;
+  // OUTCOME AT T4
+  logic                                               link_vic_ok;
   logic                                               order_hit;
   logic          [        TRK_W-1:0]                  order_trk;
   logic                                               vic_order_hit;
   logic          [        TRK_W-1:0]                  vic_order_trk;
   logic          [      NUM_TRK-1:0]                  vic_wait;
-  logic                                               out_set_end;
+  out_stage_t                                         out_d;
+  logic          [      NUM_TRK-1:0]                  out_sel_d;
+  logic          [      NUM_TRK-1:0]                  lose_tail_d;
+  logic          [      NUM_TRK-1:0]                  reader_inc_d;
+
+  // OUTCOME AT T5
+  out_stage_t                                         out_q;
+  logic          [      NUM_TRK-1:0]                  out_sel_q;
+  logic          [      NUM_TRK-1:0]                  lose_tail_q;
+  logic          [      NUM_TRK-1:0]                  reader_inc_q;
+  logic          [NUM_OUT_KINDS-1:0]                  out_kind;
 
   // DATA ARRAY BEATS
   logic          [    NUM_BANKS-1:0][    NUM_TRK-1:0] da_done_vec;
@@ -245,13 +255,10 @@ module lgn_tracker
   always_comb begin
     for (int trk = 0; trk < NUM_TRK; trk++) begin
       alloc_vec[trk] = ing_trk_alloc_valid_i && (ing_trk_alloc_trk_i == TRK_W'(trk));
-      out_vec[trk] = tp_out_valid_i && (tp_out_i.trk == TRK_W'(trk));
       fill_vec[trk] = lbuf_trk_fill_done_valid_i && (lbuf_trk_fill_done_i.trk == TRK_W'(trk));
       vic_done_vec[trk] = lbuf_trk_vic_done_valid_i && (lbuf_trk_vic_done_trk_i == TRK_W'(trk));
       bdone_vec_d[trk] = axi_trk_bdone_valid_i && (axi_trk_bdone_i.trk == TRK_W'(trk));
       rsp_done_vec[trk] = lbuf_trk_rsp_done_valid_i && (lbuf_trk_rsp_done_trk_i == TRK_W'(trk));
-      reader_inc_vec[trk] = out_own && out_kind[TP_OUT_VIC_HIT] && out_link_vic_ok &&
-          (tp_out_i.link == TRK_W'(trk));
       reader_dec_vec[trk] = lbuf_trk_rsp_done_valid_i && lb_vic[lbuf_trk_rsp_done_trk_i] &&
           (link[lbuf_trk_rsp_done_trk_i] == TRK_W'(trk));
     end
@@ -277,30 +284,44 @@ module lgn_tracker
     end
   end
 
-  // OUTCOME DECODE
-  // The outcome kind arrives late, so it is decoded once here and its one-hot bits go to
-  // the entries. The tail join is decided here from the outcome tracker's own flops.
-  assign out_kind = tp_out_valid_i ? (NUM_OUT_KINDS'(1) << tp_out_i.kind) : '0;
-  assign out_own = pipe[tp_out_i.trk] && (attr[tp_out_i.trk].kind != KIND_MAINT);
-  assign out_join = out_own && !lentry[tp_out_i.trk] && out_tail_hit && (
-      out_kind[TP_OUT_PARKED] || out_kind[TP_OUT_SET_WAIT] || out_kind[TP_OUT_NO_ALLOC] ||
-      out_kind[TP_OUT_VIC_WAIT] || out_kind[TP_OUT_REPLAY]);
-  assign lose_tail_vec = out_join ? out_tail_vec : '0;
-
-  // OUTCOME CHECKS
-  // A victim link whose entry has ended since the lookup fails this check, and the outcome
-  // is reissued instead of waiting on it. The CAM has already compared every victim line
-  // with the outcome line, so only the link's bit is selected here.
-  assign out_link_vic_ok = order_vec[tp_out_i.link];
-
+  // OUTCOME AT T4
+  // Everything that the 64 entries need from the outcome is decoded here and registered,
+  // so an entry's next state reads flops only: the outcome's one-hot select, the old
+  // tail's and the victim holder's selects, the kind bits and the search results. The
+  // tag pipeline has already decided the join and named the link.
   always_comb begin
-    out_set_end = 1'b0;
-    for (int src = 0; src < NUM_ENDS; src++) begin
-      if (end_valid_q[src] && (end_set_q[src] == tp_out_i.line[SET_BITS-1:0])) begin
-        out_set_end = 1'b1;
-      end
+    out_d               = '0;
+    out_d.valid         = tp_out_valid_i;
+    out_d.out           = tp_out_i;
+    out_d.kind          = tp_out_valid_i ? (NUM_OUT_KINDS'(1) << tp_out_i.kind) : '0;
+    out_d.link_vic_ok   = link_vic_ok;
+    out_d.mo_hit        = order_hit;
+    out_d.mo_trk        = order_trk;
+    out_d.vic_order_hit = vic_order_hit;
+    out_d.vic_order_trk = vic_order_trk;
+  end
+
+  assign out_sel_d = tp_out_valid_i ? (NUM_TRK'(1) << tp_out_i.trk) : '0;
+  assign lose_tail_d = (tp_out_valid_i && tp_out_i.joins) ? (NUM_TRK'(1) << tp_out_i.link) : '0;
+  assign reader_inc_d = (tp_out_valid_i && (tp_out_i.kind == TP_OUT_VIC_HIT) && link_vic_ok) ?
+      (NUM_TRK'(1) << tp_out_i.link) : '0;
+
+  // OUTCOME REGISTER (T5)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q        <= '0;
+      out_sel_q    <= '0;
+      lose_tail_q  <= '0;
+      reader_inc_q <= '0;
+    end else if (tp_out_valid_i || out_q.valid) begin
+      out_q        <= out_d;
+      out_sel_q    <= out_sel_d;
+      lose_tail_q  <= lose_tail_d;
+      reader_inc_q <= reader_inc_d;
     end
   end
+
+  assign out_kind = out_q.kind;
 
   // DATA ARRAY BEATS
   always_comb begin
@@ -336,23 +357,21 @@ module lgn_tracker
         .rst_ni             (rst_ni),
         .alloc_i            (alloc_vec[trk]),
         .alloc_attr_i       (ing_trk_alloc_attr_i),
-        .out_valid_i        (out_vec[trk]),
+        .out_valid_i        (out_sel_q[trk]),
         .out_kind_i         (out_kind),
-        .out_way_i          (tp_out_i.way),
-        .out_need_fill_i    (tp_out_i.need_fill),
-        .out_victim_wb_i    (tp_out_i.victim_wb),
-        .out_victim_line_i  (tp_out_i.victim_line),
-        .out_link_i         (tp_out_i.link),
-        .out_join_i         (out_join),
-        .out_tail_trk_i     (out_tail_trk),
-        .out_link_vic_ok_i  (out_link_vic_ok),
-        .out_mo_hit_i       (order_hit),
-        .out_mo_trk_i       (order_trk),
-        .out_set_end_i      (out_set_end),
-        .out_vic_order_hit_i(vic_order_hit),
-        .out_vic_order_trk_i(vic_order_trk),
-        .lose_tail_i        (lose_tail_vec[trk]),
-        .reader_inc_i       (reader_inc_vec[trk]),
+        .out_way_i          (out_q.out.way),
+        .out_need_fill_i    (out_q.out.need_fill),
+        .out_victim_wb_i    (out_q.out.victim_wb),
+        .out_victim_line_i  (out_q.out.victim_line),
+        .out_link_i         (out_q.out.link),
+        .out_join_i         (out_q.out.joins),
+        .out_link_vic_ok_i  (out_q.link_vic_ok),
+        .out_mo_hit_i       (out_q.mo_hit),
+        .out_mo_trk_i       (out_q.mo_trk),
+        .out_vic_order_hit_i(out_q.vic_order_hit),
+        .out_vic_order_trk_i(out_q.vic_order_trk),
+        .lose_tail_i        (lose_tail_q[trk]),
+        .reader_inc_i       (reader_inc_q[trk]),
         .reader_dec_i       (reader_dec_vec[trk]),
         .fill_done_i        (fill_vec[trk]),
         .fill_err_i         (lbuf_trk_fill_done_i.err),
@@ -365,8 +384,8 @@ module lgn_tracker
         .fill_banks_i       (fill_banks[trk]),
         .end_valid_i        (end_valid_q),
         .end_set_i          (end_set_q),
-        .line_end_i         (line_end_q),
-        .vic_end_i          (vic_end),
+        .lentry_i           (lentry),
+        .vic_valid_i        (vic_valid),
         .vic_cap_i          (vic_cap),
         .wake_load_i        (wake_load[trk]),
         .wake_fire_i        (wake_fire[trk]),
@@ -382,7 +401,6 @@ module lgn_tracker
         .aw_fire_i          (aw_fire[trk]),
         .err_hold_i         (free_hold[trk]),
         .free_o             (free[trk]),
-        .pipe_o             (pipe[trk]),
         .busy_stay_o        (busy_stay[trk]),
         .attr_o             (attr[trk]),
         .way_o              (way[trk]),
@@ -392,8 +410,6 @@ module lgn_tracker
         .end_bank_o         (end_bank[trk]),
         .lentry_o           (lentry[trk]),
         .tail_o             (tail[trk]),
-        .line_end_o         (line_end[trk]),
-        .line_end_evt_o     (line_end_evt[trk]),
         .vic_valid_o        (vic_valid[trk]),
         .vic_cap_o          (vic_cap[trk]),
         .vic_end_o          (vic_end[trk]),
@@ -439,47 +455,34 @@ module lgn_tracker
       .busy_line_i      (tp_trk_busy_line_i),
       .busy_ways_o      (trk_tp_busy_ways_o),
       .busy_trk_o       (trk_tp_busy_trk_o),
-      .out_line_i       (tp_out_i.line),
-      .out_victim_line_i(tp_out_i.victim_line),
-      .out_trk_i        (tp_out_i.trk),
-      .line_end_i       (line_end_evt),
-      .out_tail_hit_o   (out_tail_hit),
-      .out_tail_vec_o   (out_tail_vec),
-      .out_tail_trk_o   (out_tail_trk),
-      .order_hit_o      (order_hit),
-      .order_vec_o      (order_vec),
-      .order_trk_o      (order_trk),
+      .out_line_i        (tp_out_i.line),
+      .out_victim_line_i (tp_out_i.victim_line),
+      .out_trk_i         (tp_out_i.trk),
+      .out_link_i        (tp_out_i.link),
+      .pend_victim_i     (out_q.valid && out_q.out.victim_wb),
+      .pend_victim_line_i(out_q.out.victim_line),
+      .pend_trk_i        (out_q.out.trk),
+      .link_vic_ok_o     (link_vic_ok),
+      .order_hit_o       (order_hit),
+      .order_trk_o       (order_trk),
       .vic_order_hit_o  (vic_order_hit),
       .vic_order_trk_o  (vic_order_trk),
       .vic_wait_i       (vic_wait)
   );
 
-  // ENDS OF LINE ENTRIES
-  // Parked trackers wake one cycle after their link's entry ends, so the end of an entry
-  // by an outcome does not reach all 64 entries in the cycle of that outcome. A tracker
-  // cannot join a chain behind an entry that is ending, so no wake is missed.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_end_q <= '0;
-    end else if ((line_end != '0) || (line_end_q != '0)) begin
-      line_end_q <= line_end;
-    end
-  end
-
   // ENDS OF ALLOCATIONS
-  // Registered, so a set waiter whose outcome lands in the cycle of an end still sees it.
+  // Registered once more, so every set waiter compares its set against flops.
   always_comb begin
-    end_valid_d[0] = (out_kind[TP_OUT_FILL_FAIL] && alloc_busy[tp_out_i.trk] &&
-                      wake_fail[tp_out_i.trk]) ||
-        (out_kind[TP_OUT_INSTALL] && install_pend_q[tp_out_i.trk]);
-    end_set_d[0] = line[tp_out_i.trk][SET_BITS-1:0];
+    end_valid_d[0] = (out_kind[TP_OUT_FILL_FAIL] && ((out_sel_q & alloc_busy & wake_fail) != '0)) ||
+        (out_kind[TP_OUT_INSTALL] && ((out_sel_q & install_pend_q) != '0));
+    end_set_d[0] = out_q.out.line[SET_BITS-1:0];
   end
 
   // INSTALLS
   // A written fill is rewritten into its tag entry by an install op, and the way stays busy
   // and the tracker held until its outcome. A double-bit error that hit the entry after the
   // miss is repaired there even when no lookup of the set came in between.
-  assign install_out_vec = out_kind[TP_OUT_INSTALL] ? out_vec : '0;
+  assign install_out_vec = out_kind[TP_OUT_INSTALL] ? out_sel_q : '0;
   assign install_rdy = install_pend_q & ~install_sent_q;
   assign way_busy = alloc_busy | install_pend_q;
   assign free_hold = err_hold | install_pend_q;
@@ -573,8 +576,8 @@ module lgn_tracker
       .way_i               (way),
       .link_i              (link),
       .vic_line_i          (vic_line),
-      .touch_valid_i       (tp_out_valid_i),
-      .touch_trk_i         (tp_out_i.trk),
+      .touch_valid_i       (out_q.valid),
+      .touch_trk_i         (out_q.out.trk),
       .wake_rdy_i          (wake_rdy),
       .wake_fail_i         (wake_fail),
       .da_rdy_i            (da_rdy),
@@ -686,6 +689,8 @@ module lgn_tracker
   assign trk_ing_busy_write_o = busy_write_q;
   assign trk_ing_busy_maint_o = busy_maint_q;
   assign trk_tp_attr_o = attr[tp_trk_attr_trk_i];
+  assign trk_mt_out_valid_o = out_q.valid;
+  assign trk_mt_out_o = out_q.out;
   assign trk_mt_wr_pending_o = wr_pending;
   assign trk_mt_alloc_busy_o = way_busy;
 

@@ -32,16 +32,16 @@ module lgn_tracker_cam
     output logic [   NUM_WAYS-1:0] busy_ways_o,
     output logic [   NUM_WAYS-1:0][TRK_W-1:0] busy_trk_o,
 
-    // SEARCHES FOR THE OUTCOME
+    // SEARCHES FOR THE OUTCOME AT T4
     input  logic [LINE_ADDR_W-1:0] out_line_i,
     input  logic [LINE_ADDR_W-1:0] out_victim_line_i,
     input  logic [      TRK_W-1:0] out_trk_i,
-    input  logic [    NUM_TRK-1:0] line_end_i,
-    output logic                   out_tail_hit_o,
-    output logic [    NUM_TRK-1:0] out_tail_vec_o,
-    output logic [      TRK_W-1:0] out_tail_trk_o,
+    input  logic [      TRK_W-1:0] out_link_i,
+    input  logic                   pend_victim_i,       // victim of the outcome in T5
+    input  logic [LINE_ADDR_W-1:0] pend_victim_line_i,
+    input  logic [      TRK_W-1:0] pend_trk_i,
+    output logic                   link_vic_ok_o,
     output logic                   order_hit_o,
-    output logic [    NUM_TRK-1:0] order_vec_o,
     output logic [      TRK_W-1:0] order_trk_o,
     output logic                   vic_order_hit_o,
     output logic [      TRK_W-1:0] vic_order_trk_o,
@@ -55,9 +55,12 @@ module lgn_tracker_cam
   logic         [    NUM_TRK-1:0]              tail_match;
   logic         [    NUM_TRK-1:0]              vic_match;
   logic         [    NUM_TRK-1:0]              order_match;
-  logic         [    NUM_TRK-1:0]              out_tail_match;
+  logic         [    NUM_TRK-1:0]              order_newest;
   logic         [    NUM_TRK-1:0]              vic_order_match;
+  logic         [    NUM_TRK-1:0]              vic_order_newest;
   logic         [    NUM_TRK-1:0]              vic_newest;
+  logic                                        pend_order;
+  logic                                        pend_vic_order;
   logic         [    NUM_TRK-1:0]              busy_hit;
   logic         [   NUM_WAYS-1:0][NUM_TRK-1:0] way_holders;
   lgn_cam_rsp_t                                rsp_d;
@@ -115,6 +118,7 @@ module lgn_tracker_cam
     rsp_d.victim_hit = vic_match != '0;
     rsp_d.victim_trk = onehot_index(vic_newest);
     rsp_d.victim_captured = (vic_newest & vic_cap_i) != '0;
+    rsp_d.own_entry = line_match[lookup_trk_q];
   end
 
   // T2 REGISTER
@@ -143,25 +147,30 @@ module lgn_tracker_cam
   end
 
   // SEARCHES FOR THE OUTCOME
-  // The chain tail of the outcome line, so a parked or set-waiting tracker joins the chain
-  // as it stands now rather than as it stood at the lookup. Entries ending now are left out.
+  // Victim entries that the registered B reaches in this cycle are left out, and the
+  // victim of the outcome in T5, which is not in the entries yet, is added as the newest.
   always_comb begin
     for (int trk = 0; trk < NUM_TRK; trk++) begin
-      out_tail_match[trk] = lentry_i[trk] && tail_i[trk] && !line_end_i[trk] &&
-          (line_i[trk] == out_line_i) && (TRK_W'(trk) != out_trk_i);
       order_match[trk] = vic_valid_i[trk] && !vic_end_i[trk] && (vic_line_i[trk] == out_line_i);
       vic_order_match[trk] = vic_valid_i[trk] && !vic_end_i[trk] &&
           (vic_line_i[trk] == out_victim_line_i) && (TRK_W'(trk) != out_trk_i);
     end
   end
 
-  assign out_tail_hit_o = out_tail_match != '0;
-  assign out_tail_vec_o = out_tail_match;
-  assign out_tail_trk_o = onehot_index(out_tail_match);
-  assign order_hit_o = order_match != '0;
-  assign order_vec_o = order_match;
-  assign order_trk_o = onehot_index(order_match);
-  assign vic_order_hit_o = vic_order_match != '0;
-  assign vic_order_trk_o = onehot_index(vic_order_match);
+  assign pend_order = pend_victim_i && (pend_victim_line_i == out_line_i);
+  assign pend_vic_order = pend_victim_i && (pend_victim_line_i == out_victim_line_i) &&
+      (pend_trk_i != out_trk_i);
+
+  // Of two overlapping write-backs of one line, the newer one waits for the older one
+  assign order_newest = ((order_match & vic_wait_i) != '0) ? (order_match & vic_wait_i) :
+      order_match;
+  assign vic_order_newest = ((vic_order_match & vic_wait_i) != '0) ?
+      (vic_order_match & vic_wait_i) : vic_order_match;
+
+  assign link_vic_ok_o = order_match[out_link_i] || (pend_order && (pend_trk_i == out_link_i));
+  assign order_hit_o = pend_order || (order_match != '0);
+  assign order_trk_o = pend_order ? pend_trk_i : onehot_index(order_newest);
+  assign vic_order_hit_o = pend_vic_order || (vic_order_match != '0);
+  assign vic_order_trk_o = pend_vic_order ? pend_trk_i : onehot_index(vic_order_newest);
 
 endmodule

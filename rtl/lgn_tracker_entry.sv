@@ -26,11 +26,9 @@ module lgn_tracker_entry
     input logic [  LINE_ADDR_W-1:0] out_victim_line_i,
     input logic [        TRK_W-1:0] out_link_i,
     input logic                     out_join_i,
-    input logic [        TRK_W-1:0] out_tail_trk_i,
     input logic                     out_link_vic_ok_i,
     input logic                     out_mo_hit_i,
     input logic [        TRK_W-1:0] out_mo_trk_i,
-    input logic                     out_set_end_i,
     input logic                     out_vic_order_hit_i,
     input logic [        TRK_W-1:0] out_vic_order_trk_i,
 
@@ -53,8 +51,8 @@ module lgn_tracker_entry
     input logic [ NUM_ENDS-1:0][SET_BITS-1:0] end_set_i,
 
     // STATE OF OTHER TRACKERS
-    input logic [NUM_TRK-1:0] line_end_i,
-    input logic [NUM_TRK-1:0] vic_end_i,
+    input logic [NUM_TRK-1:0] lentry_i,
+    input logic [NUM_TRK-1:0] vic_valid_i,
     input logic [NUM_TRK-1:0] vic_cap_i,
 
     // ISSUE SLOTS
@@ -74,7 +72,6 @@ module lgn_tracker_entry
 
     // STATE
     output logic                            free_o,
-    output logic                            pipe_o,
     output logic                            busy_stay_o,   // busy next cycle, allocation aside
     output lgn_trk_attr_t                   attr_o,
     output logic          [      WAY_W-1:0] way_o,
@@ -84,8 +81,6 @@ module lgn_tracker_entry
     output logic          [  NUM_BANKS-1:0] end_bank_o,
     output logic                            lentry_o,
     output logic                            tail_o,
-    output logic                            line_end_o,
-    output logic                            line_end_evt_o,
     output logic                            vic_valid_o,
     output logic                            vic_cap_o,
     output logic                            vic_end_o,
@@ -176,9 +171,9 @@ module lgn_tracker_entry
   logic                            install_complete;
   logic                            fill_event;
   logic                            bdone_event;
-  logic                            out_end;
-  logic                            link_line_end;
-  logic                            link_vic_end;
+  logic                            link_gone;
+  logic                            link_vic_gone;
+  logic                            vic_link_gone;
   logic                            link_vic_cap;
   logic                            park_join;
   logic                            wait_event;
@@ -189,8 +184,11 @@ module lgn_tracker_entry
   assign is_read = attr_q.kind == KIND_READ;
   assign out_mine = out_valid_i && (state_q == ST_PIPE);
 
-  assign link_line_end = line_end_i[entry_q.link];
-  assign link_vic_end = vic_end_i[entry_q.link];
+  // Waits on another tracker read its flags every cycle, so a wait that begins after the
+  // entry it waits on has gone ends one cycle later instead of missing an end pulse.
+  assign link_gone = !lentry_i[entry_q.link];
+  assign link_vic_gone = !vic_valid_i[entry_q.link];
+  assign vic_link_gone = !vic_valid_i[entry_q.vic_link];
   assign link_vic_cap = vic_cap_i[entry_q.link];
 
   // DATA ARRAY BEATS
@@ -226,14 +224,6 @@ module lgn_tracker_entry
   // ENTRY ENDS
   assign fill_event = fill_done_i && (entry_q.ar == MEM_OUT);
   assign bdone_event = bdone_i && (entry_q.aw == MEM_OUT);
-  assign out_end = out_mine && !is_maint && entry_q.lentry && (
-      out_kind_i[TP_OUT_READ_HIT] || out_kind_i[TP_OUT_WRITE_HIT] ||
-      (out_kind_i[TP_OUT_VIC_HIT] && out_link_vic_ok_i) ||
-      (out_kind_i[TP_OUT_FILL_FAIL] && entry_q.fail));
-
-  assign line_end_evt_o = entry_q.lentry && (install_complete || (fill_event && !entry_q.alloc) ||
-                                       (bdone_event && !entry_q.aw_vic));
-  assign line_end_o = line_end_evt_o || out_end;
   assign vic_end_o = bdone_event && entry_q.aw_vic;
   assign alloc_end_o = install_complete;
 
@@ -247,9 +237,9 @@ module lgn_tracker_entry
   // ENTRY EVENTS
   // The flops load only in a cycle with an event for this entry. Without one the next state
   // equals the current state, so an entry that waits on memory or on a link stays closed.
-  assign wait_event = ((state_q == ST_PARKED) && link_line_end) ||
-      ((state_q == ST_VIC_WAIT) && link_vic_end) || set_end_hit ||
-      (entry_q.mo_wait && link_vic_end) || (entry_q.vic_wait && vic_end_i[entry_q.vic_link]);
+  assign wait_event = ((state_q == ST_PARKED) && link_gone) ||
+      ((state_q == ST_VIC_WAIT) && link_vic_gone) || set_end_hit ||
+      (entry_q.mo_wait && link_vic_gone) || (entry_q.vic_wait && vic_link_gone);
   assign slot_event = wake_load_i || wake_fire_i || da_load_i || da_fire_i || rsp_load_i ||
       rsp_fire_i || lb_load_i || lb_fire_i || ar_load_i || ar_fire_i || aw_load_i || aw_fire_i;
   assign entry_en = ((state_q != ST_FREE) || alloc_i) && (alloc_i || out_mine ||
@@ -268,7 +258,7 @@ module lgn_tracker_entry
 
       // outcome of the tag pipeline
       if (out_mine && is_maint) begin
-        unique case (1'b1)
+        case (1'b1)
           out_kind_i[TP_OUT_MT_WB]: begin
             entry_d.vic_valid = 1'b1;
             entry_d.vic_cap = 1'b0;
@@ -281,7 +271,7 @@ module lgn_tracker_entry
           default: ;
         endcase
       end else if (out_mine) begin
-        unique case (1'b1)
+        case (1'b1)
           out_kind_i[TP_OUT_READ_HIT], out_kind_i[TP_OUT_WRITE_HIT]: begin
             state_d = ST_HIT;
             entry_d.beats = attr_q.beats;
@@ -315,7 +305,7 @@ module lgn_tracker_entry
             if (park_join) begin
               entry_d.lentry = 1'b1;
               entry_d.tail = 1'b1;
-              entry_d.link = out_tail_trk_i;
+              entry_d.link = out_link_i;
               state_d = ST_PARKED;
             end else begin
               take_entry = 1'b1;
@@ -339,7 +329,7 @@ module lgn_tracker_entry
             if (park_join) begin
               entry_d.lentry = 1'b1;
               entry_d.tail = 1'b1;
-              entry_d.link = out_tail_trk_i;
+              entry_d.link = out_link_i;
               state_d = ST_PARKED;
             end else begin
               take_entry = 1'b1;
@@ -350,11 +340,11 @@ module lgn_tracker_entry
             if (park_join) begin
               entry_d.lentry = 1'b1;
               entry_d.tail = 1'b1;
-              entry_d.link = out_tail_trk_i;
+              entry_d.link = out_link_i;
               state_d = ST_PARKED;
             end else begin
               take_entry = 1'b1;
-              state_d = out_set_end_i ? ST_WAKE : ST_SET_WAIT;
+              state_d = ST_SET_WAIT;
             end
           end
           out_kind_i[TP_OUT_VIC_HIT]: begin
@@ -374,7 +364,7 @@ module lgn_tracker_entry
             if (park_join) begin
               entry_d.lentry = 1'b1;
               entry_d.tail = 1'b1;
-              entry_d.link = out_tail_trk_i;
+              entry_d.link = out_link_i;
               state_d = ST_PARKED;
             end else if (!out_link_vic_ok_i) begin
               take_entry = 1'b1;
@@ -405,19 +395,19 @@ module lgn_tracker_entry
       end
 
       // waiting trackers
-      if ((state_q == ST_PARKED) && link_line_end) begin
+      if ((state_q == ST_PARKED) && link_gone) begin
         state_d = ST_WAKE;
       end
-      if ((state_q == ST_VIC_WAIT) && link_vic_end) begin
+      if ((state_q == ST_VIC_WAIT) && link_vic_gone) begin
         state_d = ST_WAKE;
       end
       if (set_end_hit) begin
         state_d = ST_WAKE;
       end
-      if (entry_q.mo_wait && link_vic_end) begin
+      if (entry_q.mo_wait && link_vic_gone) begin
         entry_d.mo_wait = 1'b0;
       end
-      if (entry_q.vic_wait && vic_end_i[entry_q.vic_link]) begin
+      if (entry_q.vic_wait && vic_link_gone) begin
         entry_d.vic_wait = 1'b0;
       end
       if (lose_tail_i) begin
@@ -566,7 +556,6 @@ module lgn_tracker_entry
 
   // OUTPUTS
   assign free_o = state_q == ST_FREE;
-  assign pipe_o = state_q == ST_PIPE;
   assign busy_stay_o = (state_q != ST_FREE) && !free_evt;
   assign attr_o = attr_q;
   assign way_o = entry_q.way;

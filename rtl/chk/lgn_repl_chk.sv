@@ -21,6 +21,7 @@ module lgn_repl_chk
     input logic                                    miss_commit,
     input logic                                    write_enable,
     input logic                                    t4_parity_err,
+    input logic                                    keys_stale,
     input logic        [NUM_SLOTS-1:0][PART_W-1:0] base_recency,
     input logic        [NUM_SLOTS-1:0][PART_W-1:0] next_recency,
     input logic        [          3:0]             bypass_stage_valid,
@@ -46,8 +47,15 @@ module lgn_repl_chk
       repl_tp_res_valid_t4_o && repl_tp_res_t4_o == TP_OUT_MISS |->
       victim_t4 != '0 && victim_t4 == (NUM_WAYS'(1) << repl_tp_way_t4_o));
 
+  // The victim is chosen at T3. An allocation of the operation one ahead that takes the
+  // same way rewrites the row, so that miss is replayed and never commits.
   a_victim_not_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (victim_t4 & tp_repl_busy_t4_i) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_commit |-> (victim_t4 & tp_repl_busy_t4_i) == '0);
+
+  a_stale_keys_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      repl_tp_res_valid_t4_o && keys_stale |-> repl_tp_res_t4_o == TP_OUT_REPLAY);
 
   a_victim_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (victim_t4 & ~eligible_t4) == '0);
@@ -106,6 +114,7 @@ bind lgn_repl lgn_repl_chk u_lgn_repl_chk (
     .miss_commit(miss_commit),
     .write_enable(write_enable),
     .t4_parity_err(t4_parity_err),
+    .keys_stale(t4_hit_write1 || boundary_q || quota_changed),
     .base_recency(base.recency),
     .next_recency(next_row.recency),
     .bypass_stage_valid({s1_q.valid, s2_q.valid, s3_q.valid, s4_q.valid}),

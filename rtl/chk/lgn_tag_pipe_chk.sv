@@ -38,8 +38,10 @@ module lgn_tag_pipe_chk
     input logic       [         4:1] stage_valid,
     input logic       [         4:1] merge_q,
     input logic       [         4:1] merge_compare,
-    input logic       [         1:0] busy_q,
-    input logic       [         1:0] busy_compare,
+    input logic       [         2:0] busy_q,
+    input logic       [         2:0] busy_compare,
+    input logic                      s4_own_entry,
+    input logic                      s4_stale_hit,
     input lgn_tp_op_e                s4_op,
     input logic                      tag_addr_ok,
     input logic                      repl_addr_ok
@@ -143,6 +145,17 @@ module lgn_tag_pipe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tp_out_valid_o && tp_out_o.victim_wb |-> tp_out_o.kind inside {TP_OUT_MISS, TP_OUT_MT_WB});
 
+  // A tracker that holds its line entry is the head of its chain and never joins
+  a_head_never_joins :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o && tp_out_o.joins |-> !s4_own_entry &&
+      tp_out_o.kind inside {TP_OUT_PARKED, TP_OUT_REPLAY} && tp_out_o.link != tp_out_o.trk);
+
+  // A hit on a row written after it was read is replayed, never turned into a miss
+  a_stale_hit_replayed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o && s4_stale_hit |-> tp_out_o.kind == TP_OUT_REPLAY);
+
   a_link_other :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tp_out_valid_o && tp_out_o.kind inside {TP_OUT_PARKED, TP_OUT_VIC_HIT, TP_OUT_VIC_WAIT} |->
@@ -182,9 +195,13 @@ module lgn_tag_pipe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (stage_valid & (merge_q ^ merge_compare)) == '0);
 
-  a_busy_early :
+  a_busy_early_t4 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_valid[4] |-> busy_q == busy_compare);
+      stage_valid[4] |-> busy_q[2] == busy_compare[2]);
+
+  a_busy_early_t3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid[3] |-> busy_q[1:0] == busy_compare[1:0]);
 
   // ERRORS
   a_error_codes :
@@ -248,11 +265,14 @@ bind lgn_tag_pipe lgn_tag_pipe_chk u_lgn_tag_pipe_chk (
       result_q.tag_write && result_q.set == s2_q.attr.line[SET_W-1:0],
       result_q.tag_write && result_q.set == s1_q.attr.line[SET_W-1:0]
     }),
-    .busy_q({result1_busy_q, result2_busy_q}),
+    .busy_q({t4_result1_busy_q, t3_result1_busy_q, t3_result2_busy_q}),
     .busy_compare({
       result_q.valid && result_q.alloc && result_q.set == s4_q.attr.line[SET_W-1:0],
-      result2_set_q == s4_q.attr.line[SET_W-1:0]
+      result_q.valid && result_q.alloc && result_q.set == s3_q.attr.line[SET_W-1:0],
+      result2_set_q == s3_q.attr.line[SET_W-1:0]
     }),
+    .s4_own_entry(s4_hazard_q.own_entry),
+    .s4_stale_hit(s4_q.op == TP_OP_REQ && s4_hit_q && t4_stale),
     .s4_op(s4_q.op),
     .tag_addr_ok(tag_addr_q == (result_q.tag_write ? result_q.set : req_q.attr.line[SET_W-1:0])),
     .repl_addr_ok(repl_addr_q == req_q.attr.line[SET_W-1:0])

@@ -59,7 +59,11 @@ module lgn_tracker_chk
     input logic [NUM_TRK-1:0]                  aw_out,
     input logic [    TRK_W:0]                  rd_count_q,
     input logic [NUM_TRK-1:0]                  err_hold,
-    input logic [NUM_TRK-1:0]                  install_pend
+    input logic [NUM_TRK-1:0]                  install_pend,
+    input logic [NUM_TRK-1:0]                  out_sel_q,
+    input logic [(1 << $bits(lgn_tp_out_e))-1:0] out_kind_q,
+    input logic [NUM_TRK-1:0]                  reader_inc_q,
+    input logic [NUM_TRK-1:0]                  lose_tail_q
 );
 
   typedef struct packed {
@@ -213,6 +217,20 @@ module lgn_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) (free & install_pend) == '0);
 
   // ADDRESS ENTRIES AND BUSY WAYS
+  // OUTCOME REGISTER
+  // A reader is counted on the holder at T5, while the holder still has its victim entry
+  a_reader_holder_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (reader_inc_q & (free | ~vic_valid)) == '0);
+
+  a_out_select_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0(out_sel_q) && $onehot0(out_kind_q) && $onehot0(reader_inc_q) &&
+      $onehot0(lose_tail_q));
+
+  a_out_select_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (out_sel_q & free) == '0);
+
   a_one_tail_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tail_pairs == 0);
 
@@ -389,5 +407,9 @@ bind lgn_tracker lgn_tracker_chk #(
     .aw_out                    (aw_out),
     .rd_count_q                (rd_count),
     .err_hold                  (err_hold),
-    .install_pend              (install_pend_q)
+    .install_pend              (install_pend_q),
+    .out_sel_q                 (out_sel_q),
+    .out_kind_q                (out_kind),
+    .reader_inc_q              (reader_inc_q),
+    .lose_tail_q               (lose_tail_q)
 );

@@ -63,6 +63,7 @@ module lgn_repl_tb;
   logic [NUM_WAYS-1:0] tp_repl_tag_valid_t3;
   logic [NUM_WAYS-1:0][PART_W-1:0] tp_repl_tag_owner_t3;
   logic [NUM_WAYS-1:0] tp_repl_tag_ue_t3;
+  logic [NUM_WAYS-1:0] tp_repl_busy_t3;
   logic [NUM_WAYS-1:0] tp_repl_busy_t4;
   logic [NUM_WAYS-1:0] tp_repl_ue_t4;
   logic tp_repl_cancel_t4;
@@ -95,6 +96,7 @@ module lgn_repl_tb;
       .tp_repl_tag_valid_t3_i  (tp_repl_tag_valid_t3),
       .tp_repl_tag_owner_t3_i  (tp_repl_tag_owner_t3),
       .tp_repl_tag_ue_t3_i     (tp_repl_tag_ue_t3),
+      .tp_repl_busy_t3_i       (tp_repl_busy_t3),
       .tp_repl_busy_t4_i       (tp_repl_busy_t4),
       .tp_repl_ue_t4_i         (tp_repl_ue_t4),
       .tp_repl_cancel_t4_i     (tp_repl_cancel_t4),
@@ -370,6 +372,7 @@ module lgn_repl_tb;
     tp_repl_tag_owner_t3 = pipe[3].tag_owner;
     tp_repl_tag_ue_t3 = pipe[3].uncorrectable;
 
+    tp_repl_busy_t3 = pipe[3].busy;
     tp_repl_busy_t4 = pipe[4].busy;
     tp_repl_ue_t4 = pipe[4].uncorrectable;
     tp_repl_cancel_t4 = pipe[4].valid && pipe[4].cancel;

@@ -68,6 +68,8 @@ module tb_tracker
   logic                                           trk_rsp_valid_o;
   logic                                           rsp_trk_ready_i;
   lgn_slice_rsp_t                                 trk_rsp_o;
+  logic                                           trk_mt_out_valid_o;
+  lgn_tp_out_t                                    trk_mt_out_o;
   logic              [    NUM_TRK-1:0]            trk_mt_wr_pending_o;
   logic              [    NUM_TRK-1:0]            trk_mt_alloc_busy_o;
   lgn_err_evt_t                                   trk_err_o;
@@ -124,6 +126,8 @@ module tb_tracker
       .trk_rsp_valid_o           (trk_rsp_valid_o),
       .rsp_trk_ready_i           (rsp_trk_ready_i),
       .trk_rsp_o                 (trk_rsp_o),
+      .trk_mt_out_valid_o        (trk_mt_out_valid_o),
+      .trk_mt_out_o              (trk_mt_out_o),
       .trk_mt_wr_pending_o       (trk_mt_wr_pending_o),
       .trk_mt_alloc_busy_o       (trk_mt_alloc_busy_o),
       .trk_err_o                 (trk_err_o)

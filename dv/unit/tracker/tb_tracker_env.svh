@@ -191,6 +191,7 @@ pipe_op_t pipe[5];
 typedef struct {
   longint at;
   lgn_tp_out_t out;
+  logic new_tail;  // the outcome made its tracker the tail of its line
 } past_out_t;
 past_out_t past_outs[$];
 
@@ -518,19 +519,23 @@ function automatic void check_cam(input pipe_op_t op, input lgn_cam_rsp_t cam);
        cam.victim_trk,
        cam.victim_captured
        ));
+  if (cam.own_entry != (has_entry[op.trk] && !completed[op.trk]))
+    fail($sformatf("CAM says tracker %0d holds the entry of line %h: %0d, expected %0d", op.trk,
+                   op.line, cam.own_entry, has_entry[op.trk] && !completed[op.trk]));
+
   // A tracker that holds an entry for its line ignores the chain when it goes again
   if (!has_entry[op.trk] && cam.line_hit) begin
     u = cam.line_tail;
     if (u == op.trk)
       fail($sformatf("CAM lookup by tracker %0d names itself as the tail of line %h", u, op.line));
     else if (!(has_entry[u] && attr[u].line == op.line &&
-               (state[u] != ST_FREE || cycle - freed_at[u] <= 3)))
+               (state[u] != ST_FREE || cycle - freed_at[u] <= 4)))
       fail($sformatf(
            "CAM names tracker %0d as the tail of line %h, which holds no entry for it", u, op.line
            ));
-    else if (entry_at[u] > op.issued)
+    else if (entry_at[u] >= op.issued)
       fail($sformatf(
-           "CAM tail of line %h is tracker %0d, whose entry was made at %0d, after the T0 at %0d",
+           "CAM tail of line %h is tracker %0d, whose entry was made at %0d, not before the T0 at %0d",
            op.line,
            u,
            entry_at[u],
@@ -540,7 +545,7 @@ function automatic void check_cam(input pipe_op_t op, input lgn_cam_rsp_t cam);
             op.snap_tail
         ) && u != op.snap_tail)
       fail($sformatf("CAM tail of line %h is tracker %0d, expected %0d", op.line, u, op.snap_tail));
-    if (op.snap_tail >= 0 && op.snap_tail_entry == op.issued && u == op.snap_tail)
+    if (op.snap_tail >= 0 && op.snap_tail_entry == op.issued - 1 && u == op.snap_tail)
       cover_cam_forward++;
   end else if (!has_entry[op.trk]) begin
     for (int v = 0; v < trackers; v++) begin
@@ -583,15 +588,15 @@ function automatic void check_cam(input pipe_op_t op, input lgn_cam_rsp_t cam);
            u,
            vic_captured_at[u]
            ));
-    else if (vic_entry_at[u] > op.issued)
+    else if (vic_entry_at[u] >= op.issued)
       fail($sformatf(
-           "CAM names the write-back of line %h by tracker %0d, made at %0d, after the T0 at %0d",
+           "CAM names the write-back of line %h by tracker %0d, made at %0d, not before the T0 at %0d",
            op.line,
            u,
            vic_entry_at[u],
            op.issued
            ));
-    if (op.snap_victim >= 0 && op.snap_victim_entry == op.issued && u == op.snap_victim)
+    if (op.snap_victim >= 0 && op.snap_victim_entry == op.issued - 1 && u == op.snap_victim)
       cover_victim_forward++;
   end else if (op.snap_victim >= 0 && victim_live(op.snap_victim, op.line)) begin
     fail($sformatf(
@@ -668,11 +673,9 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
     lgn_tp_out_t older;
     logic next_cycle;
     older = past_outs[index].out;
-    if (past_outs[index].at <= op.issued) continue;
-    next_cycle = past_outs[index].at == op.issued + 1;
-    if (older.line == op.line && older.trk != t &&
-        older.kind inside {TP_OUT_MISS, TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC,
-        TP_OUT_VIC_WAIT, TP_OUT_REPLAY}) begin
+    if (past_outs[index].at < op.issued) continue;
+    next_cycle = past_outs[index].at == op.issued;
+    if (older.line == op.line && older.trk != t && past_outs[index].new_tail) begin
       chain_hit = 1'b1;
       tail = older.trk;
       if (next_cycle && !has_entry[t]) cover_cam_late++;
@@ -684,17 +687,31 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
     end
   end
 
+  if (has_entry[t] && !completed[t]) begin
+    for (int v = 0; v < trackers; v++) begin
+      if (v != t && has_entry[v] && !completed[v] && attr[v].line == op.line &&
+          state[v] inside {ST_PARKED, ST_REPLAY}) begin
+        cover_head_reissue++;
+        break;
+      end
+    end
+  end
+
   // A replay goes behind the tail that the tracker knows at T4, which includes the
   // outcomes forwarded past the CAM answer
   replay_tail_now = (chain_hit && !has_entry[t]) ? tail : -1;
 
   // Younger lookups of a replayed line follow it
   if (replay_line_valid && replay_line == op.line && op.issued > replay_issued) begin
-    out.kind = TP_OUT_REPLAY;
+    out.kind  = TP_OUT_REPLAY;
+    out.link  = (replay_tail_now >= 0) ? replay_tail_now : 0;
+    out.joins = replay_tail_now >= 0;
     return out;
   end
   if (replay_pct > 0 && chance(replay_pct)) begin
-    out.kind = TP_OUT_REPLAY;
+    out.kind  = TP_OUT_REPLAY;
+    out.link  = (replay_tail_now >= 0) ? replay_tail_now : 0;
+    out.joins = replay_tail_now >= 0;
     replay_line_valid = 1'b1;
     replay_line = op.line;
     replay_issued = op.issued;
@@ -702,8 +719,9 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
   end
 
   if (chain_hit && !has_entry[t]) begin
-    out.kind = TP_OUT_PARKED;
-    out.link = tail;
+    out.kind  = TP_OUT_PARKED;
+    out.link  = tail;
+    out.joins = 1'b1;
     return out;
   end
   if (vic_hit) begin
@@ -717,10 +735,12 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
   dut_busy = trk_tp_busy_ways_o;
   for (int w = 0; w < ways; w++) begin
     entry = tag_get(set, w);
-    if (busy[w] && !dut_busy[w])
+    // The trackers apply an outcome one cycle after it, so the allocation of the last
+    // cycle is not in their answer yet
+    if (busy[w] && !dut_busy[w] && outcome_at[entry.owner] != cycle - 1)
       fail($sformatf(
            "way %0d of set %0d is busy for tracker %0d but not shown busy", w, set, entry.owner));
-    else if (busy[w] && trk_tp_busy_trk_o[w] != entry.owner)
+    else if (busy[w] && dut_busy[w] && trk_tp_busy_trk_o[w] != entry.owner)
       fail($sformatf(
            "busy way %0d of set %0d names tracker %0d, expected %0d",
            w,
@@ -732,7 +752,7 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
       int owner;
       owner = -1;
       for (int v = 0; v < trackers; v++)
-      if (way[v] == w && set_of(attr[v].line) == set && alloc_end_at[v] >= cycle - 2) owner = v;
+      if (way[v] == w && set_of(attr[v].line) == set && alloc_end_at[v] >= cycle - 3) owner = v;
       if (owner < 0) fail($sformatf("way %0d of set %0d shown busy with no allocation", w, set));
       else busy[w] = 1'b1;  // the end is a cycle old, take the design's view
     end
@@ -995,13 +1015,17 @@ function automatic void observe();
       item.ready_at = class_queue[cls][$].ready_at;
     class_queue[cls].push_back(item);
   end
+  // The CAM compares at T1 against the trackers left by the outcomes before the T0 cycle
+  if (pipe[0].valid && pipe[0].op == TP_OP_REQ) pipe[0] = snapshot(pipe[0]);
+
   if (out_valid_now) begin
     past_out_t entry;
     int t;
     t = out_now.trk;
-    if (out_now.kind inside {TP_OUT_MISS, TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC,
-                             TP_OUT_VIC_WAIT, TP_OUT_REPLAY} && !has_entry[t])
-      entry_at[t] = cycle;
+    entry.new_tail = out_now.kind inside {TP_OUT_MISS, TP_OUT_PARKED, TP_OUT_SET_WAIT,
+                                          TP_OUT_NO_ALLOC, TP_OUT_VIC_WAIT, TP_OUT_REPLAY} &&
+        !has_entry[t];
+    if (entry.new_tail) entry_at[t] = cycle;
     if (out_now.kind == TP_OUT_MISS && out_now.victim_wb) vic_entry_at[t] = cycle;
     model_outcome(out_now, (out_now.kind == TP_OUT_REPLAY) ? replay_tail_now : -1);
     if (out_now.kind inside {TP_OUT_READ_HIT, TP_OUT_WRITE_HIT})
@@ -1030,9 +1054,6 @@ function automatic void observe();
       vic_jobs.push_back(job);
     end
   end
-
-  // CAM state left by the outcome of the T0 cycle
-  if (pipe[0].valid && pipe[0].op == TP_OP_REQ) pipe[0] = snapshot(pipe[0]);
 
   check_deadlines();
 endfunction

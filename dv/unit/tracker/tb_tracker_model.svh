@@ -121,6 +121,8 @@ int unsigned cover_wakes;
 int unsigned cover_parked_on[track_state_e];  // state of the link that a lookup parked behind
 int unsigned cover_wake_held;  // cycles with a wake request not taken
 int unsigned cover_set_order;  // set waiters woken ahead of a younger one of the same cause
+int unsigned cover_vic_b_near;  // victim reads decided within two cycles of the holder's B
+int unsigned cover_head_reissue;  // lookups by a head holding its entry, joiner behind it
 
 function automatic void model_reset();
   alloc_seq = 0;
@@ -387,6 +389,7 @@ function automatic void model_outcome(input lgn_tp_out_t out, input int replay_t
       state[t] = ST_VIC_HIT;
       link[t] = out.link;
       u = out.link;
+      if (wb_done[u] && cycle - wb_done_at[u] <= 2) cover_vic_b_near++;
       if (victim_live(u, out.line)) begin
         readers[u]++;
         reader_counted[t] = 1'b1;
@@ -419,16 +422,20 @@ function automatic void model_outcome(input lgn_tp_out_t out, input int replay_t
       else allow_wake(t);
       join_chain(t);
     end
+    // These outcomes reach the tracker one cycle later, at T5, so the counts drop as late
+    // as after a B
     TP_OUT_FILL_FAIL: begin
       fail_op_done[t] = 1'b1;
       complete_point(t);
       alloc_end(t);
       try_free(t);
+      if (state[t] == ST_FREE) free_lag[t] = FREE_COUNT_LAG_B;
     end
     TP_OUT_INSTALL: begin
       install_op_done[t] = 1'b1;
       alloc_end(t);
       try_free(t);
+      if (state[t] == ST_FREE) free_lag[t] = FREE_COUNT_LAG_B;
     end
     default: fail($sformatf("bench sent outcome %s", out.kind.name()));
   endcase
@@ -726,6 +733,7 @@ function automatic void on_bdone(input lgn_mem_done_t done);
     wb_done_at[t] = cycle;
     line = vic_line[t];
     for (int v = 0; v < trackers; v++) begin
+      if (state[v] == ST_VIC_HIT && link[v] == t && cycle - outcome_at[v] <= 2) cover_vic_b_near++;
       if (state[v] == ST_VIC_WAIT && link[v] == t && !link_done[v]) begin
         link_done[v] = 1'b1;
         allow_wake(v);

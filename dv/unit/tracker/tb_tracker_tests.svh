@@ -26,6 +26,8 @@ int unsigned need_races;
 int unsigned need_head_kinds;
 int unsigned need_wake_held;
 int unsigned need_long_stalls;
+int unsigned need_vic_b_near;
+int unsigned need_head_reissue;
 int unsigned per_request;  // cycles of budget for each request
 
 function automatic void need(input lgn_tp_out_e kind, input int unsigned least);
@@ -62,6 +64,10 @@ function automatic void configure_test(input string name);
   need_head_kinds = 0;
   need_wake_held = 0;
   need_long_stalls = 0;
+  need_vic_b_near = 0;
+  need_head_reissue = 0;
+  cover_vic_b_near = 0;
+  cover_head_reissue = 0;
   per_request = 16;
   cover_cam_forward = 0;
   cover_victim_forward = 0;
@@ -312,6 +318,66 @@ function automatic void configure_test(input string name);
       need(TP_OUT_VIC_WAIT, 10);
     end
 
+    // Reads of a victim line whose outcomes land from two cycles before to two cycles
+    // after the holder's B. The holder is a full-line write, so the B is its last duty,
+    // and a reader counted at T5 must still hold the victim line.
+    "tracker_vic_reader_b": begin
+      issue_pct = 100;
+      alloc_pct = 100;
+      eligible[12] = 16'h00f0;
+      write_lat_min = 14;
+      write_lat_max = 22;
+      preload_set(8, 200, 16'h0001);
+      for (int round = 0; round < 60; round++) begin
+        longint base;
+        logic [LINE_ADDR_W-1:0] victim;
+        base = 100 + round * 90;
+        victim = tag_get(8, 0).line;
+        add_request(KIND_WRITE, round % 8, 14, make_line(900 + round, 8), 0, 63, base);
+        for (int k = 0; k < 4; k++)
+        add_request(KIND_READ, (round + 1 + k) % 8, 12, victim, 0, 63,
+                    base + 12 + 3 * k + rand_below(3));
+        tag_preload(8, 0, make_line(900 + round, 8), 1'b1);
+      end
+      preload_set(8, 200, 16'h0001);
+      stim.sort() with (item.release_at);
+      need_vic_b_near = 20;
+      need(TP_OUT_VIC_HIT, 30);
+    end
+
+    // Heads that hold their line entry go again with a joiner behind them: replayed
+    // lookups with a second request to the line close behind, and set waiters of a
+    // one-way partition with requests to their line queued after them
+    "tracker_head_reissue": begin
+      issue_pct = 100;
+      replay_pct = 25;
+      read_lat_min = 30;
+      read_lat_max = 60;
+      for (int set = 24; set < 28; set++) preload_set(set, 100, eligible[0]);
+      for (int round = 0; round < 40; round++) begin
+        int unsigned set;
+        longint base;
+        logic [LINE_ADDR_W-1:0] head;
+        set  = 24 + round % 4;
+        base = 50 + round * 120;
+        head = make_line(800 + round, set);
+        if (round % 2 == 1) begin
+          add_request(KIND_READ, rand_below(NUM_PORTS), 14, make_line(850 + round, set), 0, 63,
+                      base - 6);
+          add_random(chance(50) ? KIND_READ : KIND_WRITE, 14, head, base);
+        end else begin
+          add_random(chance(50) ? KIND_READ : KIND_WRITE, 0, head, base);
+        end
+        for (int k = 0; k < 1 + rand_below(3); k++)
+        add_random(chance(50) ? KIND_READ : KIND_WRITE, (round % 2 == 1) ? 14 : 0, head,
+                   base + 1 + k + rand_below(2));
+      end
+      stim.sort() with (item.release_at);
+      need_head_reissue = 10;
+      need(TP_OUT_REPLAY, 20);
+      need(TP_OUT_SET_WAIT, 10);
+    end
+
     // Chains on many lines and set waiters, with half of the issue slots given to the
     // tag pipeline, so that wakes queue up
     "tracker_wakes": begin
@@ -554,6 +620,18 @@ function automatic void check_cover();
          cover_wakes,
          cover_set_wait_race,
          cover_wake_held
+         ));
+  if (cover_vic_b_near < need_vic_b_near)
+    fail($sformatf(
+         "case not reached: %0d reads of a victim line decided within two cycles of its B, %0d needed",
+         cover_vic_b_near,
+         need_vic_b_near
+         ));
+  if (cover_head_reissue < need_head_reissue)
+    fail($sformatf(
+         "case not reached: %0d lookups by a head that holds its entry with a joiner behind it, %0d needed",
+         cover_head_reissue,
+         need_head_reissue
          ));
   if (cover_set_order < need_set_order)
     fail($sformatf(
