@@ -1092,7 +1092,9 @@ function automatic void print_summary();
   foreach (cover_outcome[kind]) $display("outcome %-16s %0d", kind.name(), cover_outcome[kind]);
   $display("stale links %0d, set-wait races %0d, CAM entries made at T0 %0d and %0d",
            cover_stale_link, cover_set_wait_race, cover_cam_forward, cover_victim_forward);
-  $display("outcomes one cycle after T0 forwarded by the pipeline %0d", cover_cam_late);
+  $display("outcomes of the T0 cycle forwarded by the pipeline %0d", cover_cam_late);
+  $display("victim reads decided within two cycles of the B %0d, heads going again with a joiner %0d",
+           cover_vic_b_near, cover_head_reissue);
   $display("write-back buffer reads %0d, error events %0d", cover_vic_hit_served, cover_err_events);
   $display("wakes %0d, cycles of a wake not taken %0d, set waiters ahead of a younger one %0d",
            cover_wakes, cover_wake_held, cover_set_order);
