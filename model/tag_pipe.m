@@ -7,7 +7,7 @@ const
   PER_PORT: 2;           -- requests of port 0
   NUM_TRK: 3;            -- one tracker per request, port 1 sends one
   NONE: 3;               -- no tracker
-  NUM_STAGES: 5;         -- T0 to T4
+  NUM_STAGES: 5;         -- T0 to T4, and the outcome register at T5
   INITIAL_DIRTY: 1;      -- data of a line that starts dirty
   MAX_VALUE: 4;          -- writes store 2 + tracker
   FIRST_START: 0;        -- start states run, 0 empty set, 1 lines 0 and 1 dirty
@@ -74,6 +74,22 @@ type
     victim_data: data_t;
   end;
 
+  -- Tracker side of an outcome decided at T4, applied at T5
+  action_t: enum {A_PARK, A_VIC_WAIT, A_VIC_READ, A_SET_WAIT, A_MISS, A_HIT_READ, A_HIT_WRITE,
+                  A_FILL_FAIL, A_REPLAY};
+
+  out_entry_t: record
+    valid: boolean;
+    trk: trk_t;
+    action: action_t;
+    link: link_t;
+    way: way_t;
+    victim: boolean;
+    victim_line: line_t;
+    victim_data: data_t;
+    woke: boolean;       -- a wake event for the set came after the busy ways were taken
+  end;
+
   stage_entry_t: record
     valid: boolean;
     trk: trk_t;
@@ -108,6 +124,7 @@ var
 
   -- PIPELINE
   stage: array [stage_t] of stage_entry_t;
+  out5: out_entry_t;   -- T5
 
   -- MEMORY AND REFERENCE
   memory: array [line_t] of data_t;
@@ -156,6 +173,19 @@ begin
   undefine stage[s].woke;
 end;
 
+procedure clear_out();
+begin
+  out5.valid := false;
+  undefine out5.trk;
+  undefine out5.action;
+  undefine out5.link;
+  undefine out5.way;
+  undefine out5.victim;
+  undefine out5.victim_line;
+  undefine out5.victim_data;
+  undefine out5.woke;
+end;
+
 procedure push_wake(t: trk_t; op: op_t);
 begin
   assert wake_count < NUM_TRK "wake queue overflow";
@@ -180,6 +210,9 @@ begin
   end;
   if stage[4].valid then
     stage[4].woke := true;
+  end;
+  if out5.valid then
+    out5.woke := true;
   end;
 end;
 
@@ -290,6 +323,7 @@ ruleset start: FIRST_START..LAST_START do
     for s: stage_t do
       clear_stage(s);
     end;
+    clear_out();
   end;
 end;
 
@@ -318,25 +352,101 @@ end;
 
 function pipe_busy(): boolean;
 begin
-  return (exists s: stage_t do stage[s].valid end) | wake_count > 0
+  return (exists s: stage_t do stage[s].valid end) | out5.valid | wake_count > 0
          | class_count[false] > 0 | class_count[true] > 0;
 end;
 
--- A reissue at T4 takes the younger ops of its line with it, so they keep their order.
+-- A reissue at T5 takes the younger ops of its line with it, so they keep their order.
 procedure replay(t: trk_t);
 begin
   push_wake(t, OP_REQ);
-  for s: 0..3 do
-    if stage[3 - s].valid then
-      if stage[3 - s].op = OP_REQ & trk[stage[3 - s].trk].line = trk[t].line then
-        push_wake(stage[3 - s].trk, OP_REQ);
-        clear_stage(3 - s);
+  for s: 0..4 do
+    if stage[4 - s].valid then
+      if stage[4 - s].op = OP_REQ & trk[stage[4 - s].trk].line = trk[t].line then
+        push_wake(stage[4 - s].trk, OP_REQ);
+        clear_stage(4 - s);
       end;
     end;
   end;
 end;
 
--- The T4 outcome. The victim choice among valid ways is free, so it is a parameter.
+procedure take_tail(t: trk_t);
+begin
+  if !trk[t].in_cam then
+    trk[t].in_cam := true;
+    tail[trk[t].line] := t;
+  end;
+end;
+
+-- T5: the tracker applies the outcome. Waits on another tracker check it here, so a link
+-- that ended after the T4 decision sends the tracker round again.
+procedure apply_out();
+var t: trk_t;
+    l: line_t;
+    holder: link_t;
+begin
+  t := out5.trk;
+  l := trk[t].line;
+  if out5.action = A_FILL_FAIL then
+    if trk[t].alloc then
+      end_allocation(t);
+    end;
+    respond(t);
+  elsif out5.action = A_REPLAY then
+    replay(t);
+  elsif out5.action = A_PARK then
+    holder := out5.link;
+    if trk[holder].in_cam & trk[holder].line = l then
+      trk[t].state := R_PARKED;
+      trk[t].link := holder;
+      take_tail(t);
+    else
+      replay(t);
+    end;
+  elsif out5.action = A_VIC_WAIT then
+    holder := out5.link;
+    if trk[holder].victim & trk[holder].victim_line = l then
+      trk[t].state := R_VIC_WAIT;
+      trk[t].link := holder;
+      take_tail(t);
+    else
+      replay(t);
+    end;
+  elsif out5.action = A_VIC_READ then
+    respond(t);
+  elsif out5.action = A_HIT_WRITE then
+    respond(t);
+  elsif out5.action = A_HIT_READ then
+    leave_cam(t);
+    check_order(t);
+    trk[t].state := R_DONE;
+  elsif out5.action = A_SET_WAIT then
+    if out5.woke then
+      replay(t);
+    else
+      trk[t].state := R_SET_WAIT;
+      take_tail(t);
+    end;
+  elsif out5.action = A_MISS then
+    if out5.victim then
+      trk[t].victim := true;
+      trk[t].victim_line := out5.victim_line;
+      trk[t].victim_data := out5.victim_data;
+    end;
+    trk[t].way := out5.way;
+    trk[t].alloc := true;
+    take_tail(t);
+    if trk[t].kind = WRITE_FULL then
+      trk[t].state := R_FULL;
+    else
+      trk[t].state := R_FILL;
+    end;
+  end;
+  clear_out();
+end;
+
+-- The T4 outcome. The victim choice among valid ways is free, so it is a parameter. The
+-- tag row, the data and the reference image change here, the tracker at T5.
 procedure outcome(choice: way_t);
 var t: trk_t;
     l: line_t;
@@ -349,31 +459,26 @@ var t: trk_t;
 begin
   t := stage[4].trk;
   l := trk[t].line;
+  clear_out();
+  out5.valid := true;
+  out5.trk := t;
+  out5.victim := false;
+  out5.woke := false;
 
   if stage[4].op = OP_FILL_FAIL then
     row[trk[t].way].valid := false;
     undefine row[trk[t].way].line;
     undefine row[trk[t].way].dirty;
     undefine data[trk[t].way];
-    if trk[t].alloc then
-      end_allocation(t);
-    end;
-    respond(t);
+    out5.action := A_FILL_FAIL;
     return;
   end;
 
   -- Chain
   own := trk[t].in_cam;
   if !own & stage[4].cam_tail != NONE then
-    holder := stage[4].cam_tail;
-    if trk[holder].in_cam & trk[holder].line = l then
-      trk[t].state := R_PARKED;
-      trk[t].link := holder;
-      trk[t].in_cam := true;
-      tail[l] := t;
-    else
-      replay(t);
-    end;
+    out5.action := A_PARK;
+    out5.link := stage[4].cam_tail;
     return;
   end;
 
@@ -381,17 +486,13 @@ begin
   holder := stage[4].cam_victim;
   if holder != NONE then
     if !(trk[holder].victim & trk[holder].victim_line = l) then
-      replay(t);
+      out5.action := A_REPLAY;
     elsif is_write(t) then
-      trk[t].state := R_VIC_WAIT;
-      trk[t].link := holder;
-      if !own then
-        trk[t].in_cam := true;
-        tail[l] := t;
-      end;
+      out5.action := A_VIC_WAIT;
+      out5.link := holder;
     else
       check_read(t, trk[holder].victim_data);
-      respond(t);
+      out5.action := A_VIC_READ;
     end;
     return;
   end;
@@ -411,12 +512,10 @@ begin
       data[h] := write_value(t);
       image[l] := data[h];
       row[h].dirty := true;
-      respond(t);
+      out5.action := A_HIT_WRITE;
     else
       check_read(t, data[h]);
-      leave_cam(t);
-      check_order(t);
-      trk[t].state := R_DONE;
+      out5.action := A_HIT_READ;
     end;
     return;
   end;
@@ -440,52 +539,49 @@ begin
   end;
 
   if !found then
-    if stage[4].woke then
-      replay(t);
-    else
-      trk[t].state := R_SET_WAIT;
-      if !own then
-        trk[t].in_cam := true;
-        tail[l] := t;
-      end;
-    end;
+    out5.action := A_SET_WAIT;
+    out5.woke := stage[4].woke;
     return;
   end;
 
   -- Miss with a victim
   assert !busy_way(v) "victim way has an allocation in flight";
   if row[v].valid & row[v].dirty then
-    trk[t].victim := true;
-    trk[t].victim_line := row[v].line;
-    trk[t].victim_data := data[v];
+    out5.victim := true;
+    out5.victim_line := row[v].line;
+    out5.victim_data := data[v];
   end;
   row[v].valid := true;
   row[v].line := l;
   row[v].dirty := is_write(t);
-  trk[t].way := v;
-  trk[t].alloc := true;
-  if !own then
-    trk[t].in_cam := true;
-    tail[l] := t;
-  end;
+  out5.action := A_MISS;
+  out5.way := v;
   if trk[t].kind = WRITE_FULL then
-    trk[t].state := R_FULL;
     image[l] := write_value(t);
-  else
-    trk[t].state := R_FILL;
   end;
 end;
 
--- Forward the T4 outcome into the CAM views of younger ops of the set.
-procedure forward(t: trk_t);
+-- The outcome in T5 as the CAM would show it once applied: its tracker becomes the tail
+-- of its line unless it already holds the entry, and a miss makes a write-back entry.
+function out_tail(): boolean;
 begin
-  for s: 2..3 do
-    if stage[s].valid then
-      if trk[stage[s].trk].line = trk[t].line & tail[trk[t].line] != NONE then
-        stage[s].cam_tail := tail[trk[t].line];
+  return out5.valid & !trk[out5.trk].in_cam
+         & (out5.action = A_PARK | out5.action = A_VIC_WAIT
+            | (out5.action = A_SET_WAIT & !out5.woke) | out5.action = A_MISS);
+end;
+
+-- Forward the outcome in T5 into the CAM views of younger ops, from T2 to T4.
+procedure forward();
+begin
+  for s: 2..4 do
+    if stage[s].valid & out5.valid then
+      if stage[s].op = OP_REQ & out_tail()
+         & trk[stage[s].trk].line = trk[out5.trk].line then
+        stage[s].cam_tail := out5.trk;
       end;
-      if trk[t].victim & trk[stage[s].trk].line = trk[t].victim_line then
-        stage[s].cam_victim := t;
+      if out5.action = A_MISS & out5.victim
+         & trk[stage[s].trk].line = out5.victim_line then
+        stage[s].cam_victim := out5.trk;
       end;
     end;
   end;
@@ -498,18 +594,22 @@ ruleset choice: way_t do
   var t: trk_t;
       c: boolean;
   begin
-    -- T4
-    if stage[4].valid then
-      t := stage[4].trk;
-      outcome(choice);
-      forward(t);
+    -- T5
+    if out5.valid then
+      apply_out();
     end;
 
-    -- Advance
+    -- T4
+    if stage[4].valid then
+      outcome(choice);
+    end;
+
+    -- Advance. The allocation of the outcome in T5 is added to the busy ways, and the
+    -- outcome is forwarded to the op that takes its CAM view now.
     stage[4] := stage[3];
     if stage[4].valid then
       for w: way_t do
-        stage[4].busy[w] := busy_way(w);
+        stage[4].busy[w] := busy_way(w) | (out5.valid & out5.action = A_MISS & out5.way = w);
       end;
       stage[4].woke := false;
     end;
@@ -519,6 +619,7 @@ ruleset choice: way_t do
       stage[2].cam_tail := tail[trk[stage[2].trk].line];
       stage[2].cam_victim := victim_holder(trk[stage[2].trk].line);
     end;
+    forward();
     stage[1] := stage[0];
     clear_stage(0);
 
@@ -663,7 +764,7 @@ end;
 
 function all_done(): boolean;
 begin
-  return forall t: trk_t do trk[t].state = R_DONE end
+  return !out5.valid & forall t: trk_t do trk[t].state = R_DONE end
          & forall t: trk_t do !trk[t].victim end;
 end;
 

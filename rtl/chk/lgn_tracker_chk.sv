@@ -228,8 +228,11 @@ module lgn_tracker_chk
       $onehot0(out_sel_q) && $onehot0(out_kind_q) && $onehot0(reader_inc_q) &&
       $onehot0(lose_tail_q));
 
+  // Sweep steps carry no tracker, so only request and install outcomes are checked
   a_out_select_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (out_sel_q & free) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((out_kind_q[int'(TP_OUT_FILL_FAIL):0] != '0) || out_kind_q[TP_OUT_INSTALL]) |->
+      (out_sel_q & free) == '0);
 
   a_one_tail_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tail_pairs == 0);
