@@ -122,8 +122,10 @@ with lines 0 and 1 dirty. Each run takes one start state, and in each run the
 ports send two of the three request kinds, so a scenario that needs a READ, a
 full-line WRITE and a partial WRITE together is not explored.
 
-Every ``clock`` rule is one cycle. It applies the outcome of the op in T4,
-moves T0 to T3 on, and issues one op. Woken trackers issue before the class
+Every ``clock`` rule is one cycle. The trackers apply the outcome held in T5,
+the op in T4 gets its outcome (the tag row, the data and the reference image
+change here, the tracker side goes into T5), T0 to T3 move on, and one op
+issues. Woken trackers issue before the class
 queue heads, which alternate between the classes. The model keeps these
 tables:
 
@@ -131,15 +133,19 @@ tables:
 - tracker state, line CAM entries with the chain tail per line, and victim
   entries while a write-back is chosen or outstanding;
 - per op in the pipeline, the CAM view of its line taken at T2 and the busy
-  ways taken into T4;
+  ways taken into T4, with the allocation of the outcome in T5 added;
+- the outcome in T5, with the wake events for its set that came after its
+  busy ways were taken;
 - the wake queue and the queue of responses that trackers hand over;
 - memory, which completes fills and write-backs in any order, and fails any
   fill it chooses.
 
 Forwarding is modeled as the plan states it. The tag row seen at T4 includes
-every older outcome. The CAM view includes every older T4 outcome, but not an
-entry that a tracker event removed after T2, so an op can name a link that
-has ended. The busy ways are those at the start of the T4 cycle. The victim
+every older outcome. The CAM view includes every older outcome, the one in
+T5 through forwarding, but not an entry that a tracker event removed after
+T2, so an op can name a link that has ended. At T5 a tracker that parks or
+waits for a write-back checks its link again, as the RTL's level waits do,
+and goes round again when the link has ended. The busy ways are those at the start of the T4 cycle. The victim
 is the lowest invalid way, else any way that is not busy (the replacement
 policy is left free).
 
@@ -179,7 +185,7 @@ Retry and credit:
 
 Tag pipeline:
 
-- A tracker holds its line CAM entry from its T4 outcome until its response
+- A tracker holds its line CAM entry from its T5 outcome until its response
   has been handed to the slice response unit. The chain successor is woken
   then, not when the allocation ends.
 - Every allocating miss holds a line entry, including a full-line write that
@@ -189,13 +195,13 @@ Tag pipeline:
 - A reissue by a tracker that already holds a line entry (set waiter, woken
   chain member, VIC_WAIT) ignores the line's chain. Ignoring only its own
   entry would park a chain head behind its own successor.
-- When an op at T4 is reissued because its link has ended, the younger ops of
-  its line in T0 to T3 are reissued with it, in order.
-- A SET_WAIT outcome in a cycle in which a wake event for its set occurs is
-  reissued at once.
+- When an op at T5 is reissued because its link has ended, the younger ops of
+  its line in T0 to T4 are reissued with it, in order.
+- A SET_WAIT outcome is reissued at once when a wake event for its set occurs
+  between the cycle its busy ways were taken and its T5.
 - A failed fill keeps its way busy until its FILL_FAIL op has rewritten the
-  way invalid. The ERROR response and the wake event for the set come at that
-  T4.
+  way invalid. The ERROR response and the wake event for the set come at its
+  T5.
 - Responses that trackers hand over (ACK, ERROR, and DATA from the line
   buffer) leave in the order in which they became ready. DATA of read hits
   leaves in T4 order.
@@ -254,6 +260,12 @@ three-tracker run and may need a bad port in both classes.
        come back out of order.
      - VIC_WAIT takes a line entry.
 
+After the T5 stage was added, two rules of it were removed in turn from a copy of
+the tag pipeline model (``tag_empty_read_part``). Without the forwarding of the
+outcome in T5 to the op that takes its CAM view in that cycle, a lookup hits a
+way with an allocation in flight. Without the check of the link at T5, the run
+deadlocks.
+
 We also confirmed the two DR-9 rules with the credit model. Without the
 cancelled owed credit and without the time-out, a port that never uses its
 grant hangs its class (deadlock in a 23-step trace). With the time-out alone
@@ -262,7 +274,9 @@ the slice still makes progress.
 Results
 -------
 
-The table gives the last ``make model`` run. The machine was shared and
+The table gives the last ``make model`` run. The tag pipeline runs were made
+again after the outcome register at T5 was added to the model, one run of
+each through its ``make model`` target. The machine was shared and
 heavily loaded at the time (load average between 25 and 48 on 8 cores, with
 unit bench builds of our own running beside it), so the times are wall-clock
 times under load and vary by a factor of two from run to run. The retry runs
@@ -297,29 +311,29 @@ only them.
      - pass
      - 12 s
    * - tag_empty_read_full
-     - 602,590
+     - 812,341
      - pass
-     - 30 s
+     - 40 s
    * - tag_empty_read_part
-     - 1,512,766
+     - 2,010,043
      - pass
-     - 140 s
+     - 77 s
    * - tag_empty_full_part
-     - 559,003
+     - 755,344
      - pass
-     - 58 s
+     - 25 s
    * - tag_filled_read_full
-     - 745,011
+     - 1,034,219
      - pass
-     - 32 s
+     - 14 s
    * - tag_filled_read_part
-     - 1,523,181
+     - 2,077,393
      - pass
-     - 43 s
+     - 24 s
    * - tag_filled_full_part
-     - 740,673
+     - 1,037,337
      - pass
-     - 15 s
+     - 11 s
 
 Before the liveness split, the two-tracker run with both liveness properties
 took 273 s for 1,055,664 states in the same conditions, too close to the
@@ -352,6 +366,10 @@ What the models leave out
   scrubbing or draining, no ECC or poison, and one data value per line. A
   partial write therefore wins the whole fill merge, and stale memory data
   shows up only through reads.
+- The busy-way query at T2 and the masks added at T3 are modeled as the busy
+  ways at the start of the T4 cycle with the allocation in T5 added. The
+  replay of a miss after a forwarded end of an allocation in its set is not
+  modeled, only that of a set wait.
 - The tag row write slot is not modeled as a separate issue. The row seen at
   T4 is taken as exact, which is what the forwarding rule claims.
 - Data array bank queues are modeled as performing each access when the tag
