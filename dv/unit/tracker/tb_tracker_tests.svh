@@ -563,7 +563,7 @@ function automatic void check_cover();
          ));
   if (cover_cam_late < need_late)
     fail($sformatf(
-         "case not reached: %0d outcomes of T0 + 1 forwarded by the pipeline, %0d needed",
+         "case not reached: %0d outcomes of the T0 cycle forwarded by the pipeline, %0d needed",
          cover_cam_late,
          need_late
          ));
