@@ -1298,8 +1298,11 @@ share the one request record.
 - Several events for one record in one cycle are all counted. The one captured is from
   the lowest slice, then the lowest source in that slice. The sources of a slice rank in
   this order: ingress, tag pipeline, trackers, data array, line buffer, AXI master and
-  maintenance. A refused register write ranks after every slice. Which of several events
-  of one source in one cycle is captured is not specified.
+  maintenance. The data array and the line buffer each report correctable and
+  uncorrectable events side by side, and both kinds rank in their unit's place, so a
+  data array event is captured ahead of a line buffer event of the same record and
+  cycle. A refused register write ranks after every slice. Which of several events of
+  one source in one cycle is captured is not specified.
 - A write of 1 to ``VALID`` clears the whole record (``VALID``, ``OVERFLOW``, ``COUNT``,
   ``CODE`` and ``INFO``). An event in the same cycle as the clear is captured as the
   first event of the cleared record. Writes to the other status bits are ignored.
@@ -1317,7 +1320,12 @@ Events are counted at this granularity:
 - each illegal request, reservation time-out, owed-count saturation, refused register
   write and unfinished drain gives one event.
 
-An event reaches its record within 16 cycles.
+An event reaches its record within 16 cycles. For an array error the 16 cycles count
+from the array read that finds it. Reporting never holds back a read. The data array
+can find an error in each of its four banks in every cycle, correctable and
+uncorrectable mixed, and every such event is counted within that bound while reads go
+on at full rate. A read hit's DATA beat leaves the port after the read that produced
+it, so the record counts the beat's event no later than 16 cycles after the beat.
 
 The info layout depends on the code.
 
