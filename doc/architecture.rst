@@ -207,11 +207,70 @@ line in set s sits in bank 2b + s[0], so the two beats of a line are in differen
 and consecutive sets alternate. Each bank has its own queue. A partial write is a
 read-modify-write inside the bank, because the macros have no write mask.
 
+A bank reads, decodes and corrects in three registered stages (R drives the macro pins,
+B decodes the read data, C writes a correction or a merged beat back through the same
+port). Each read of a beat gives at most one error event, which leaves the bank in C.
+The array takes the events of all four banks in the same cycle, with no queue, and
+registers them onto two ports, one for uncorrectable and one for correctable events.
+Each port shows the lowest bank's event and counts the other banks in ``extra``. An
+event therefore reaches its port three cycles after its macro read, whatever the other
+banks find, and the bank never waits for its events to be taken.
+
 The line buffer gives each tracker a request line and a victim line in
 one-read-one-write RAMs, banked by line kind and beat. Fills, victim reads, write-backs
 and responses need about one write and one and a half reads a cycle under dirty
 misses, which a single macro could not give, and flops would cost about 70,000 cells
 that do not shrink with the set count. Data and strobes carry SECDED.
+
+Error events
+------------
+
+Each unit sends its events on ports of its own, at most one event per port and cycle.
+An event names the first error of its cycle and counts the further errors of the same
+record in ``extra``, so no unit queues its events or holds back its work for them. The
+register block registers the events of every slice, adds up their counts per record
+and picks the captured event by slice and then by port index in the next cycle, and
+updates the records in the third. A data array event is thus in its record six cycles
+after its macro read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Index
+     - Unit
+     - Events
+   * - 0
+     - ingress
+     - illegal requests, reservation time-outs and owed-count saturation
+   * - 1
+     - tag pipeline
+     - tag and replacement errors of one lookup
+   * - 2
+     - trackers
+     - failed fills and writes (an RRESP and a BRESP error of one cycle as one event)
+   * - 3
+     - data array
+     - uncorrectable errors of up to four banks
+   * - 4
+     - data array
+     - correctable errors of up to four banks
+   * - 5
+     - line buffer
+     - uncorrectable errors of up to four readers
+   * - 6
+     - AXI master
+     - stray R beats and B responses
+   * - 7
+     - maintenance
+     - a drain that ends over quota
+   * - 8
+     - line buffer
+     - correctable errors of up to four readers
+
+The correctable port of the line buffer comes last, but the ports between it and the
+data array carry no correctable events, so the captured event still follows the
+specification's order of units.
 
 Memories
 --------

@@ -171,6 +171,15 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``perf_hit_bandwidth_one_slice``, ``perf_miss_throughput_clean``,
        ``perf_miss_throughput_dirty``, ``perf_isolation``, ``perf_isolation_512``,
        ``perf_isolation_pause``.
+   * - Data array (``dv/unit/data_array``)
+     - ``data_array_random_1`` to ``_3`` (fills, hits, victims, partial writes and
+       scrubs against a beat-level model of the array, the race of a read and a
+       partial write of one beat, single and double flips, hit latency and bandwidth)
+       and ``data_array_errors_1`` and ``_2`` (an error in nearly every beat read,
+       correctable and uncorrectable mixed, with bursts that read all four banks
+       together, and hit bandwidth with errors). Each test predicts the result of every
+       bank read when the op arrives and checks both event ports in every cycle: the
+       count, the lowest bank's info, and the cycle, three after the macro read.
    * - Trackers (``dv/unit/tracker``)
      - ``tracker_chains``, ``tracker_set_wait``, ``tracker_cam_forward``,
        ``tracker_writeback``, ``tracker_memory``, ``tracker_errors``,

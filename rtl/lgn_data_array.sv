@@ -39,7 +39,10 @@ module lgn_data_array
     output lgn_slice_rsp_t                 da_rsp_o,
     output logic           [NUM_BANKS-1:0] da_trk_done_valid_o,
     output lgn_da_done_t   [NUM_BANKS-1:0] da_trk_done_o,
-    output lgn_err_evt_t                   da_err_o
+
+    // ERROR EVENTS
+    output lgn_err_evt_t da_err_o,    // uncorrectable events
+    output lgn_err_evt_t da_ce_err_o  // correctable events
 );
   localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -95,9 +98,9 @@ module lgn_data_array
   logic          [                NUM_BANKS-1:0]                    bank_vic_valid;
   lgn_vic_beat_t [                NUM_BANKS-1:0]                    bank_vic;
   logic          [                NUM_BANKS-1:0]                    bank_vic_pop;
-  logic          [                NUM_BANKS-1:0]                    bank_err_valid;
-  lgn_err_evt_t  [                NUM_BANKS-1:0]                    bank_err;
-  logic          [                NUM_BANKS-1:0]                    bank_err_pop;
+  logic          [                NUM_BANKS-1:0]                    bank_err_ue;
+  logic          [                NUM_BANKS-1:0]                    bank_err_ce;
+  logic          [                NUM_BANKS-1:0][   ERR_INFO_W-1:0] bank_err_info;
   logic          [                NUM_BANKS-1:0]                    bank_scrub_done;
   logic          [                NUM_BANKS-1:0]                    bank_room;
 
@@ -133,9 +136,10 @@ module lgn_data_array
   logic          [                NUM_BANKS-1:0]                    vic_gnt;
   logic          [                   BANK_W-1:0]                    vic_idx;
   logic                                                             vic_any;
-  logic          [                NUM_BANKS-1:0]                    err_gnt;
-  logic          [                   BANK_W-1:0]                    err_idx;
-  logic                                                             err_any;
+
+  // ERROR EVENTS
+  lgn_err_evt_t                                                     ue_evt;
+  lgn_err_evt_t                                                     ce_evt;
 
   function automatic logic [NUM_BANKS-1:0] banks_of(input logic [NUM_BEATS-1:0] beats,
                                                     input logic set_low);
@@ -233,9 +237,9 @@ module lgn_data_array
         .bank_array_vic_valid_o  (bank_vic_valid[bank]),
         .bank_array_vic_o        (bank_vic[bank]),
         .array_bank_vic_pop_i    (bank_vic_pop[bank]),
-        .bank_array_err_valid_o  (bank_err_valid[bank]),
-        .bank_array_err_o        (bank_err[bank]),
-        .array_bank_err_pop_i    (bank_err_pop[bank]),
+        .bank_array_err_ue_o     (bank_err_ue[bank]),
+        .bank_array_err_ce_o     (bank_err_ce[bank]),
+        .bank_array_err_info_o   (bank_err_info[bank]),
         .bank_array_done_valid_o (da_trk_done_valid_o[bank]),
         .bank_array_done_o       (da_trk_done_o[bank]),
         .bank_array_scrub_done_o (bank_scrub_done[bank])
@@ -411,19 +415,35 @@ module lgn_data_array
   assign da_lbuf_vic_o       = bank_vic[vic_idx];
 
   // ERROR EVENTS
-  lgn_rr_arb #(
-      .NUM(NUM_BANKS)
-  ) u_err_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (bank_err_valid),
-      .advance_i  (err_any),
-      .gnt_o      (err_gnt),
-      .gnt_idx_o  (err_idx),
-      .gnt_valid_o(err_any)
-  );
+  // All four banks can report in one cycle. The events of a cycle leave on two ports, one
+  // per record, each as the lowest bank's event with the others counted in extra.
+  always_comb begin
+    ue_evt = '0;
+    ce_evt = '0;
+    for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
+      if (bank_err_ue[bank]) begin
+        ue_evt.extra = ue_evt.valid ? ue_evt.extra + 1'b1 : '0;
+        ue_evt.valid = 1'b1;
+        ue_evt.code  = ERR_DATA_UE;
+        ue_evt.info  = bank_err_info[bank];
+      end
+      if (bank_err_ce[bank]) begin
+        ce_evt.extra = ce_evt.valid ? ce_evt.extra + 1'b1 : '0;
+        ce_evt.valid = 1'b1;
+        ce_evt.code  = ERR_DATA_CE;
+        ce_evt.info  = bank_err_info[bank];
+      end
+    end
+  end
 
-  assign bank_err_pop = err_gnt;
-  assign da_err_o     = err_any ? bank_err[err_idx] : '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      da_err_o    <= '0;
+      da_ce_err_o <= '0;
+    end else if (ue_evt.valid || ce_evt.valid || da_err_o.valid || da_ce_err_o.valid) begin
+      da_err_o    <= ue_evt;
+      da_ce_err_o <= ce_evt;
+    end
+  end
 
 endmodule

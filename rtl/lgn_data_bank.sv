@@ -38,9 +38,9 @@ module lgn_data_bank
     input  logic          array_bank_vic_pop_i,
 
     // ERRORS
-    output logic         bank_array_err_valid_o,
-    output lgn_err_evt_t bank_array_err_o,
-    input  logic         array_bank_err_pop_i,
+    output logic                  bank_array_err_ue_o,
+    output logic                  bank_array_err_ce_o,
+    output logic [ERR_INFO_W-1:0] bank_array_err_info_o,
 
     // COMPLETION
     output logic         bank_array_done_valid_o,
@@ -53,7 +53,6 @@ module lgn_data_bank
   localparam logic SET_LOW = 1'(BANK % 2);
   localparam int unsigned HIT_DEPTH = 4;
   localparam int unsigned VIC_DEPTH = 3;
-  localparam int unsigned ERR_DEPTH = 4;
   localparam int unsigned HIT_W = DATA_W + 1;
   localparam int unsigned WORD_SEL_W = $clog2(WORDS_PER_BEAT);
   localparam logic [DATA_CHECK_W-1:0] STICKY = DATA_CHECK_W'(lgn_ecc_pkg::SECDED_STICKY);
@@ -71,7 +70,6 @@ module lgn_data_bank
   logic wdata_ready;
   logic hit_ready;
   logic vic_ready;
-  logic err_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // QUEUE
@@ -128,7 +126,6 @@ module lgn_data_bank
   logic c_log_ce_q;
   logic c_log_ue_q;
   logic [WORD_SEL_W-1:0] c_err_word_q;
-  logic c_read;
   logic c_port;
   logic [WORDS_PER_BEAT-1:0][WORD_W-1:0] c_word;
   logic [WORDS_PER_BEAT-1:0] c_word_poison;
@@ -136,12 +133,9 @@ module lgn_data_bank
   // OUTPUT QUEUES
   logic [$clog2(HIT_DEPTH + 1)-1:0] hit_count;
   logic [$clog2(VIC_DEPTH + 1)-1:0] vic_count;
-  logic [$clog2(ERR_DEPTH + 1)-1:0] err_count;
   logic hit_push;
   logic vic_push;
-  logic err_push;
   lgn_vic_beat_t vic_in;
-  lgn_err_evt_t err_in;
   logic [HIT_W-1:0] hit_out;
   logic hit_in_poison;
 
@@ -191,14 +185,11 @@ module lgn_data_bank
   assign c_port = c_write_q;  // cleared whenever C empties
   assign r_read = r_valid_q && r_q.op != DA_WR_FILL;
   assign b_read = b_valid_q && b_q.op != DA_WR_FILL;
-  assign c_read = c_valid_q && c_q.op != DA_WR_FILL;
 
   always_comb begin
-    logic err_room;
     logic merge_ahead;
     logic [1:0] hits_ahead;
     logic [1:0] victims_ahead;
-    err_room = 32'(err_count) + 32'(r_read) + 32'(b_read) + 32'(c_read) < ERR_DEPTH;
     merge_ahead = (r_valid_q && r_q.op == DA_WR_HIT) || (b_valid_q && b_q.op == DA_WR_HIT);
     hits_ahead = 2'(r_valid_q && r_q.op == DA_RD_HIT) + 2'(b_valid_q && b_q.op == DA_RD_HIT);
     victims_ahead = 2'(r_valid_q && r_q.op == DA_RD_VICTIM) +
@@ -206,10 +197,10 @@ module lgn_data_bank
     issue = 1'b0;
     if (head_valid && !c_port && !merge_ahead) begin
       unique case (head.op)
-        DA_RD_HIT: issue = err_room && 32'(hit_count) + 32'(hits_ahead) < HIT_DEPTH;
-        DA_RD_VICTIM: issue = err_room && 32'(vic_count) + 32'(victims_ahead) < VIC_DEPTH;
-        DA_RD_SCRUB: issue = err_room;
-        DA_WR_HIT: issue = err_room && wdata_valid;
+        DA_RD_HIT: issue = 32'(hit_count) + 32'(hits_ahead) < HIT_DEPTH;
+        DA_RD_VICTIM: issue = 32'(vic_count) + 32'(victims_ahead) < VIC_DEPTH;
+        DA_RD_SCRUB: issue = 1'b1;
+        DA_WR_HIT: issue = wdata_valid;
         DA_WR_FILL:
         issue = wdata_valid && !(r_read && r_q.row == head.row) && !(b_read && b_q.row == head.row);
         default: issue = 1'b0;
@@ -450,31 +441,12 @@ module lgn_data_bank
   assign wdata_pop = (issue && head.op == DA_WR_FILL) || (c_valid_q && c_q.op == DA_WR_HIT);
 
   // ERRORS
-  assign err_push  = c_valid_q && (c_log_ce_q || c_log_ue_q);
-
-  always_comb begin
-    err_in = '0;
-    err_in.valid = 1'b1;
-    err_in.code = c_log_ue_q ? ERR_DATA_UE : ERR_DATA_CE;
-    err_in.info = ERR_INFO_W'({
-      c_q.row[ROW_W-1:WAY_W], SET_LOW, 1'b0, c_err_word_q, BEAT, c_q.row[WAY_W-1:0]
-    });
-  end
-
-  lgn_fifo #(
-      .WIDTH($bits(lgn_err_evt_t)),
-      .DEPTH(ERR_DEPTH)
-  ) u_err (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (err_push),
-      .in_ready_o (err_ready),
-      .in_data_i  (err_in),
-      .out_valid_o(bank_array_err_valid_o),
-      .out_ready_i(array_bank_err_pop_i),
-      .out_data_o (bank_array_err_o),
-      .count_o    (err_count)
-  );
+  // The event leaves with the read in C. Nothing holds it, so reads never wait for it.
+  assign bank_array_err_ue_o = c_valid_q && c_log_ue_q;
+  assign bank_array_err_ce_o = c_valid_q && c_log_ce_q;
+  assign bank_array_err_info_o = ERR_INFO_W'({
+    c_q.row[ROW_W-1:WAY_W], SET_LOW, 1'b0, c_err_word_q, BEAT, c_q.row[WAY_W-1:0]
+  });
 
   // COMPLETION
   assign bank_array_done_valid_o = c_valid_q && c_q.op != DA_RD_SCRUB;

@@ -227,16 +227,17 @@ package lgn_pkg;
     logic [ERR_EXTRA_W-1:0] extra;  // further events of the same record in this cycle
   } lgn_err_evt_t;
 
-  // Error sources inside a slice, one event port each
+  // Error sources inside a slice, one event port each. A lower index is captured first.
   localparam int unsigned ERR_SRC_ING = 0;
   localparam int unsigned ERR_SRC_TP = 1;
   localparam int unsigned ERR_SRC_TRK = 2;
-  localparam int unsigned ERR_SRC_DA = 3;
-  localparam int unsigned ERR_SRC_LBUF = 4;  // line buffer uncorrectable events
-  localparam int unsigned ERR_SRC_AXI = 5;
-  localparam int unsigned ERR_SRC_MT = 6;
-  localparam int unsigned ERR_SRC_LBUF_CE = 7;  // line buffer correctable events
-  localparam int unsigned NUM_ERR_SRC = 8;
+  localparam int unsigned ERR_SRC_DA = 3;  // data array uncorrectable events
+  localparam int unsigned ERR_SRC_DA_CE = 4;  // data array correctable events
+  localparam int unsigned ERR_SRC_LBUF = 5;  // line buffer uncorrectable events
+  localparam int unsigned ERR_SRC_AXI = 6;
+  localparam int unsigned ERR_SRC_MT = 7;
+  localparam int unsigned ERR_SRC_LBUF_CE = 8;  // line buffer correctable events
+  localparam int unsigned NUM_ERR_SRC = 9;
 
   // SLICE REQUEST AND RESPONSE
   typedef struct packed {

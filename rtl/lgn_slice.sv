@@ -328,7 +328,8 @@ module lgn_slice
       .da_rsp_o           (da_rsp),
       .da_trk_done_valid_o(da_trk_done_valid),
       .da_trk_done_o      (da_trk_done),
-      .da_err_o           (slice_regs_err_o[ERR_SRC_DA])
+      .da_err_o           (slice_regs_err_o[ERR_SRC_DA]),
+      .da_ce_err_o        (slice_regs_err_o[ERR_SRC_DA_CE])
   );
 
   lgn_line_buffer u_line_buffer (

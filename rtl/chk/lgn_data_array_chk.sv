@@ -24,7 +24,11 @@ module lgn_data_array_chk
     input logic                           fetch_ready,
     input logic                           fetch_push,
     input logic                           pending_ready,
-    input logic                           pending_valid
+    input logic                           pending_valid,
+    input logic           [NUM_BANKS-1:0] bank_err_ue,
+    input logic           [NUM_BANKS-1:0] bank_err_ce,
+    input lgn_err_evt_t                   da_err_o,
+    input lgn_err_evt_t                   da_ce_err_o
 );
   // REQUEST SHAPE
   a_tp_op :
@@ -80,6 +84,34 @@ module lgn_data_array_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       da_rsp_valid_o |-> da_rsp_o.rsp.rtype == RSP_DATA);
 
+  // ERROR EVENTS
+  // Each port counts every bank event of the cycle before.
+  function automatic int unsigned weight(input lgn_err_evt_t evt);
+    return evt.valid ? int'(evt.extra) + 1 : 0;
+  endfunction
+
+  a_ue_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) weight(
+      da_err_o
+  ) == $past(
+      $countones(bank_err_ue)
+  ));
+
+  a_ce_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) weight(
+      da_ce_err_o
+  ) == $past(
+      $countones(bank_err_ce)
+  ));
+
+  a_ue_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      da_err_o.valid |-> da_err_o.code == ERR_DATA_UE);
+
+  a_ce_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      da_ce_err_o.valid |-> da_ce_err_o.code == ERR_DATA_CE);
+
   // Maintenance sees one scrub completion per cycle
   a_scrub_done_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_scrub_done));
@@ -109,5 +141,9 @@ bind lgn_data_array lgn_data_array_chk u_lgn_data_array_chk (
     .fetch_ready       (fetch_ready),
     .fetch_push        (tp_write || (sec_accept && sec_write)),
     .pending_ready     (pending_ready),
-    .pending_valid     (pending_valid)
+    .pending_valid     (pending_valid),
+    .bank_err_ue       (bank_err_ue),
+    .bank_err_ce       (bank_err_ce),
+    .da_err_o          (da_err_o),
+    .da_ce_err_o       (da_ce_err_o)
 );

@@ -14,8 +14,9 @@ module lgn_data_bank_chk
     input logic                            hit_ready,
     input logic                            vic_push,
     input logic                            vic_ready,
-    input logic                            err_push,
-    input logic                            err_ready,
+    input logic                            err_ue,
+    input logic                            err_ce,
+    input logic                            c_read,
     input logic                            issue,
     input logic                            c_port,
     input logic                            c_valid,
@@ -109,8 +110,12 @@ module lgn_data_bank_chk
   a_vic_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vic_push |-> vic_ready);
 
-  a_err_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) err_push |-> err_ready);
+  // ERRORS
+  a_err_one_per_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(err_ue && err_ce));
+
+  a_err_from_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_ue || err_ce |-> c_read);
 
   // PORT AND HAZARDS
   a_port_single :
@@ -145,8 +150,9 @@ bind lgn_data_bank lgn_data_bank_chk #(
     .hit_ready               (hit_ready),
     .vic_push                (vic_push),
     .vic_ready               (vic_ready),
-    .err_push                (err_push),
-    .err_ready               (err_ready),
+    .err_ue                  (bank_array_err_ue_o),
+    .err_ce                  (bank_array_err_ce_o),
+    .c_read                  (c_valid_q && c_q.op != DA_WR_FILL),
     .issue                   (issue),
     .c_port                  (c_port),
     .c_valid                 (c_valid_q),

@@ -5,9 +5,9 @@ module tb_data_array
     parameter int unsigned SETS = 16
 );
   localparam int unsigned SET_BITS = $clog2(SETS);
-  localparam int unsigned USED_SETS = 4;
-  localparam int unsigned USED_WAYS = 4;
   localparam int unsigned TP_DELAY = 4;  // T0 to T4
+  localparam int unsigned EVENT_DELAY = 3;  // macro read to the event ports
+  localparam int unsigned ROW_SETTLE = 4;  // completion to the last correction write
   localparam int unsigned SEED = 7;
   localparam longint unsigned CYCLE_LIMIT = 100_000;  // a passing run takes about 38,000
 
@@ -39,6 +39,7 @@ module tb_data_array
   logic           [NUM_BANKS-1:0] da_trk_done_valid_o;
   lgn_da_done_t   [NUM_BANKS-1:0] da_trk_done_o;
   lgn_err_evt_t                   da_err_o;
+  lgn_err_evt_t                   da_ce_err_o;
 
   lgn_data_array #(
       .SETS(SETS)
@@ -66,7 +67,8 @@ module tb_data_array
       .da_rsp_o           (da_rsp_o),
       .da_trk_done_valid_o(da_trk_done_valid_o),
       .da_trk_done_o      (da_trk_done_o),
-      .da_err_o           (da_err_o)
+      .da_err_o           (da_err_o),
+      .da_ce_err_o        (da_ce_err_o)
   );
 
   // MODEL STATE
@@ -106,8 +108,42 @@ module tb_data_array
   beat_data_t vic_exp_data[NUM_TRK][NUM_BEATS];
   logic [WORDS_PER_BEAT-1:0] vic_exp_poisoned[NUM_TRK][NUM_BEATS];
   logic vic_exp_valid[NUM_TRK][NUM_BEATS];
-  int unsigned err_exp[logic [ERR_INFO_W+4:0]];  // keyed by {code, info}
   int unsigned scrub_pending;
+  int unsigned scrub_set;
+  int unsigned scrub_way;
+  int unsigned scrub_beat;
+  int unsigned trk_set[NUM_TRK];
+  int unsigned trk_way[NUM_TRK];
+
+  // Ops in flight per line beat, and the cycle from which a flip cannot race a write
+  int unsigned row_busy[SETS][NUM_WAYS][NUM_BEATS];
+  longint unsigned row_free_at[SETS][NUM_WAYS][NUM_BEATS];
+
+  // ERROR EVENT MODEL
+  // Each bank reads its ops in arrival order, so the result of every read is predicted at
+  // arrival and taken when the bank's macro is read. Its event is due EVENT_DELAY cycles
+  // later, on the port of its record, counted with the other banks of that cycle and
+  // showing the lowest bank's info.
+  typedef enum int {
+    READ_CLEAN,
+    READ_CE,
+    READ_UE
+  } read_kind_e;
+
+  typedef struct {
+    int unsigned row;
+    read_kind_e kind;
+    logic [ERR_INFO_W-1:0] info;
+  } read_exp_t;
+
+  typedef struct {
+    logic [NUM_BANKS-1:0]  ue;
+    logic [NUM_BANKS-1:0]  ce;
+    logic [ERR_INFO_W-1:0] info[NUM_BANKS];
+  } cycle_exp_t;
+
+  read_exp_t read_exp[NUM_BANKS][$];
+  cycle_exp_t event_exp[longint unsigned];
 
   // TAG PIPELINE DELAY LINE
   lgn_da_req_t tp_pipe[TP_DELAY];
@@ -128,6 +164,12 @@ module tb_data_array
   int unsigned vic_beats;
   int unsigned done_events;
   int unsigned err_events;
+  int unsigned ue_events;
+  int unsigned ce_events;
+  int unsigned full_ue_cycles;  // four uncorrectable events in one cycle
+  int unsigned mixed_cycles;  // both records in one cycle
+  int unsigned four_bank_cycles;  // all four banks read a beat with an error
+  int unsigned flips_injected;
   int unsigned ops_tp;
   int unsigned ops_trk;
   int unsigned ops_mt;
@@ -137,6 +179,10 @@ module tb_data_array
   int unsigned trk_rate;
   int unsigned mt_rate;
   int unsigned lbuf_ready_rate;
+  int unsigned lbuf_delay_spread;  // line buffer return delay, 1 to this many cycles
+  int unsigned used_sets;
+  int unsigned used_ways;
+  logic storm;  // flips kept on idle line beats
   logic tp_hits_only;
   logic tp_pair_mode;  // two-beat hits every other cycle, victims between
   logic tp_enable;
@@ -181,17 +227,60 @@ module tb_data_array
     return int'(beats[0]) + int'(beats[1]);
   endfunction
 
+  function automatic int unsigned bank_of(input int unsigned set, input int unsigned beat);
+    return beat * 2 + set % 2;
+  endfunction
+
+  function automatic int unsigned row_of(input int unsigned set, input int unsigned way);
+    return (set / 2) * NUM_WAYS + way;
+  endfunction
+
   // Info layout of a data error: way, beat, word, then the set from bit 8
-  function automatic void expect_err(input lgn_err_code_e code, input int unsigned set,
-                                     input int unsigned way, input int unsigned beat,
-                                     input int unsigned word);
-    logic [ERR_INFO_W+4:0] key;
-    logic [ERR_INFO_W-1:0] info;
-    info = ERR_INFO_W'(way) | (ERR_INFO_W'(beat) << 4) | (ERR_INFO_W'(word) << 5) |
+  function automatic void expect_read(input read_kind_e kind, input int unsigned set,
+                                      input int unsigned way, input int unsigned beat,
+                                      input int unsigned word);
+    read_exp_t exp;
+    exp.row = row_of(set, way);
+    exp.kind = kind;
+    exp.info = ERR_INFO_W'(way) | (ERR_INFO_W'(beat) << 4) | (ERR_INFO_W'(word) << 5) |
         (ERR_INFO_W'(set) << 8);
-    key = {code, info};
-    if (err_exp.exists(key)) err_exp[key]++;
-    else err_exp[key] = 1;
+    read_exp[bank_of(set, beat)].push_back(exp);
+  endfunction
+
+  function automatic void row_take(input int unsigned set, input int unsigned way,
+                                   input int unsigned beat);
+    row_busy[set][way][beat]++;
+  endfunction
+
+  function automatic void row_release(input int unsigned set, input int unsigned way,
+                                      input int unsigned beat);
+    if (row_busy[set][way][beat] == 0) fail("line beat released twice");
+    else row_busy[set][way][beat]--;
+    row_free_at[set][way][beat] = cycle + ROW_SETTLE;
+  endfunction
+
+  // A macro read in this cycle takes the oldest prediction of its bank
+  function automatic void observe_read(input int unsigned bank, input int unsigned row);
+    read_exp_t exp;
+    longint unsigned due;
+    if (read_exp[bank].size() == 0) begin
+      fail($sformatf("bank %0d read row %0d with no read expected", bank, row));
+      return;
+    end
+    exp = read_exp[bank].pop_front();
+    if (exp.row != row) fail($sformatf("bank %0d read row %0d, expected %0d", bank, row, exp.row));
+    if (exp.kind == READ_CLEAN) return;
+    due = cycle + EVENT_DELAY;
+    if (!event_exp.exists(due)) begin
+      cycle_exp_t blank;
+      blank.ue = '0;
+      blank.ce = '0;
+      for (int index = 0; index < NUM_BANKS; index++) blank.info[index] = '0;
+      event_exp[due] = blank;
+    end
+    if (exp.kind == READ_UE) event_exp[due].ue[bank] = 1'b1;
+    else event_exp[due].ce[bank] = 1'b1;
+    event_exp[due].info[bank] = exp.info;
   endfunction
 
   // A read of one beat as the array performs it. It gives one event, for the lowest
@@ -223,8 +312,9 @@ module tb_data_array
       end
       array_model[set][way][beat].flips[word] = 0;
     end
-    if (ue_word >= 0) expect_err(ERR_DATA_UE, set, way, beat, ue_word);
-    else if (ce_word >= 0) expect_err(ERR_DATA_CE, set, way, beat, ce_word);
+    if (ue_word >= 0) expect_read(READ_UE, set, way, beat, ue_word);
+    else if (ce_word >= 0) expect_read(READ_CE, set, way, beat, ce_word);
+    else expect_read(READ_CLEAN, set, way, beat, 0);
     return bad;
   endfunction
 
@@ -273,10 +363,18 @@ module tb_data_array
     int unsigned way;
     set = int'(req.line[SET_BITS-1:0]);
     way = int'(req.way);
+    for (int beat = 0; beat < NUM_BEATS; beat++) begin
+      if (req.beats[beat]) row_take(set, way, beat);
+    end
     // Scrubs carry no tracker, so they leave the tracker bookkeeping alone
     if (req.op == DA_RD_SCRUB) begin
       scrub_pending += popcount2(req.beats);
+      scrub_set  = set;
+      scrub_way  = way;
+      scrub_beat = req.beats[0] ? 0 : 1;
     end else begin
+      trk_set[req.trk] = set;
+      trk_way[req.trk] = way;
       trk_busy[req.trk] = 1'b1;
       trk_use[req.trk].op = req.op;
       trk_use[req.trk].beats_left = popcount2(req.beats);
@@ -312,8 +410,8 @@ module tb_data_array
     lgn_da_req_t req;
     req = '0;
     req.op = op;
-    req.line = LINE_ADDR_W'(rand_below(USED_SETS));
-    req.way = WAY_W'(rand_below(USED_WAYS));
+    req.line = LINE_ADDR_W'(rand_below(used_sets));
+    req.way = WAY_W'(rand_below(used_ways));
     req.trk = TRK_W'(trk);
     req.port = PORT_W'(rand_below(NUM_PORTS));
     req.rid = RID_W'($urandom);
@@ -394,6 +492,7 @@ module tb_data_array
           fail($sformatf(
                "unexpected done bank %0d trk %0d op %0d", bank, trk, da_trk_done_o[bank].op));
         end else begin
+          row_release(trk_set[trk], trk_way[trk], bank / 2);
           trk_use[trk].beats_left--;
           if (trk_use[trk].beats_left == 0) trk_busy[trk] = 1'b0;
         end
@@ -401,21 +500,61 @@ module tb_data_array
     end
 
     if (da_mt_done_valid_o) begin
-      if (scrub_pending == 0) fail("unexpected scrub done");
-      else scrub_pending--;
-    end
-
-    if (da_err_o.valid) begin
-      logic [ERR_INFO_W+4:0] key;
-      key = {da_err_o.code, da_err_o.info};
-      err_events++;
-      if (!err_exp.exists(key) || err_exp[key] == 0) begin
-        fail($sformatf("unexpected error code %0d info %0h", da_err_o.code, da_err_o.info));
+      if (scrub_pending == 0) begin
+        fail("unexpected scrub done");
       end else begin
-        err_exp[key]--;
-        if (err_exp[key] == 0) err_exp.delete(key);
+        scrub_pending--;
+        row_release(scrub_set, scrub_way, scrub_beat);
       end
     end
+
+    check_events();
+  endfunction
+
+  function automatic int unsigned weight(input lgn_err_evt_t evt);
+    return evt.valid ? int'(evt.extra) + 1 : 0;
+  endfunction
+
+  function automatic void check_port(input string name, input lgn_err_evt_t evt,
+                                     input lgn_err_code_e code, input logic [NUM_BANKS-1:0] banks,
+                                     input cycle_exp_t exp);
+    int unsigned wanted;
+    wanted = $countones(banks);
+    if (weight(evt) != wanted) begin
+      fail($sformatf("%s events %0d, expected %0d (banks %b)", name, weight(evt), wanted, banks));
+      return;
+    end
+    if (wanted == 0) return;
+    if (evt.code != code) fail($sformatf("%s event code %0d", name, evt.code));
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (banks[bank]) begin
+        if (evt.info != exp.info[bank]) begin
+          fail($sformatf(
+               "%s event info %0h, expected %0h of bank %0d", name, evt.info, exp.info[bank], bank
+               ));
+        end
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void check_events();
+    cycle_exp_t exp;
+    exp.ue = '0;
+    exp.ce = '0;
+    for (int index = 0; index < NUM_BANKS; index++) exp.info[index] = '0;
+    if (event_exp.exists(cycle)) begin
+      exp = event_exp[cycle];
+      event_exp.delete(cycle);
+    end
+    check_port("uncorrectable", da_err_o, ERR_DATA_UE, exp.ue, exp);
+    check_port("correctable", da_ce_err_o, ERR_DATA_CE, exp.ce, exp);
+    ue_events += weight(da_err_o);
+    ce_events += weight(da_ce_err_o);
+    err_events += weight(da_err_o) + weight(da_ce_err_o);
+    if (weight(da_err_o) == NUM_BANKS) full_ue_cycles++;
+    if (da_err_o.valid && da_ce_err_o.valid) mixed_cycles++;
+    if ((exp.ue | exp.ce) == '1) four_bank_cycles++;
   endfunction
 
   // DRIVERS
@@ -425,12 +564,12 @@ module tb_data_array
   logic mt_req_valid_q;
   logic tp_pair_phase;
 
-  task automatic step();
+  function automatic void drive_inputs();
     lgn_da_req_t tp_new;
     logic tp_new_valid;
 
-    @(negedge clk_i);
     cycle++;
+    if (storm) refresh_flips(32);
 
     // Tag pipeline: the op chosen at T0 reaches the array at T4
     tp_da_req_valid_i = tp_pipe_valid[TP_DELAY-1];
@@ -505,10 +644,10 @@ module tb_data_array
       lbuf_da_rd_i.strb = line_strb[ret.trk][ret.beat];
       lbuf_da_rd_i.poison = {WORDS_PER_BEAT{line_poison[ret.trk][ret.beat]}};
     end
+  endfunction
 
-    #1;
-
-    // Handshakes of the coming edge, in arrival order: tag pipeline first
+  // Handshakes of the coming edge, in arrival order: tag pipeline first
+  function automatic void take_handshakes();
     if (tp_da_req_valid_i) begin
       apply_op(tp_da_req_i);
       ops_tp++;
@@ -526,7 +665,7 @@ module tb_data_array
     if (da_lbuf_rd_valid_o && lbuf_da_rd_ready_i) begin
       lbuf_ret_t ret;
       longint unsigned due;
-      due = cycle + 1 + rand_below(4);
+      due = cycle + 1 + rand_below(lbuf_delay_spread);
       if (lbuf_ret.size() > 0 && lbuf_ret[$].due > due) due = lbuf_ret[$].due;
       ret.due  = due;
       ret.trk  = da_lbuf_rd_o.trk;
@@ -535,6 +674,25 @@ module tb_data_array
       lbuf_ret.push_back(ret);
     end
     check_outputs();
+  endfunction
+
+  // One process drives every cycle, so the drivers and checks are compiled once. The test
+  // sequence waits for the end of each cycle's checks.
+  event stepped;
+  logic stepping = 1'b0;
+
+  always begin
+    @(negedge clk_i);
+    if (stepping) begin
+      drive_inputs();
+      #1;
+      take_handshakes();
+      ->stepped;
+    end
+  end
+
+  task automatic step();
+    @(stepped);
   endtask
 
   task automatic drain(input int unsigned limit);
@@ -576,6 +734,145 @@ module tb_data_array
     array_model[set][way][beat].flips[word] += count;
   endfunction
 
+  // ERROR STORM
+  // Odd ways keep an uncorrectable word in each beat, and even ways get a single flip again
+  // once a read has corrected theirs. Only a line beat with no op in flight is flipped, so
+  // the flip lands after its last write and before its next read.
+  function automatic logic row_idle(input int unsigned set, input int unsigned way,
+                                    input int unsigned beat);
+    return row_busy[set][way][beat] == 0 && cycle >= row_free_at[set][way][beat];
+  endfunction
+
+  function automatic void refresh_beat(input int unsigned set, input int unsigned way,
+                                       input int unsigned beat);
+    int unsigned word;
+    if (!row_idle(set, way, beat)) return;
+    for (int index = 0; index < WORDS_PER_BEAT; index++) begin
+      if (array_model[set][way][beat].flips[index] != 0 ||
+          array_model[set][way][beat].sticky[index])
+        return;
+    end
+    word = rand_below(WORDS_PER_BEAT);
+    if (array_model[set][way][beat].poisoned[word]) return;
+    inject(set, way, beat, word, (way % 2 == 1) ? 2 : 1);
+    flips_injected++;
+  endfunction
+
+  function automatic void refresh_flips(input int unsigned tries);
+    for (int unsigned index = 0; index < tries; index++) begin
+      refresh_beat(rand_below(used_sets), rand_below(used_ways), rand_below(NUM_BEATS));
+    end
+  endfunction
+
+  // One op straight into T4, with its tracker taken
+  task automatic send_tp(input lgn_da_op_e op, input int unsigned set, input int unsigned way,
+                         input logic [NUM_BEATS-1:0] beats);
+    lgn_da_req_t req;
+    int trk;
+    trk = free_trk();
+    if (trk < 0) begin
+      fail("no free tracker for a direct op");
+      return;
+    end
+    req = make_req(op, trk);
+    req.line = LINE_ADDR_W'(set);
+    req.way = WAY_W'(way);
+    req.beats = beats;
+    if (op == DA_WR_HIT) prepare_line(trk, 1'b0);
+    trk_busy[trk] = 1'b1;
+    trk_use[trk].op = op;
+    trk_use[trk].beats_left = 99;
+    tp_pipe[TP_DELAY-1] = req;
+    tp_pipe_valid[TP_DELAY-1] = 1'b1;
+    step();
+  endtask
+
+  function automatic int unsigned burst_way(input int unsigned round);
+    int unsigned way;
+    way = rand_below(used_ways);
+    if (round % 3 == 0) way |= 1;
+    else if (round % 3 == 1) way &= ~1;
+    return way;
+  endfunction
+
+  function automatic void refresh_all();
+    for (int set = 0; set < int'(used_sets); set++) begin
+      for (int way = 0; way < int'(used_ways); way++) begin
+        for (int beat = 0; beat < NUM_BEATS; beat++) refresh_beat(set, way, beat);
+      end
+    end
+  endfunction
+
+  task automatic run_storm();
+    int unsigned start_beats;
+    int unsigned start_cycle;
+    storm = 1'b1;
+    refresh_all();
+    step();
+
+    // Random traffic from every source
+    tp_enable = 1'b1;
+    tp_rate = 100;
+    trk_rate = 20;
+    mt_rate = 60;
+    lbuf_ready_rate = 70;
+    repeat (8000) step();
+    drain(2000);
+    $display("storm random: %0d tp, %0d fill, %0d scrub ops; %0d uncorrectable, %0d correctable",
+             ops_tp, ops_trk, ops_mt, ue_events, ce_events);
+
+    // Hit bandwidth with an error in nearly every beat read
+    tp_enable = 1'b1;
+    tp_pair_mode = 1'b1;
+    tp_rate = 100;
+    trk_rate = 0;
+    mt_rate = 60;
+    lbuf_ready_rate = 100;
+    repeat (200) step();
+    start_beats = rsp_beats;
+    start_cycle = int'(cycle);
+    repeat (4000) step();
+    $display("storm hit bandwidth: %0d beats in %0d cycles", rsp_beats - start_beats,
+             int'(cycle) - start_cycle);
+    if ((rsp_beats - start_beats) * 100 < 95 * (int'(cycle) - start_cycle)) begin
+      fail("hit bandwidth below 0.95 beats per cycle with errors");
+    end
+    tp_pair_mode = 1'b0;
+    drain(2000);
+
+    // Partial writes at the head of every bank wait for their data while reads queue behind
+    // them, and the reads then issue on all four banks together. Rounds alternate between
+    // lines with uncorrectable words (odd ways), correctable words (even ways) and both.
+    lbuf_delay_spread = 1;
+    for (int round = 0; round < 240; round++) begin
+      int unsigned base;
+      base = 2 * rand_below(used_sets / 2);
+      tp_enable = 1'b0;
+      trk_rate = 0;
+      mt_rate = 0;
+      lbuf_ready_rate = 0;
+      refresh_all();
+      send_tp(DA_WR_HIT, base, burst_way(round), 2'b11);
+      send_tp(DA_WR_HIT, base + 1, burst_way(round), 2'b11);
+      for (int index = 0; index < 16 && !da_tp_full_o; index++) begin
+        send_tp(index % 4 < 2 ? DA_RD_HIT : DA_RD_VICTIM, 2 * rand_below(used_sets / 2) + index % 2,
+                burst_way(round), 2'b11);
+      end
+      lbuf_ready_rate = 100;
+      drain(500);
+    end
+    lbuf_delay_spread = 4;
+    $display("storm: %0d flips, %0d uncorrectable and %0d correctable events", flips_injected,
+             ue_events, ce_events);
+    $display("storm: %0d cycles with errors read on all four banks, %0d with four uncorrectable",
+             four_bank_cycles, full_ue_cycles);
+    $display("storm: %0d cycles with both records", mixed_cycles);
+    if (four_bank_cycles < 100) fail("too few cycles with errors on all four banks");
+    if (full_ue_cycles < 20) fail("too few cycles with four uncorrectable events");
+    if (mixed_cycles < 1000) fail("too few cycles with events of both records");
+    storm = 1'b0;
+  endtask
+
   // Coverage of the read and write race: a partial write issues while the read of the same
   // row is one stage ahead
   int unsigned race_hits;
@@ -590,85 +887,9 @@ module tb_data_array
     end
   end
 
-  // The runner names the test with +TEST
-  function automatic string test_name();
-    string name;
-    if (!$value$plusargs("TEST=%s", name)) name = "tb_data_array";
-    return name;
-  endfunction
-
-  // CYCLE WATCHDOG
-  longint unsigned cycle_limit = CYCLE_LIMIT;
-  longint unsigned clock_count = 0;
-
-  always @(posedge clk_i) begin
-    clock_count++;
-    if (clock_count == cycle_limit) begin
-      $display("FAIL %s: cycle watchdog, no verdict after %0d cycles", test_name(), clock_count);
-      $finish;
-    end
-  end
-
-  initial begin
-    int unsigned seed;
+  task automatic run_standard();
     int unsigned start_beats;
     int unsigned start_cycle;
-    seed = SEED;
-    void'($value$plusargs("SEED=%d", seed));
-    void'($value$plusargs("CYCLES=%d", cycle_limit));
-    void'($urandom(seed));
-    errors = 0;
-    cycle = 0;
-    rsp_beats = 0;
-    tp_da_req_valid_i = 1'b0;
-    tp_da_req_i = '0;
-    trk_da_req_valid_i = 1'b0;
-    trk_da_req_i = '0;
-    mt_da_req_valid_i = 1'b0;
-    mt_da_req_i = '0;
-    lbuf_da_rd_ready_i = 1'b0;
-    lbuf_da_rd_valid_i = 1'b0;
-    lbuf_da_rd_i = '0;
-    trk_req_valid_q = 1'b0;
-    mt_req_valid_q = 1'b0;
-    tp_pair_phase = 1'b0;
-    tp_pair_mode = 1'b0;
-    tp_hits_only = 1'b0;
-    tp_enable = 1'b0;
-    scrub_pending = 0;
-    for (int stage = 0; stage < int'(TP_DELAY); stage++) tp_pipe_valid[stage] = 1'b0;
-    for (int trk = 0; trk < int'(NUM_TRK); trk++) begin
-      trk_busy[trk] = 1'b0;
-      for (int beat = 0; beat < NUM_BEATS; beat++) vic_exp_valid[trk][beat] = 1'b0;
-    end
-    lbuf_ready_rate = 100;
-
-    rst_ni = 1'b0;
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
-
-    // Fill every line in use so that reads have known contents
-    for (int set = 0; set < int'(USED_SETS); set++) begin
-      for (int way = 0; way < int'(USED_WAYS); way++) begin
-        int trk;
-        trk = free_trk();
-        trk_req_q = '0;
-        trk_req_q.op = DA_WR_FILL;
-        trk_req_q.line = LINE_ADDR_W'(set);
-        trk_req_q.way = WAY_W'(way);
-        trk_req_q.beats = 2'b11;
-        trk_req_q.trk = TRK_W'(trk);
-        prepare_line(trk, 1'b1);
-        line_poison[trk][0] = 1'b0;
-        line_poison[trk][1] = 1'b0;
-        trk_busy[trk] = 1'b1;
-        trk_use[trk].op = DA_WR_FILL;
-        trk_use[trk].beats_left = 99;
-        trk_req_valid_q = 1'b1;
-        while (trk_req_valid_q) step();
-      end
-    end
-    drain(200);
 
     // Unloaded hit latency, T4 to the first beat
     begin
@@ -697,8 +918,8 @@ module tb_data_array
       int unsigned set;
       int unsigned way;
       int unsigned beat;
-      set  = round % USED_SETS;
-      way  = round % USED_WAYS;
+      set  = round % used_sets;
+      way  = round % used_ways;
       beat = (round / 4) % 2;
       inject(set, way, beat, 1, 1);
       step();
@@ -710,7 +931,7 @@ module tb_data_array
         trk = free_trk();
         req = make_req(op, trk);
         req.line = LINE_ADDR_W'(set);
-        req.way = (index < 3) ? WAY_W'((way + 1 + index) % USED_WAYS) : WAY_W'(way);
+        req.way = (index < 3) ? WAY_W'((way + 1 + index) % used_ways) : WAY_W'(way);
         req.beats = beat == 0 ? 2'b01 : 2'b10;
         if (op == DA_WR_HIT) begin
           prepare_line(trk, 1'b0);
@@ -762,8 +983,8 @@ module tb_data_array
         int unsigned way;
         int unsigned beat;
         int unsigned word;
-        set  = rand_below(USED_SETS);
-        way  = rand_below(USED_WAYS);
+        set  = rand_below(used_sets);
+        way  = rand_below(used_ways);
         beat = rand_below(NUM_BEATS);
         word = rand_below(WORDS_PER_BEAT);
         if (array_model[set][way][beat].flips[word] == 0) begin
@@ -801,8 +1022,115 @@ module tb_data_array
     end
     tp_pair_mode = 1'b0;
     drain(2000);
+  endtask
 
-    if (err_exp.size() != 0) fail($sformatf("%0d expected error events missing", err_exp.size()));
+  // MACRO READS
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_read
+    always @(posedge clk_i) begin
+      if (rst_ni && u_dut.g_bank[bank].u_bank.u_ram.req_i && !u_dut.g_bank[bank].u_bank.u_ram.we_i)
+      begin
+        observe_read(bank, int'(u_dut.g_bank[bank].u_bank.u_ram.addr_i));
+      end
+    end
+  end
+
+  // The runner names the test with +TEST
+  function automatic string test_name();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "tb_data_array";
+    return name;
+  endfunction
+
+  // CYCLE WATCHDOG
+  longint unsigned cycle_limit = CYCLE_LIMIT;
+  longint unsigned clock_count = 0;
+
+  always @(posedge clk_i) begin
+    clock_count++;
+    if (clock_count == cycle_limit) begin
+      $display("FAIL %s: cycle watchdog, no verdict after %0d cycles", test_name(), clock_count);
+      $finish;
+    end
+  end
+
+  initial begin
+    int unsigned seed;
+    seed = SEED;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("CYCLES=%d", cycle_limit));
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    rsp_beats = 0;
+    tp_da_req_valid_i = 1'b0;
+    tp_da_req_i = '0;
+    trk_da_req_valid_i = 1'b0;
+    trk_da_req_i = '0;
+    mt_da_req_valid_i = 1'b0;
+    mt_da_req_i = '0;
+    lbuf_da_rd_ready_i = 1'b0;
+    lbuf_da_rd_valid_i = 1'b0;
+    lbuf_da_rd_i = '0;
+    trk_req_valid_q = 1'b0;
+    mt_req_valid_q = 1'b0;
+    tp_pair_phase = 1'b0;
+    tp_pair_mode = 1'b0;
+    tp_hits_only = 1'b0;
+    tp_enable = 1'b0;
+    scrub_pending = 0;
+    for (int stage = 0; stage < int'(TP_DELAY); stage++) tp_pipe_valid[stage] = 1'b0;
+    for (int trk = 0; trk < int'(NUM_TRK); trk++) begin
+      trk_busy[trk] = 1'b0;
+      for (int beat = 0; beat < NUM_BEATS; beat++) vic_exp_valid[trk][beat] = 1'b0;
+    end
+    lbuf_ready_rate = 100;
+    lbuf_delay_spread = 4;
+    storm = 1'b0;
+    used_sets = 4;
+    used_ways = 4;
+    if (test_name().substr(0, 16) == "data_array_errors") begin
+      used_sets = SETS;
+      used_ways = NUM_WAYS;
+    end
+
+    rst_ni = 1'b0;
+    repeat (3) @(negedge clk_i);
+    rst_ni   = 1'b1;
+    stepping = 1'b1;
+
+    // Fill every line in use so that reads have known contents
+    for (int set = 0; set < int'(used_sets); set++) begin
+      for (int way = 0; way < int'(used_ways); way++) begin
+        int trk;
+        trk = free_trk();
+        trk_req_q = '0;
+        trk_req_q.op = DA_WR_FILL;
+        trk_req_q.line = LINE_ADDR_W'(set);
+        trk_req_q.way = WAY_W'(way);
+        trk_req_q.beats = 2'b11;
+        trk_req_q.trk = TRK_W'(trk);
+        prepare_line(trk, 1'b1);
+        line_poison[trk][0] = 1'b0;
+        line_poison[trk][1] = 1'b0;
+        trk_busy[trk] = 1'b1;
+        trk_use[trk].op = DA_WR_FILL;
+        trk_use[trk].beats_left = 99;
+        trk_req_valid_q = 1'b1;
+        while (trk_req_valid_q) step();
+      end
+    end
+    drain(200);
+
+    if (test_name().substr(0, 16) == "data_array_errors") run_storm();
+    else run_standard();
+
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (read_exp[bank].size() != 0) begin
+        fail($sformatf("bank %0d: %0d expected reads missing", bank, read_exp[bank].size()));
+      end
+    end
+    if (event_exp.size() != 0)
+      fail($sformatf("%0d cycles of expected events missing", event_exp.size()));
     for (int trk = 0; trk < int'(NUM_TRK); trk++) begin
       for (int beat = 0; beat < NUM_BEATS; beat++) begin
         if (vic_exp_valid[trk][beat]) fail($sformatf("victim trk %0d beat %0d missing", trk, beat));
