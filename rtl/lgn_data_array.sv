@@ -81,6 +81,7 @@ module lgn_data_array
   logic                                                             sec_room;
   logic                                                             prefer_mt_q;
   logic                                                             tp_write;
+  logic                                                             tp_full;
   logic                                                             sec_write;
 
   // BANKS
@@ -89,6 +90,7 @@ module lgn_data_array
   logic          [                NUM_BANKS-1:0][        ROW_W-1:0] bank_row;
   logic          [                NUM_BANKS-1:0][        TRK_W-1:0] bank_trk;
   logic          [                NUM_BANKS-1:0][QUEUE_COUNT_W-1:0] bank_free;
+  logic          [                NUM_BANKS-1:0][QUEUE_COUNT_W-1:0] bank_free_next;
   logic          [                NUM_BANKS-1:0]                    bank_wdata_valid;
   logic          [                NUM_BANKS-1:0][WDATA_COUNT_W-1:0] bank_wdata_count;
   logic          [                NUM_BANKS-1:0]                    bank_hit_valid;
@@ -187,14 +189,27 @@ module lgn_data_array
     end
   end
 
+  // The full flag is registered to keep the queue counts off the tag pipeline's issue path.
+  // It is decoded from the counts of the next cycle, so it rises and falls in the same
+  // cycles as a flag decoded from the counts themselves.
   always_comb begin
-    logic full;
-    full = 32'(ORDER_DEPTH) - 32'(order_count) < FULL_MARGIN ||
-        32'(FETCH_DEPTH) - 32'(fetch_count) < FULL_MARGIN;
+    int unsigned order_next;
+    int unsigned fetch_next;
+    order_next = 32'(order_count) + 32'(tp_da_req_valid_i && tp_da_req_i.op == DA_RD_HIT) -
+        32'(order_pop);
+    fetch_next = 32'(fetch_count) + 32'(tp_write || (sec_accept && sec_write)) - 32'(fetch_pop);
+    tp_full = ORDER_DEPTH - order_next < FULL_MARGIN || FETCH_DEPTH - fetch_next < FULL_MARGIN;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (32'(bank_free[bank]) < FULL_MARGIN) full = 1'b1;
+      if (32'(bank_free_next[bank]) < FULL_MARGIN) tp_full = 1'b1;
     end
-    da_tp_full_o = full;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      da_tp_full_o <= 1'b0;
+    end else if (tp_full || da_tp_full_o) begin
+      da_tp_full_o <= tp_full;
+    end
   end
 
   always_comb begin
@@ -227,6 +242,7 @@ module lgn_data_array
         .array_bank_row_i        (bank_row[bank]),
         .array_bank_trk_i        (bank_trk[bank]),
         .bank_array_free_o       (bank_free[bank]),
+        .bank_array_free_next_o  (bank_free_next[bank]),
         .array_bank_wdata_valid_i(bank_wdata_valid[bank]),
         .array_bank_wdata_i      (lbuf_da_rd_i),
         .bank_array_wdata_count_o(bank_wdata_count[bank]),

@@ -20,6 +20,7 @@ module lgn_data_bank
     input  logic       [        ROW_W-1:0] array_bank_row_i,
     input  logic       [        TRK_W-1:0] array_bank_trk_i,
     output logic       [QUEUE_COUNT_W-1:0] bank_array_free_o,
+    output logic       [QUEUE_COUNT_W-1:0] bank_array_free_next_o,
 
     // WRITE DATA
     input  logic                               array_bank_wdata_valid_i,
@@ -160,6 +161,8 @@ module lgn_data_bank
   );
 
   assign bank_array_free_o = QUEUE_COUNT_W'(QUEUE_DEPTH) - queue_count;
+  assign bank_array_free_next_o = bank_array_free_o - QUEUE_COUNT_W'(array_bank_push_i) +
+      QUEUE_COUNT_W'(issue);
 
   lgn_fifo #(
       .WIDTH($bits(lgn_lbuf_beat_t)),

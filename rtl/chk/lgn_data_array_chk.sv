@@ -1,34 +1,43 @@
 // Assertions of the data array.
 module lgn_data_array_chk
   import lgn_pkg::*;
-(
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           tp_da_req_valid_i,
-    input lgn_da_req_t                    tp_da_req_i,
-    input logic                           trk_da_req_valid_i,
-    input logic                           da_trk_req_ready_o,
-    input lgn_da_req_t                    trk_da_req_i,
-    input logic                           mt_da_req_valid_i,
-    input logic                           da_mt_req_ready_o,
-    input lgn_da_req_t                    mt_da_req_i,
-    input logic                           da_lbuf_rd_valid_o,
-    input logic                           lbuf_da_rd_ready_i,
-    input lgn_lbuf_rd_t                   da_lbuf_rd_o,
-    input logic                           lbuf_da_rd_valid_i,
-    input logic                           da_rsp_valid_o,
-    input lgn_slice_rsp_t                 da_rsp_o,
-    input logic           [NUM_BANKS-1:0] bank_scrub_done,
-    input logic                           order_ready,
-    input logic                           order_push,
-    input logic                           fetch_ready,
-    input logic                           fetch_push,
-    input logic                           pending_ready,
-    input logic                           pending_valid,
-    input logic           [NUM_BANKS-1:0] bank_err_ue,
-    input logic           [NUM_BANKS-1:0] bank_err_ce,
-    input lgn_err_evt_t                   da_err_o,
-    input lgn_err_evt_t                   da_ce_err_o
+#(
+    parameter int unsigned ORDER_DEPTH = 16,
+    parameter int unsigned FETCH_DEPTH = 16,
+    parameter int unsigned FULL_MARGIN = 8,
+    parameter int unsigned COUNT_W = 5
+) (
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        tp_da_req_valid_i,
+    input lgn_da_req_t                                 tp_da_req_i,
+    input logic                                        trk_da_req_valid_i,
+    input logic                                        da_trk_req_ready_o,
+    input lgn_da_req_t                                 trk_da_req_i,
+    input logic                                        mt_da_req_valid_i,
+    input logic                                        da_mt_req_ready_o,
+    input lgn_da_req_t                                 mt_da_req_i,
+    input logic                                        da_lbuf_rd_valid_o,
+    input logic                                        lbuf_da_rd_ready_i,
+    input lgn_lbuf_rd_t                                da_lbuf_rd_o,
+    input logic                                        lbuf_da_rd_valid_i,
+    input logic                                        da_rsp_valid_o,
+    input lgn_slice_rsp_t                              da_rsp_o,
+    input logic           [NUM_BANKS-1:0]              bank_scrub_done,
+    input logic                                        order_ready,
+    input logic                                        order_push,
+    input logic                                        fetch_ready,
+    input logic                                        fetch_push,
+    input logic                                        pending_ready,
+    input logic                                        pending_valid,
+    input logic           [NUM_BANKS-1:0]              bank_err_ue,
+    input logic           [NUM_BANKS-1:0]              bank_err_ce,
+    input lgn_err_evt_t                                da_err_o,
+    input lgn_err_evt_t                                da_ce_err_o,
+    input logic                                        da_tp_full_o,
+    input logic           [  COUNT_W-1:0]              order_count,
+    input logic           [  COUNT_W-1:0]              fetch_count,
+    input logic           [NUM_BANKS-1:0][COUNT_W-1:0] bank_free
 );
   // REQUEST SHAPE
   a_tp_op :
@@ -112,13 +121,33 @@ module lgn_data_array_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       da_ce_err_o.valid |-> da_ce_err_o.code == ERR_DATA_CE);
 
+  // FULL FLAG
+  // The registered flag matches a decode of the counts it was built to predict.
+  logic full_now;
+
+  always_comb begin
+    full_now = ORDER_DEPTH - 32'(order_count) < FULL_MARGIN ||
+        FETCH_DEPTH - 32'(fetch_count) < FULL_MARGIN;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (32'(bank_free[bank]) < FULL_MARGIN) full_now = 1'b1;
+    end
+  end
+
+  a_full_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) da_tp_full_o == full_now);
+
   // Maintenance sees one scrub completion per cycle
   a_scrub_done_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_scrub_done));
 
 endmodule
 
-bind lgn_data_array lgn_data_array_chk u_lgn_data_array_chk (
+bind lgn_data_array lgn_data_array_chk #(
+    .ORDER_DEPTH(ORDER_DEPTH),
+    .FETCH_DEPTH(FETCH_DEPTH),
+    .FULL_MARGIN(FULL_MARGIN),
+    .COUNT_W    (QUEUE_COUNT_W)
+) u_lgn_data_array_chk (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .tp_da_req_valid_i (tp_da_req_valid_i),
@@ -145,5 +174,9 @@ bind lgn_data_array lgn_data_array_chk u_lgn_data_array_chk (
     .bank_err_ue       (bank_err_ue),
     .bank_err_ce       (bank_err_ce),
     .da_err_o          (da_err_o),
-    .da_ce_err_o       (da_ce_err_o)
+    .da_ce_err_o       (da_ce_err_o),
+    .da_tp_full_o      (da_tp_full_o),
+    .order_count       (order_count),
+    .fetch_count       (fetch_count),
+    .bank_free         (bank_free)
 );
