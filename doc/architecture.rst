@@ -216,6 +216,14 @@ Each port shows the lowest bank's event and counts the other banks in ``extra``.
 event therefore reaches its port three cycles after its macro read, whatever the other
 banks find, and the bank never waits for its events to be taken.
 
+The tag pipeline has no ready toward the array. The array raises a full flag when a
+bank queue, the queue of hits awaiting return or the queue of writes awaiting data has
+fewer than eight free entries, and the tag pipeline stops issuing while it is high. At
+most five ops are then still in the tag pipeline, and they always find room. The flag is
+registered to keep the queue counts off the tag pipeline's issue path, and it is
+decoded from the counts of the next cycle so that it changes in the same cycles as an
+unregistered flag would.
+
 The line buffer gives each tracker a request line and a victim line in
 one-read-one-write RAMs, banked by line kind and beat. Fills, victim reads, write-backs
 and responses need about one write and one and a half reads a cycle under dirty
