@@ -188,19 +188,26 @@ def main():
         print(f"{rtl_lines(files):9d} {cells[0]:9d}  {unit}")
 
     # TIMING
+    # Both runs are printed, and the known issues are checked against the buffered one.
     failures = []
-    for name, check in (("slice_setup_wc", "setup"), ("slice_hold_bc", "hold"),
-                        ("top_setup_wc", "setup"), ("top_hold_bc", "hold")):
-        figures, paths = timing(build / "sta" / f"{name}.rpt")
-        expected = 0 if name.startswith("slice") else NUM_SLICES
-        if figures["slice instances"] != expected:
-            fail(f"{name}: {figures['slice instances']:.0f} slice instances, not {expected}")
+    for part, check, corner in (("slice", "setup", "wc"), ("slice", "hold", "bc"),
+                                ("top", "setup", "wc"), ("top", "hold", "bc")):
+        name = f"{part}_{check}_{corner}"
+        runs = {run: timing(build / "sta" / f"{name}{suffix}.rpt")
+                for run, suffix in (("unbuffered", ""), ("buffered", "_buffered"))}
+        expected = 0 if part == "slice" else NUM_SLICES
+        for run, (figures, _) in runs.items():
+            if figures["slice instances"] != expected:
+                fail(f"{name} {run}: {figures['slice instances']:.0f} slice instances, "
+                     f"not {expected}")
         print(f"== {name}")
-        print(f"worst slack {figures['worst slack']:.1f} ps, TNS {figures['tns']:.1f} ps, "
-              f"{figures['failing endpoints']:.0f} failing endpoints")
-        for slack, start, end in sorted(paths["worst"])[:10]:
+        for run, (figures, _) in runs.items():
+            print(f"{run:>10}: worst slack {figures['worst slack']:.1f} ps, "
+                  f"TNS {figures['tns']:.1f} ps, "
+                  f"{figures['failing endpoints']:.0f} failing endpoints")
+        for slack, start, end in sorted(runs["buffered"][1]["worst"])[:10]:
             print(f"{slack:9.1f}  {start} -> {end}")
-        for slack, start, end in paths["failing"]:
+        for slack, start, end in runs["buffered"][1]["failing"]:
             endpoint = re.sub(SLICE_PREFIX, "", end)
             if not any(kind == check and fnmatch.fnmatchcase(endpoint, glob) and slack >= listed
                        for kind, glob, listed in issues):
