@@ -77,14 +77,18 @@ if { $stub_module == "" } {
   write_verilog $::env(LGN_BUFFERED)
 } else {
   write_verilog $::env(LGN_BUFFERED).hier.v
+  # OpenROAD gives each stub instance a module of its own (lgn_slice_g_slice[1].u_slice and
+  # so on). Every copy is dropped and every instance goes back to the stub's name.
+  set copy "\\\\?$stub_module\\S*"
   set in [open $::env(LGN_BUFFERED).hier.v]
   set out [open $::env(LGN_BUFFERED) w]
   set skip 0
   while { [gets $in line] >= 0 } {
-    if { [regexp "^module $stub_module\\M" $line] } {
+    if { [regexp "^module ${copy}\\s" $line] } {
       set skip 1
     }
     if { !$skip } {
+      regsub "^(\\s*)${copy}(\\s+\\\\\\S+\\s+\\()" $line "\\1$stub_module\\2" line
       puts $out $line
     }
     if { $skip && [regexp {^endmodule} $line] } {
