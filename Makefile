@@ -61,6 +61,9 @@ elab:
 # SYNTHESIS (outside CI)
 include syn/synth.mk
 
+# LAYOUT (outside CI)
+include syn/pnr.mk
+
 # MUTANTS
 mutants:
 	bash scripts/mutants.sh run $(BUILD)/mutants

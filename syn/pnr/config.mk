@@ -1,0 +1,52 @@
+export PLATFORM = asap7
+
+LGN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+# DESIGN
+# LGN_UNIT picks one unit of the slice, laid out alone at 512 sets
+export LGN_UNIT ?= lgn_maint
+export DESIGN_NAME = $(LGN_UNIT)
+export DESIGN_NICKNAME = $(LGN_UNIT)
+export SDC_FILE = $(LGN_ROOT)/syn/pnr/lgn_unit.sdc
+
+LGN_SETS := 512
+LGN_PARAMS_lgn_maint := SETS $(LGN_SETS)
+LGN_PARAMS_lgn_tag_pipe := SETS $(LGN_SETS)
+LGN_PARAMS_lgn_tracker := SETS $(LGN_SETS)
+LGN_PARAMS_lgn_data_array := SETS $(LGN_SETS)
+
+LGN_MACROS := fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+              fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 \
+              fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+LGN_SOURCES := $(shell grep -v '^-f' $(LGN_ROOT)/rtl/lgn_slice.f)
+
+export VERILOG_FILES = $(addprefix $(LGN_ROOT)/,$(LGN_SOURCES)) \
+                       $(foreach macro,$(LGN_MACROS),$(LGN_ROOT)/syn/macros/$(macro).sv)
+export VERILOG_TOP_PARAMS = $(LGN_PARAMS_$(LGN_UNIT))
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --unroll-limit=65536
+export SYNTH_ARGS = -noabc
+
+# MACROS
+export ADDITIONAL_LEFS = $(foreach macro,$(LGN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LGN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The platform adder map is left out (an empty file name disables it).
+export ADDER_MAP_FILE :=
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
