@@ -64,6 +64,9 @@ def main():
             timing[corner] = figures(path, lines, f"timing {corner}", TIMING)
             if "== end" not in lines:
                 fail(f"{path}: no section 'end'")
+            for line in lines[lines.index("== end") + 1:]:
+                if line.strip():
+                    fail(f"{path}: cannot parse '{line}'")
         drc = drc_count(reports / "5_route_drc.rpt")
         unrouted = layout["nets"] - layout["routed nets"]
         print(f"{unit:16} {layout['cells']:7.0f} {layout['macros']:6.0f} "
