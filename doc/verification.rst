@@ -39,7 +39,8 @@ line that memory has never seen reads as a fixed function of the seed and its ad
        read interleaving, random ready and valid on every channel, SLVERR and DECERR
        on R and B, RUSER poison, stray R and B with unknown IDs, R before its AR
        handshake, B before the last W beat, and a beat past the end of a burst. A
-       write answered with an error leaves memory unchanged.
+       test can hold AR, AW, W, R or B for as long as it needs. A write answered
+       with an error leaves memory unchanged.
    * - APB4 driver
      - Setup and access phases, wait states counted, PSLVERR returned.
    * - Reference model
@@ -140,9 +141,11 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``ecc_tag_double_occupancy``, busy tag entries that fail in other timings
        (``ecc_tag_busy_long``, ``_dirty``, ``_waiters``, ``_failed_fill``, ``_walk``,
        ``_scrub``, and the ``_alone`` forms of ``_long``, ``_dirty`` and
-       ``_failed_fill``), line buffer flips in a victim line and a request line
-       (``ecc_lbuf_victim_single``, ``ecc_lbuf_victim_double``,
-       ``ecc_lbuf_victim_behind_aw``, ``ecc_lbuf_request``), a drain that ends over
+       ``_failed_fill``), line buffer flips in a request line (``ecc_lbuf_request``)
+       and in a victim line, single and double, placed before the write-back reads
+       the line (``ecc_lbuf_victim_single_before``, ``ecc_lbuf_victim_double_before``)
+       and after it (``ecc_lbuf_victim_single_after``, ``ecc_lbuf_victim_double_after``),
+       see below, a drain that ends over
        quota (``ecc_drain_over_quota``), an RRESP error on a stash that allocates
        (``ecc_stash_rresp``),
        one test a request error (``req_opcode``, ``req_cross``, ``req_part``,
@@ -177,6 +180,28 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``tracker_random_1`` to ``tracker_random_3``, ``tracker_reset``,
        ``tracker_backpressure``, ``tracker_victim_window``, ``tracker_wakes``,
        ``tracker_set_order``, ``tracker_chain_heads``, described below.
+
+Victim line flips
+~~~~~~~~~~~~~~~~~
+
+A flip in a victim line reaches memory only if it lands before the AXI master reads the
+line for its W beats, and the cycle of that read is not visible at the ports. The tests
+therefore place the flip on one side of it, and each has one expected result.
+
+- Before. AW and W are held while three dirty lines of other sets are evicted ahead of
+  the victim, so the victim's AW is not yet on the channel and its W beats, which follow
+  AW order, cannot be read. A read served from the victim line shows that the line has
+  been captured. The flip then goes into beat 1, a read sees it, and the channels are
+  released. A double-bit flip must leave as WUSER on beat 1 and a single-bit flip
+  corrected, with two events in the record (the read and the write-back).
+- After. Both W beats have been taken and B is held, so the line is still under
+  write-back and reads are served from the victim line. Two reads see the flip, as
+  poison or corrected data, and log two events. Memory keeps the clean beat, and the B
+  adds no event.
+
+The before tests assume that the master does not read a victim line for W while three
+write-backs wait ahead of it on a stalled channel. The specification does not forbid
+such a prefetch, but it would need a buffer of eight beats.
 
 Unit benches (``dv/unit``) check the replacement unit, the data array, the line
 buffer, SECDED, the registers and the trackers against models of their own. The results of the last

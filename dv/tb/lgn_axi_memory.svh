@@ -65,6 +65,7 @@ class lgn_axi_memory;
   int unsigned early_b_percent = 0;
   int unsigned extra_beat_percent = 0;
   bit hold_reads;  // a test can freeze R to keep fills in flight
+  bit hold_write_responses;  // and B, to keep a write outstanding after its W beats
   int unsigned error_next_reads;  // answer this many next ARs with an error
   int unsigned error_next_writes;  // answer this many next write bursts with an error
   int unsigned release_reads;  // bursts still let through while reads are held
@@ -393,7 +394,8 @@ class lgn_axi_memory;
 
   function void choose_write_response();
     int unsigned candidates[$];
-    if (b_queue.size() == 0 || !lgn_random::percent(b_valid_percent)) return;
+    if (b_queue.size() == 0 || hold_write_responses || !lgn_random::percent(b_valid_percent))
+      return;
     foreach (b_queue[index]) if (b_queue[index].ready_cycle <= cycle) candidates.push_back(index);
     if (candidates.size() == 0) return;
     b_index = reorder ? candidates[lgn_random::range(0, candidates.size()-1)] : candidates[0];

@@ -222,8 +222,8 @@ class lgn_test_ecc extends lgn_test_checked;
       "rand_poison_flips": set_budget(8 * 60 / 2, 0, 2000);
       "req_owed_saturation", "req_credit": set_budget(120, 0, 4000);
       "req_rsv_timeout": set_budget(120, 0, 4096 + 4000);
-      "ecc_lbuf_victim_single", "ecc_lbuf_victim_double", "ecc_lbuf_victim_behind_aw":
-      set_budget(48, 0, 1000);
+      "ecc_lbuf_victim_single_before", "ecc_lbuf_victim_double_before": set_budget(80, 0, 1000);
+      "ecc_lbuf_victim_single_after", "ecc_lbuf_victim_double_after": set_budget(40, 0, 3000);
       "ecc_lbuf_request": set_budget(40, 0, 1000);
       "ecc_drain_over_quota": set_budget(40, 2, 4000);
       "ecc_stash_rresp": set_budget(120, 0, 4000);
@@ -265,9 +265,10 @@ class lgn_test_ecc extends lgn_test_checked;
       "req_owed_saturation": req_owed_saturation();
       "req_rsv_timeout": req_rsv_timeout();
       "record_all_slices": record_all_slices();
-      "ecc_lbuf_victim_single": buffer_victim(1'b0);
-      "ecc_lbuf_victim_double": buffer_victim(1'b1);
-      "ecc_lbuf_victim_behind_aw": buffer_victim(1'b1, 1'b1);
+      "ecc_lbuf_victim_single_before": victim_flip_before(1'b0);
+      "ecc_lbuf_victim_double_before": victim_flip_before(1'b1);
+      "ecc_lbuf_victim_single_after": victim_flip_after(1'b0);
+      "ecc_lbuf_victim_double_after": victim_flip_after(1'b1);
       "ecc_lbuf_request": buffer_request();
       "ecc_drain_over_quota": drain_over_quota();
       "ecc_stash_rresp": stash_rresp();
@@ -1151,53 +1152,63 @@ class lgn_test_ecc extends lgn_test_checked;
            ));
   endtask
 
-  // Two dirty victims wait in their victim lines behind a stalled W channel, and reads of
-  // the second line are served from its victim line. W beats follow AW order, so the second
-  // burst's data is read for W after the flip unless the master fetched it earlier. The
-  // final count tells which, and so what memory must hold. With hold_aw the AW channel
-  // stalls too, so the second write-back is not even issued before the flip; its tracker is
-  // then told by the AR of the miss that chose it.
-  task buffer_victim(bit double_bit, bit hold_aw = 1'b0);
-    int unsigned slice = hold_aw ? 4 : double_bit ? 6 : 7;
-    int unsigned set = double_bit ? 22 : 20;
+  // A dirty victim in set `set` of its slice, evicted by a read miss. Sixteen dirty lines
+  // written in order leave way 0 with the largest HG, so way 0 is the victim. The victim
+  // line sits in the line buffer of the miss's tracker, told by the AR of its fill.
+  task evict_dirty(int unsigned port, int unsigned slice, int unsigned set,
+                   output int unsigned tracker);
+    lgn_tb_request evictor;
+    int unsigned reads_before = env.mem[slice].reads;
+    evictor = lgn_tb_request::make_read(lgn_env::addr_of(env.line_in(slice, set, NUM_WAYS)), 63,
+                                        0);
+    env.port[port].send(evictor);
+    while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
+    tracker = env.mem[slice].last_ar_id;
+    expect_response(evictor, RSP_DATA, "read that evicted a dirty line");
+  endtask
+
+  // Read the victim line under write-back, which must be served from the line buffer
+  task read_victim(int unsigned port, line_addr_t victim, bit poisoned, string what);
+    lgn_tb_request request;
+    int unsigned   slice = slice_of_line(victim);
+    int unsigned   fills_before = env.mem[slice].reads_of(victim);
+    read(port, victim, 0, request);
+    if (env.mem[slice].reads_of(victim) != fills_before)
+      fail($sformatf("%s: the line under write-back was filled from memory", what));
+    if (request.rpoison[0] || request.rpoison[1] != poisoned)
+      fail($sformatf(
+           "%s: poison %0b %0b, expected 0 %0b", what, request.rpoison[0], request.rpoison[1],
+           poisoned
+           ));
+  endtask
+
+  // FLIP BEFORE THE WRITE-BACK READS ITS VICTIM LINE
+  // AW and W are stalled while three dirty victims of other sets are chosen ahead of this
+  // one. W beats follow AW order, and the first AW stays on the channel, so the master
+  // cannot read the last victim line for W until the stall ends. The flip then reaches
+  // memory: a double-bit flip as WUSER on beat 1, a single-bit flip corrected.
+  task victim_flip_before(bit double_bit);
+    int unsigned slice = double_bit ? 6 : 7;
+    int unsigned first_set = double_bit ? 40 : 20;
+    int unsigned ahead = 3;
+    int unsigned set = first_set + ahead;
     int unsigned which = double_bit ? 2 : 1;
     lgn_err_code_e code = double_bit ? ERR_LBUF_UE : ERR_LBUF_CE;
-    line_addr_t victim;
-    lgn_tb_request evictors[2];
-    lgn_tb_request request;
+    line_addr_t victim = env.line_in(slice, set, 0);
     int unsigned tracker;
-    int unsigned fills_before;
-    int unsigned count;
 
-    fill_set(0, slice, set, NUM_WAYS, 0, 1'b1);
-    fill_set(0, slice, set + 1, NUM_WAYS, 0, 1'b1);
+    for (int unsigned index = 0; index <= ahead; index++)
+      fill_set(0, slice, first_set + index, NUM_WAYS, 0, 1'b1);
+    env.mem[slice].aw_ready_percent = 0;
     env.mem[slice].w_ready_percent = 0;
-    if (hold_aw) env.mem[slice].aw_ready_percent = 0;
-    foreach (evictors[index]) begin
-      int unsigned reads_before = env.mem[slice].reads;
-      evictors[index] = lgn_tb_request::make_read(
-          lgn_env::addr_of(env.line_in(slice, set + index, NUM_WAYS)), 63, 0);
-      env.port[3*index].send(evictors[index]);
-      while (env.mem[slice].reads == reads_before) env.wait_cycles(1);
-      tracker = env.mem[slice].last_ar_id;
-      env.wait_cycles(20);
-    end
-    if (hold_aw) begin
-      // Sixteen dirty lines inserted in order leave way 0 with the largest HG
-      victim = env.line_in(slice, set + 1, 0);
-    end else begin
-      while (env.mem[slice].write_queue.size() < 2) env.wait_cycles(1);
-      victim = env.mem[slice].write_queue[1].line;
-      if (tracker != env.mem[slice].write_queue[1].id)
-        fail($sformatf(
-             "write-back with ID %0d, the miss that chose it read with ID %0d",
-             env.mem[slice].write_queue[1].id,
-             tracker
-             ));
-    end
-    foreach (evictors[index])
-      expect_response(evictors[index], RSP_DATA, "read that evicted a dirty line");
-    env.wait_cycles(40);
+    for (int unsigned index = 0; index <= ahead; index++)
+      evict_dirty(index % 4, slice, first_set + index, tracker);
+    if (env.mem[slice].writes_of(victim) != 0) fail("victim line written back during the stall");
+
+    // A read served from the victim line shows that the line has been captured
+    read_victim(1, victim, 1'b0, "read of the victim line before the flip");
+    settle();
+    env.regs.check_record(which, slice, "record before the flip", -1, 0);
 
     flip_buffer(slice, tracker, 3, 2, 13);
     if (double_bit) begin
@@ -1205,44 +1216,77 @@ class lgn_test_ecc extends lgn_test_checked;
       env.model.poison_buffer_word(victim, 1, 2);
     end
     env.wait_cycles(2);
-
-    // Served from the victim line, so no fill
-    fills_before = env.mem[slice].reads_of(victim);
-    read(1, victim, 0, request);
-    if (env.mem[slice].reads_of(victim) != fills_before)
-      fail("read of the line under write-back was filled from memory");
-    if (request.rpoison[0] || request.rpoison[1] != double_bit)
-      fail($sformatf(
-           "read of the victim line with poison %0b %0b, expected 0 %0b",
-           request.rpoison[0],
-           request.rpoison[1],
-           double_bit
-           ));
+    read_victim(2, victim, double_bit, "read of the victim line after the flip");
     settle();
     env.regs.check_record(which, slice, "record after a read of the victim line", int'(code), 1,
                           buffer_info(tracker, 1, 1, 2), 0);
+    expect_error_irq(double_bit ? 32'h4 : 32'h2, "interrupt after the victim line read");
+
+    env.mem[slice].aw_ready_percent = 100;
+    env.mem[slice].w_ready_percent  = 100;
+    wait_slice_idle(slice);
+    settle();
+    env.regs.check_record(which, slice, "record after the write-back", int'(code), 2,
+                          buffer_info(tracker, 1, 1, 2), 1);
     env.regs.check_record(3 - which, slice, "other record of the slice", -1, 0);
+    expect_writes(victim, 1, "victim line");
+    memory_matches(victim, "written-back victim line");
+  endtask
+
+  // FLIP AFTER THE WRITE-BACK READ ITS VICTIM LINE
+  // Both W beats have been taken and B is held, so the line stays under write-back and a
+  // read is served from the victim line. Memory already holds the clean beat, and the flip
+  // reaches the reader only: as poison, or corrected.
+  task victim_flip_after(bit double_bit);
+    int unsigned slice = double_bit ? 4 : 5;
+    int unsigned set = double_bit ? 22 : 26;
+    int unsigned which = double_bit ? 2 : 1;
+    lgn_err_code_e code = double_bit ? ERR_LBUF_UE : ERR_LBUF_CE;
+    line_addr_t victim = env.line_in(slice, set, 0);
+    int unsigned tracker;
+    bit taken;
+
+    fill_set(0, slice, set, NUM_WAYS, 0, 1'b1);
+    env.mem[slice].hold_write_responses = 1;
+    evict_dirty(0, slice, set, tracker);
+    for (int unsigned waited = 0; waited < 2000 && !taken; waited++) begin
+      foreach (env.mem[slice].b_queue[index])
+        if (env.mem[slice].b_queue[index].line == victim) taken = 1'b1;
+      env.wait_cycles(1);
+    end
+    if (!taken) begin
+      fail($sformatf("write-back of line %h did not finish its W beats", victim));
+      env.mem[slice].hold_write_responses = 0;
+      return;
+    end
+    memory_matches(victim, "victim line in memory before the flip");
+
+    flip_buffer(slice, tracker, 3, 2, 13);
+    if (double_bit) begin
+      flip_buffer(slice, tracker, 3, 2, 40);
+      env.model.poison_buffer_word(victim, 1, 2);
+    end
+    env.wait_cycles(2);
+    read_victim(1, victim, double_bit, "read of the victim line after the flip");
+    settle();
+    env.regs.check_record(which, slice, "record after a read of the victim line", int'(code), 1,
+                          buffer_info(tracker, 1, 1, 2), 0);
     expect_error_irq(double_bit ? 32'h4 : 32'h2, "interrupt after the victim line read");
 
     // The stored word is not rewritten, so a second read finds it again
-    request = lgn_tb_request::make_read(lgn_env::addr_of(victim, 32), 31, 0);
-    env.port[2].execute(request);
+    read_victim(2, victim, double_bit, "second read of the victim line");
     settle();
-    env.regs.check_record(which, slice, "record after a second read of the victim line", int'(code),
-                          2, buffer_info(tracker, 1, 1, 2), 1);
+    env.regs.check_record(which, slice, "record after a second read", int'(code), 2,
+                          buffer_info(tracker, 1, 1, 2), 1);
 
-    env.mem[slice].w_ready_percent  = 100;
-    env.mem[slice].aw_ready_percent = 100;
+    // Memory took the beat before the flip
+    if (double_bit) env.model.clear_word_poison(victim, 6);
+    env.mem[slice].hold_write_responses = 0;
     wait_slice_idle(slice);
     settle();
-    expect_record_at_least(which, slice, "record after the write-back", code, buffer_info(
-                           tracker, 1, 1, 2), 2, count);
-    if (count > 3)
-      fail($sformatf("%0d events for two reads and one write-back of the beat", count));
-    lgn_report::info(
-        $sformatf(
-        "%0d events, W %s the beat after the flip", count, (count == 3) ? "read" : "did not read"));
-    if (count == 2 && double_bit) env.model.clear_word_poison(victim, 6);
+    env.regs.check_record(which, slice, "record after the B", int'(code), 2,
+                          buffer_info(tracker, 1, 1, 2), 1);
+    env.regs.check_record(3 - which, slice, "other record of the slice", -1, 0);
     expect_writes(victim, 1, "victim line");
     memory_matches(victim, "written-back victim line");
   endtask

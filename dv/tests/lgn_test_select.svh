@@ -68,11 +68,12 @@ function automatic lgn_test lgn_select_test(string name);
       hazard = new(name, name);
       test   = hazard;
     end
-    "ecc_lbuf_victim_single", "ecc_lbuf_victim_double", "ecc_lbuf_request",
+    "ecc_lbuf_victim_single_before", "ecc_lbuf_victim_double_before",
+        "ecc_lbuf_victim_single_after", "ecc_lbuf_victim_double_after", "ecc_lbuf_request",
         "ecc_drain_over_quota", "ecc_stash_rresp", "ecc_tag_busy_long", "ecc_tag_busy_dirty",
         "ecc_tag_busy_waiters", "ecc_tag_busy_failed_fill", "ecc_tag_busy_walk",
         "ecc_tag_busy_scrub", "ecc_tag_busy_long_alone", "ecc_tag_busy_dirty_alone",
-        "ecc_tag_busy_failed_fill_alone", "ecc_lbuf_victim_behind_aw": begin
+        "ecc_tag_busy_failed_fill_alone": begin
       ecc  = new(name, name);
       test = ecc;
     end
