@@ -86,6 +86,7 @@ class lgn_axi_memory;
   int unsigned last_ar_id;
   line_addr_t last_aw_line;
   int unsigned aw_count[line_addr_t];  // write bursts per line
+  longint w_done_cycle[line_addr_t];  // last W beat of the latest write burst, per line
   int unsigned ar_count[line_addr_t];  // read bursts per line
   int unsigned stray_r_beats;  // stray R beats taken by the design
   int unsigned stray_b_taken;  // stray B taken by the design
@@ -155,6 +156,7 @@ class lgn_axi_memory;
     w_waiting = 0;
     aw_count.delete();
     ar_count.delete();
+    w_done_cycle.delete();
     error_events.delete();
   endfunction
 
@@ -603,6 +605,7 @@ class lgn_axi_memory;
     response.id = burst.id;
     response.line = burst.line;
     response.valid_cycle = burst.valid_cycle;
+    w_done_cycle[burst.line] = cycle;
     response.ready_cycle = cycle + lgn_random::range(write_latency_min, write_latency_max);
     response.resp = lgn_random::percent(bresp_error_percent) ? error_response() :
         lgn_pkg::AXI_RESP_OKAY;

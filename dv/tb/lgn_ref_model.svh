@@ -67,7 +67,8 @@ class lgn_ref_model;
   // SEND AND MEMORY EVENTS
   function void note_send(lgn_tb_request request);
     request.snapshot = line_of(request.line()).copy();
-    if (request.is_write() && request.legal_header()) write_log[request.line()].push_back(request);
+    if (request.is_write() && request.legal_header() && !request.expect_error)
+      write_log[request.line()].push_back(request);
   endfunction
 
   function void note_memory_event(line_addr_t line);

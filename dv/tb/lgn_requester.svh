@@ -41,7 +41,7 @@ class lgn_requester;
   lgn_tb_request outstanding[int unsigned];
   longint rid_freed[256];  // a rid rests a while, so a duplicate response is not taken as new
   lgn_tb_request current;  // request on the request channel
-  int unsigned current_beat;
+  int unsigned current_transfer;
   bit current_credited;
   bit response_open;  // a DATA response is between its first and last beat
   int unsigned response_rid;
@@ -183,7 +183,8 @@ class lgn_requester;
     request.offer_cycle = cycle;
     request.accept_cycle = -1;
     current = request;
-    current_beat = request.has_data() ? request.first_beat() : 0;
+    current_transfer = 0;
+    if (credited && request.misframe_credited) request.expect_error = 1'b1;
     if (request.send_cycle < 0) begin
       request.send_cycle = cycle;
       request.stalls_at_send = lgn_report::stall_cycles;
@@ -209,26 +210,43 @@ class lgn_requester;
     return mask;
   endfunction
 
+  static function int unsigned transfer_count(lgn_tb_request request, bit credited);
+    if (request.transfers != 0 && (credited || !request.misframe_credited))
+      return request.transfers;
+    return request.has_data() ? request.beat_count() : 1;
+  endfunction
+
   function lgn_pkg::lgn_req_t beat_payload();
     lgn_pkg::lgn_req_t payload = '0;
+    int unsigned beat = (current.first_beat() + current_transfer) % 2;
     payload.addr = current.addr;
     payload.len = current.len[lgn_pkg::LEN_W-1:0];
     payload.opcode = current.opcode;
     payload.part = current.part[lgn_pkg::PART_ID_W-1:0];
     payload.rid = current.rid[lgn_pkg::RID_W-1:0];
     payload.credited = current.credited;
+
+    // Transfers past the legal count carry the header of a legal read of another line,
+    // which the block must ignore
+    if (current_transfer >= (current.has_data() ? current.beat_count() : 1)) begin
+      payload.addr = current.addr ^ (lgn_pkg::ADDR_W'(current_transfer) << 12);
+      payload.len = '1;
+      payload.opcode = lgn_pkg::OPC_READ;
+      payload.part = '0;
+      payload.rid = current.rid[lgn_pkg::RID_W-1:0] ^ 8'h80;
+      payload.credited = 1'b0;
+    end
+
     if (current.has_data()) begin
       for (int index = 0; index < 32; index++) begin
-        int unsigned line_byte = current_beat * 32 + index;
+        int unsigned line_byte = beat * 32 + index;
         payload.data[index*8+:8] = current.data[line_byte];
         payload.strb[index] = current.strobe[line_byte] &&
             (current.raw_strobes || current.in_range(line_byte));
       end
-      payload.poison = current.beat_poison[current_beat];
-      payload.last   = current_beat == current.last_beat();
-    end else begin
-      payload.last = 1'b1;
+      payload.poison = current.beat_poison[beat];
     end
+    payload.last = current_transfer + 1 == transfer_count(current, current.credited);
     return payload;
   endfunction
 
@@ -277,7 +295,7 @@ class lgn_requester;
         last_transfer_cycle[current.serial] = cycle;
         current = null;
       end else begin
-        current_beat++;
+        current_transfer++;
       end
     end
 

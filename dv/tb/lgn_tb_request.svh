@@ -16,6 +16,10 @@ class lgn_tb_request;
   bit beat_poison[2];
   bit raw_strobes;  // keep strobes outside the byte range
 
+  // FRAMING
+  int unsigned transfers;  // sent in place of the legal transfer count when nonzero
+  bit misframe_credited;  // use that count only when resent with credited set
+
   // CHECKING
   bit force_credited;
   bit expect_error;
