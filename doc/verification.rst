@@ -28,7 +28,9 @@ line that memory has never seen reads as a fixed function of the seed and its ad
      - Behaviour
    * - Requester agent (8)
      - Sends reads, writes and stashes of one or two beats with strobes and poison,
-       and malformed requests. Follows retry and credit: a RETRY parks the request
+       and malformed requests, also with any number of transfers. Transfers past the
+       legal count carry the header of a legal read of another line, which the block
+       must ignore. Follows retry and credit: a RETRY parks the request
        and counts an owed credit for its slice and class, grants are counted even
        when they come before their RETRY, a parked request is resent with
        ``credited`` set when a grant is in hand, and new requests for that slice and
@@ -164,6 +166,20 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        (``err_count_saturation``), an event swept across a record clear and an
        interrupt clear (``err_clear_same_cycle``), interrupt enables and status
        (``err_irq_masking``) and refused register writes (``err_reg_refused_kept``).
+   * - Request framing
+     - Every port sends requests with the wrong number of transfers among legal
+       traffic of its own, while the other ports do the same: illegal requests of 3, 4
+       and 5 to 40 transfers, each kind of illegal header (``frame_illegal_transfers``),
+       legal reads, writes and stashes with one transfer or more too many
+       (``frame_extra_transfer``) and two-beat writes and stashes with one too few
+       (``frame_missing_transfer``). Each is followed at once by legal requests on its
+       port. Every one gets ERROR within 64 cycles of its header and is counted once
+       in the request record (``ERR_REQ_FRAME`` for a legal header), and a misframed
+       write leaves its line unchanged, which a read from the same port checks. The
+       last two tests also send misframed requests of a class that is full, which get
+       ERROR rather than RETRY and earn no grant, and misframe requests only when
+       they are resent with a reservation, which must then be used (no
+       ``ERR_REQ_RSV_TIMEOUT`` follows).
    * - Configuration and counters
      - ``waymask_dirty``, ``quota_occupancy``, ``stash_enable``, ``apb_registers``,
        ``counters_partition``.
