@@ -10,6 +10,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_credit credit;
   lgn_test_errors errors;
   lgn_test_framing framing;
+  lgn_test_array_events array_events;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -87,6 +88,10 @@ function automatic lgn_test lgn_select_test(string name);
     "frame_illegal_transfers", "frame_extra_transfer", "frame_missing_transfer": begin
       framing = new(name, name);
       test = framing;
+    end
+    "data_ue_burst", "data_ce_ue_mixed": begin
+      array_events = new(name, name);
+      test = array_events;
     end
     default: test = null;
   endcase

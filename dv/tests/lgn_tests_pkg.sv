@@ -13,6 +13,7 @@ package lgn_tests_pkg;
   `include "lgn_test_maint.svh"
   `include "lgn_test_errors.svh"
   `include "lgn_test_framing.svh"
+  `include "lgn_test_array_events.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
