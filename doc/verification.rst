@@ -28,7 +28,9 @@ line that memory has never seen reads as a fixed function of the seed and its ad
      - Behaviour
    * - Requester agent (8)
      - Sends reads, writes and stashes of one or two beats with strobes and poison,
-       and malformed requests. Follows retry and credit: a RETRY parks the request
+       and malformed requests, also with any number of transfers. Transfers past the
+       legal count carry the header of a legal read of another line, which the block
+       must ignore. Follows retry and credit: a RETRY parks the request
        and counts an owed credit for its slice and class, grants are counted even
        when they come before their RETRY, a parked request is resent with
        ``credited`` set when a grant is in hand, and new requests for that slice and
@@ -39,7 +41,8 @@ line that memory has never seen reads as a fixed function of the seed and its ad
        read interleaving, random ready and valid on every channel, SLVERR and DECERR
        on R and B, RUSER poison, stray R and B with unknown IDs, R before its AR
        handshake, B before the last W beat, and a beat past the end of a burst. A
-       write answered with an error leaves memory unchanged.
+       test can hold AR, AW, W, R or B for as long as it needs. A write answered
+       with an error leaves memory unchanged.
    * - APB4 driver
      - Setup and access phases, wait states counted, PSLVERR returned.
    * - Reference model
@@ -140,9 +143,11 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``ecc_tag_double_occupancy``, busy tag entries that fail in other timings
        (``ecc_tag_busy_long``, ``_dirty``, ``_waiters``, ``_failed_fill``, ``_walk``,
        ``_scrub``, and the ``_alone`` forms of ``_long``, ``_dirty`` and
-       ``_failed_fill``), line buffer flips in a victim line and a request line
-       (``ecc_lbuf_victim_single``, ``ecc_lbuf_victim_double``,
-       ``ecc_lbuf_victim_behind_aw``, ``ecc_lbuf_request``), a drain that ends over
+       ``_failed_fill``), line buffer flips in a request line (``ecc_lbuf_request``)
+       and in a victim line, single and double, placed before the write-back reads
+       the line (``ecc_lbuf_victim_single_before``, ``ecc_lbuf_victim_double_before``)
+       and after it (``ecc_lbuf_victim_single_after``, ``ecc_lbuf_victim_double_after``),
+       see below, a drain that ends over
        quota (``ecc_drain_over_quota``), an RRESP error on a stash that allocates
        (``ecc_stash_rresp``),
        one test a request error (``req_opcode``, ``req_cross``, ``req_part``,
@@ -161,6 +166,35 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        (``err_count_saturation``), an event swept across a record clear and an
        interrupt clear (``err_clear_same_cycle``), interrupt enables and status
        (``err_irq_masking``) and refused register writes (``err_reg_refused_kept``).
+   * - Request framing
+     - Every port sends requests with the wrong number of transfers among legal
+       traffic of its own, while the other ports do the same: illegal requests of 3, 4
+       and 5 to 40 transfers, each kind of illegal header (``frame_illegal_transfers``),
+       legal reads, writes and stashes with one transfer or more too many
+       (``frame_extra_transfer``) and two-beat writes and stashes with one too few
+       (``frame_missing_transfer``). Each is followed at once by legal requests on its
+       port. Every one gets ERROR within 64 cycles of its header and is counted once
+       in the request record (``ERR_REQ_FRAME`` for a legal header), and a misframed
+       write leaves its line unchanged, which a read from the same port checks. The
+       last two tests also send misframed requests of a class that is full, which get
+       ERROR rather than RETRY and earn no grant, and misframe requests only when
+       they are resent with a reservation, which must then be used (no
+       ``ERR_REQ_RSV_TIMEOUT`` follows).
+   * - Data array events
+     - ``data_ue_burst``: 16 lines over even and odd sets of one slice, with an
+       uncorrectable word in both beats, read 12 times from every port, so every read
+       of a beat is one event on one of the four banks. Then the same reads beside 32
+       evictions of dirty lines and 32 partial writes, all with uncorrectable words, so
+       victim reads and read-modify-writes add events in the same cycles.
+       ``data_ce_ue_mixed``: 64 lines read once beside 48 evictions and 64 partial
+       writes, with correctable words, uncorrectable words, both or neither in each beat
+       and every case on every bank. Both records of the slice are read back to back
+       while a burst runs, and each read must count at least the events whose array
+       read lies 16 cycles before it, told by the DATA beat, the ACK of a partial write
+       or the last W beat of a victim. The final counts equal the beats read with an
+       error (a beat with both kinds counts as uncorrectable). Each burst runs first on
+       clean lines with memory at a fixed latency and in order, and the read hits of the
+       burst with errors may take at most 1% and 8 cycles longer.
    * - Configuration and counters
      - ``waymask_dirty``, ``quota_occupancy``, ``stash_enable``, ``apb_registers``,
        ``counters_partition``.
@@ -186,6 +220,28 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``tracker_random_1`` to ``tracker_random_3``, ``tracker_reset``,
        ``tracker_backpressure``, ``tracker_victim_window``, ``tracker_wakes``,
        ``tracker_set_order``, ``tracker_chain_heads``, described below.
+
+Victim line flips
+~~~~~~~~~~~~~~~~~
+
+A flip in a victim line reaches memory only if it lands before the AXI master reads the
+line for its W beats, and the cycle of that read is not visible at the ports. The tests
+therefore place the flip on one side of it, and each has one expected result.
+
+- Before. AW and W are held while three dirty lines of other sets are evicted ahead of
+  the victim, so the victim's AW is not yet on the channel and its W beats, which follow
+  AW order, cannot be read. A read served from the victim line shows that the line has
+  been captured. The flip then goes into beat 1, a read sees it, and the channels are
+  released. A double-bit flip must leave as WUSER on beat 1 and a single-bit flip
+  corrected, with two events in the record (the read and the write-back).
+- After. Both W beats have been taken and B is held, so the line is still under
+  write-back and reads are served from the victim line. Two reads see the flip, as
+  poison or corrected data, and log two events. Memory keeps the clean beat, and the B
+  adds no event.
+
+The before tests assume that the master does not read a victim line for W while three
+write-backs wait ahead of it on a stalled channel. The specification does not forbid
+such a prefetch, but it would need a buffer of eight beats.
 
 Unit benches (``dv/unit``) check the replacement unit, the data array, the line
 buffer, SECDED, the registers and the trackers against models of their own. The results of the last

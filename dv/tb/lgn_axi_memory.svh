@@ -65,6 +65,7 @@ class lgn_axi_memory;
   int unsigned early_b_percent = 0;
   int unsigned extra_beat_percent = 0;
   bit hold_reads;  // a test can freeze R to keep fills in flight
+  bit hold_write_responses;  // and B, to keep a write outstanding after its W beats
   int unsigned error_next_reads;  // answer this many next ARs with an error
   int unsigned error_next_writes;  // answer this many next write bursts with an error
   int unsigned release_reads;  // bursts still let through while reads are held
@@ -85,6 +86,7 @@ class lgn_axi_memory;
   int unsigned last_ar_id;
   line_addr_t last_aw_line;
   int unsigned aw_count[line_addr_t];  // write bursts per line
+  longint w_done_cycle[line_addr_t];  // last W beat of the latest write burst, per line
   int unsigned ar_count[line_addr_t];  // read bursts per line
   int unsigned stray_r_beats;  // stray R beats taken by the design
   int unsigned stray_b_taken;  // stray B taken by the design
@@ -154,6 +156,7 @@ class lgn_axi_memory;
     w_waiting = 0;
     aw_count.delete();
     ar_count.delete();
+    w_done_cycle.delete();
     error_events.delete();
   endfunction
 
@@ -393,7 +396,8 @@ class lgn_axi_memory;
 
   function void choose_write_response();
     int unsigned candidates[$];
-    if (b_queue.size() == 0 || !lgn_random::percent(b_valid_percent)) return;
+    if (b_queue.size() == 0 || hold_write_responses || !lgn_random::percent(b_valid_percent))
+      return;
     foreach (b_queue[index]) if (b_queue[index].ready_cycle <= cycle) candidates.push_back(index);
     if (candidates.size() == 0) return;
     b_index = reorder ? candidates[lgn_random::range(0, candidates.size()-1)] : candidates[0];
@@ -601,6 +605,7 @@ class lgn_axi_memory;
     response.id = burst.id;
     response.line = burst.line;
     response.valid_cycle = burst.valid_cycle;
+    w_done_cycle[burst.line] = cycle;
     response.ready_cycle = cycle + lgn_random::range(write_latency_min, write_latency_max);
     response.resp = lgn_random::percent(bresp_error_percent) ? error_response() :
         lgn_pkg::AXI_RESP_OKAY;

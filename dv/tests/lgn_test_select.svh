@@ -9,6 +9,8 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_maint maint;
   lgn_test_credit credit;
   lgn_test_errors errors;
+  lgn_test_framing framing;
+  lgn_test_array_events array_events;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -68,11 +70,12 @@ function automatic lgn_test lgn_select_test(string name);
       hazard = new(name, name);
       test   = hazard;
     end
-    "ecc_lbuf_victim_single", "ecc_lbuf_victim_double", "ecc_lbuf_request",
+    "ecc_lbuf_victim_single_before", "ecc_lbuf_victim_double_before",
+        "ecc_lbuf_victim_single_after", "ecc_lbuf_victim_double_after", "ecc_lbuf_request",
         "ecc_drain_over_quota", "ecc_stash_rresp", "ecc_tag_busy_long", "ecc_tag_busy_dirty",
         "ecc_tag_busy_waiters", "ecc_tag_busy_failed_fill", "ecc_tag_busy_walk",
         "ecc_tag_busy_scrub", "ecc_tag_busy_long_alone", "ecc_tag_busy_dirty_alone",
-        "ecc_tag_busy_failed_fill_alone", "ecc_lbuf_victim_behind_aw": begin
+        "ecc_tag_busy_failed_fill_alone": begin
       ecc  = new(name, name);
       test = ecc;
     end
@@ -81,6 +84,14 @@ function automatic lgn_test lgn_select_test(string name);
         "err_irq_masking", "err_reg_refused_kept", "err_ce_slices": begin
       errors = new(name, name);
       test   = errors;
+    end
+    "frame_illegal_transfers", "frame_extra_transfer", "frame_missing_transfer": begin
+      framing = new(name, name);
+      test = framing;
+    end
+    "data_ue_burst", "data_ce_ue_mixed": begin
+      array_events = new(name, name);
+      test = array_events;
     end
     default: test = null;
   endcase
