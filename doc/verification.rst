@@ -328,6 +328,74 @@ DR-10 ``rand_axi_stray``, DR-11 ``rand_reset`` and ``reset_first_cycle``, DR-12
 ``waymask_dirty``. DR-14, DR-15 and DR-20 are measured by the performance tests,
 DR-17 and DR-19 by synthesis.
 
+Races at the hazard windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``race_*`` tests put two operations on one line, one set or one victim line at
+every cycle of a window around the event that ends the hazard, so that the second one
+meets the first in each stage of the tag pipeline and in the cycles in which the
+trackers take the outcome. The ports cannot see the pipeline stages, so each window is
+set from the port handshakes and the AXI handshakes that the bench controls. A read
+hit takes its outcome about eight cycles after its handshake, and every window is
+wider than the stages it aims at by several cycles on each side. The bench measures
+each round's offset between the two handshakes (or the handshake and the last R beat
+or the B), and a test fails when a cycle of its window was not reached.
+
+Each round has its own set, so no round depends on the replacement state that an
+earlier round left. Writes of different ports to one line take disjoint bytes. Every
+test reads each line back after its rounds, ends with a clean (and for most, an
+invalidate) of every line and a memory compare, and checks that no tracker was lost:
+with every fill held, misses into fresh sets of each slice are admitted exactly up to
+64 less the other class's reserve and the maintenance reserve (58), counted once for
+reads and once for partial writes, because each class's reserve hides a lost tracker
+of the other class. A round that does not finish within 6,000 cycles ends the test with
+a state dump.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus
+   * - ``race_same_line``
+     - Two ports miss on one new line of a set of 16 dirty lines, 0 to 6 cycles
+       apart: read and read, read and partial write in both orders, two partial
+       writes, full-line write then read, read then full-line write.
+   * - ``race_join_fill``
+     - A read or partial write misses and its fill is held. A read or partial write
+       of the line is sent from 14 cycles before to 6 after the fill is let through,
+       with or without a request already parked on the line.
+   * - ``race_join_fail``
+     - As ``race_join_fill``, with an RRESP error on the held fill. Only the request
+       that made the fill gets ERROR.
+   * - ``race_busy_tag``
+     - As ``race_join_fill`` with one to three requests parked on the line, which the
+       fill wakes before the head's install op, so they look the line up while its
+       way is still busy.
+   * - ``race_writeback_b``
+     - A full-line write evicts a dirty line, so the victim's B is its tracker's last
+       duty. The B is held and let through, and a read of the victim is sent from 14
+       cycles before to 4 after it, and 40 and 60 cycles before it. Once the read and
+       the B have both been taken, four misses that evict dirty lines take trackers at
+       once. The reader's port stops taking responses for 80 cycles on half the
+       rounds.
+   * - ``race_set_wait``
+     - Partition 6 may allocate only way 4. Its first miss in a set holds the way, and
+       a miss to another line of the set is sent from 14 cycles before to 6 after the
+       first's fill, on odd rounds with a third miss one cycle behind. The first miss
+       is a read, a partial write, a full-line write (swept over 0 to 20 cycles after
+       its own handshake) or a read whose fill fails.
+   * - ``race_stale_hit``
+     - A set is filled so that its first line is the next victim. A miss to a new line
+       takes that way, and a read or partial write of the old line follows 0 to 6
+       cycles behind. The old line is clean or dirty and the miss is a read or a
+       full-line write.
+   * - ``race_reset``
+     - A burst of misses, joins, victim reads and set conflicts into a dirty set, then
+       a reset 0 to 33 cycles later. Requests queued during the reset (same line,
+       victim line, other slice) and an ``ID`` read are taken in the first cycle that
+       allows them.
+
 Builds, budgets and run time
 ----------------------------
 

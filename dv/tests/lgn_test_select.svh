@@ -9,6 +9,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_maint maint;
   lgn_test_credit credit;
   lgn_test_errors errors;
+  lgn_test_race race;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -81,6 +82,11 @@ function automatic lgn_test lgn_select_test(string name);
         "err_irq_masking", "err_reg_refused_kept", "err_ce_slices": begin
       errors = new(name, name);
       test   = errors;
+    end
+    "race_same_line", "race_join_fill", "race_join_fail", "race_busy_tag", "race_writeback_b",
+        "race_set_wait", "race_stale_hit", "race_reset": begin
+      race = new(name, name.substr(5, name.len() - 1));
+      test = race;
     end
     default: test = null;
   endcase
