@@ -11,6 +11,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_errors errors;
   lgn_test_framing framing;
   lgn_test_array_events array_events;
+  lgn_test_race race;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -92,6 +93,11 @@ function automatic lgn_test lgn_select_test(string name);
     "data_ue_burst", "data_ce_ue_mixed": begin
       array_events = new(name, name);
       test = array_events;
+    end
+    "race_same_line", "race_join_fill", "race_join_fail", "race_busy_tag", "race_writeback_b",
+        "race_set_wait", "race_stale_hit", "race_reset": begin
+      race = new(name, name.substr(5, name.len() - 1));
+      test = race;
     end
     default: test = null;
   endcase
