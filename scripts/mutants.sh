@@ -10,14 +10,19 @@
 #
 # Rows are deliberate test bugs. Each is applied to a copy of the repository, never to the
 # product. The test column of a row names what runs it:
-#   <test>    a unit test from dv/unit/*/list.txt, which must pass on the design and fail
-#             on the mutant, by its verdict, its cycle watchdog or a bound assertion
+#   <test>    a unit test from dv/unit/*/list.txt or a top-level test from dv/tests, which
+#             must pass on the design and fail on the mutant, by its verdict, its cycle
+#             watchdog or a bound assertion
 #   waived    not run, with the reason in the notes (at most two rows)
 #   -         no test yet, with the reason in the notes
-# MUTANT_JOBS rows run at once (one per core by default).
+# MUTANT_JOBS rows run at once (one per core by default). MUTANT_TOP_JOBS limits the
+# top-level rows that build at once (MUTANT_JOBS by default), each with MUTANT_BUILD_JOBS
+# compiler jobs (one by default), and MUTANT_BUILD_WRAPPER, when set, is a command that
+# every top-level build runs under.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
+SCRIPT=$(realpath scripts/mutants.sh)
 TABLE=dv/mutants.tsv
 SEED_TEXT="logone-llc mutant draw"
 WAIVER_LIMIT=2
@@ -153,16 +158,143 @@ make_copy() {
   mv "$copy/$file.mutated" "$copy/$file"
 }
 
-# Builds the unit bench of PATTERN's tests in COPY with the least compiler effort and runs
+# Builds the benches of PATTERN's tests in COPY with the least compiler effort and runs
 # them. The copies share one compiler cache, so a mutant recompiles only the C++ that its
-# changed line touches. Verilator would otherwise join the C++ files into one per build
-# job, and a one-job build would then compile the whole bench again.
+# changed line touches. Verilator would otherwise join a unit bench's C++ files into one
+# per build job, and a one-job build would then compile the whole bench again.
 run_tests_in() {
   local copy=$1 pattern=$2 jobs=$3
   (cd "$copy" && MAKEFLAGS="OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-    LGN_UNIT_FLAGS="--output-groups 0" \
-    CCACHE_DIR="$WORK/ccache" CCACHE_BASEDIR="$WORK" LGN_JOBS=$jobs LGN_TEST_TIMEOUT=300 \
+    LGN_UNIT_FLAGS="--output-groups 0" LGN_OPT_FAST=-O0 \
+    CCACHE_DIR="$WORK/ccache" CCACHE_BASEDIR="$WORK" LGN_JOBS=$jobs \
+    LGN_TEST_TIMEOUT=${LGN_TEST_TIMEOUT:-900} \
     bash dv/run_tests.sh "$copy/build" "$pattern" >"$copy/run.log" 2>&1) || true
+}
+
+# TOP-LEVEL ROUTE
+# The top-level bench holds lgn_slice as a hierarchical block, a library of its own, so a
+# mutant inside the slice verilates and compiles only that block and links it with the
+# reference bench's objects. Modules that the top level instances outside the slice
+# (the distributor's FIFOs, for example) would be mutated in the slice alone, so their
+# rows rebuild the whole bench.
+outside_slice_modules() {
+  local -a files queue
+  local file module
+  local -A seen
+  mapfile -t files < <(grep -vxF -f rtl/lgn_slice.f <(grep -v '^-f' rtl/lgn_llc.f))
+  mapfile -t queue < <(grep -ohE '^\s*module\s+lgn_\w+' "${files[@]}" | awk '{ print $2 }')
+  while [ ${#queue[@]} -ne 0 ]; do
+    module=${queue[0]}
+    queue=("${queue[@]:1}")
+    [ -z "${seen[$module]:-}" ] && [ "$module" != lgn_slice ] || continue
+    seen[$module]=1
+    echo "$module"
+    file=$(grep -lE "^\s*module\s+$module\b" rtl/*.sv rtl/lib/*.sv | head -n1)
+    [ -n "$file" ] || continue
+    mapfile -t -O ${#queue[@]} queue < <(
+      awk -v self="$module" '$1 == "module" { inside = ($2 == self) } inside' "$file" |
+        grep -oE '^\s*lgn_\w+\s+(#|u_|g_)' | grep -oE 'lgn_\w+')
+  done
+}
+
+slice_only_file() {
+  local file=$1 module
+  for module in $(grep -ohE '^\s*module\s+lgn_\w+' "$file" | awk '{ print $2 }'); do
+    grep -qxF "$module" <<<"$OUTSIDE_SLICE" && return 1
+  done
+  grep -qxF "$file" rtl/lgn_slice.f
+}
+
+# Builds COPY's bench of SETS sets from its own slice block and the reference's other
+# objects. Verilator checks at start-up that a block library and its wrapper carry the
+# same hash of the block's contents, and a mutant changes that hash. The wrapper is
+# compared with the reference's without the hash and the scheduling costs, and the
+# library is then given the reference's hash, so the reference's top-level objects link
+# with it unchanged.
+build_top_mutant() {
+  local copy=$1 sets=$2
+  local reference="$WORK/reference/build/top_$sets" top="$copy/build/top_$sets"
+  local arguments block name objects libraries hash
+  mkdir -p "$top" "$copy/build/logs"
+  local log="$copy/build/logs/build_top_$sets.log"
+  : >"$log"
+  for arguments in "$reference"/*__hierMkArgs.f.design; do
+    block=$(basename "$arguments" __hierMkArgs.f.design)
+    name=${block#V}
+    sed "s#^-Mdir .*#-Mdir $top/$block#" "$arguments" >"$top/$block.f"
+    (cd "$copy" && verilator -f "$top/$block.f") >>"$log" 2>&1 || return 1
+    if ! diff <(wrapper_text "$reference/$block/$name.sv") \
+      <(wrapper_text "$top/$block/$name.sv") >>"$log"; then
+      echo "the block's ports differ from the reference" >>"$log"
+      return 1
+    fi
+    hash=$(grep -oE 'expected_hash__V = [0-9]+U' "$reference/$block/$name.cpp") || return 1
+    sed -i -E "s/expected_hash__V = [0-9]+U/$hash/" "$top/$block/$name.cpp"
+    CCACHE_DIR="$WORK/ccache" CCACHE_BASEDIR="$WORK" \
+      CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime \
+      make -C "$top/$block" -f "$block.mk" VM_PREFIX="$block" OBJCACHE=ccache OPT_FAST=-O0 \
+      -j "${MUTANT_BUILD_JOBS:-1}" >>"$log" 2>&1 || return 1
+    libraries="${libraries:-} $top/$block/lib$name.a"
+  done
+  objects=$(make_variable "$reference" '$(VK_USER_OBJS) $(VK_GLOBAL_OBJS) $(VK_OBJS)')
+  # shellcheck disable=SC2046,SC2086
+  (cd "$reference" && $(make_variable "$reference" '$(LINK) $(LDFLAGS)') $objects \
+    $libraries $(make_variable "$reference" '$(LOADLIBES) $(LDLIBS) $(LIBS)') \
+    -o "$top/Vlgn_tb_top") >>"$log" 2>&1
+}
+
+wrapper_text() {
+  sed -E '/protectlib_hash__V = /d; /^profile_data /d' "$1"
+}
+
+# Value of a make expression in the reference bench's generated makefile
+make_variable() {
+  make -s -n -C "$1" -f Vlgn_tb_top.mk -o Vlgn_tb_top.mk --eval "lgn_print: ; @echo $2" lgn_print |
+    sed 's/^echo //'
+}
+
+# Runs a top-level build under one of MUTANT_TOP_JOBS slots and MUTANT_BUILD_WRAPPER
+top_build() {
+  local slot status
+  while true; do
+    for ((slot = 0; slot < ${MUTANT_TOP_JOBS:-$jobs}; slot++)); do
+      status=0
+      (
+        flock -n 9 || exit 99
+        ${MUTANT_BUILD_WRAPPER:-} bash "$SCRIPT" "$@"
+      ) 9>"$WORK/top_build_$slot.lock" || status=$?
+      [ "$status" -eq 99 ] || return "$status"
+    done
+    sleep 5
+  done
+}
+
+# Builds and runs row INDEX in its copy
+run_row() {
+  local index=$1
+  local copy="$WORK/${ids[index]}" test=${tests[index]}
+  make_copy "$copy" "${files[index]}" "${numbers[index]}" "${news[index]}"
+  case "${routes[index]}" in
+    unit)
+      run_tests_in "$copy" "^$test\$" 1
+      rm -rf "$copy"/build/unit_*
+      ;;
+    block)
+      if top_build build-top "$copy" "${bench_sets[$test]}"; then
+        (cd "$copy" && LGN_SKIP_BUILD=1 LGN_JOBS=1 LGN_TEST_TIMEOUT=${LGN_TEST_TIMEOUT:-900} \
+          bash dv/run_tests.sh "$copy/build" "^$test\$" >"$copy/run.log" 2>&1) || true
+      else
+        echo "FAIL $test: build failed, see $copy/build/logs/build_top_${bench_sets[$test]}.log" \
+          >"$copy/run.log"
+      fi
+      rm -rf "$copy"/build/top_*
+      ;;
+    whole)
+      top_build build "$copy" "^$test\$" 1
+      LGN_SKIP_BUILD=1 run_tests_in "$copy" "^$test\$" 1
+      rm -rf "$copy"/build/top_*
+      ;;
+  esac
 }
 
 run() {
@@ -172,8 +304,19 @@ run() {
   local jobs=${MUTANT_JOBS:-$(nproc)}
   mkdir -p "$WORK"
   local start=$SECONDS
-  local -a ids files numbers olds news tests notes states
+  local -a ids files numbers olds news tests notes states routes
   local -A needed
+  declare -gA bench_of bench_sets
+  OUTSIDE_SLICE=$(outside_slice_modules)
+
+  # TESTS
+  local name bench sets lists
+  lists=$(ls dv/tests/list.txt dv/tests/perf/list.txt dv/unit/*/list.txt 2>/dev/null)
+  while read -r name bench sets _; do
+    case "$name" in '' | \#*) continue ;; esac
+    bench_of[$name]=$bench
+    bench_sets[$name]=$sets
+  done < <(cat $lists)
 
   # ROWS
   local index=0
@@ -193,23 +336,38 @@ run() {
         ;;
     esac
     numbers[index]=$(find_line "$file" "$old" "$number")
-    if [ -z "${numbers[index]}" ]; then
+    if [ -z "${bench_of[$test]:-}" ]; then
+      states[index]=unlisted
+    elif [ -z "${numbers[index]}" ]; then
       states[index]=gone
     else
       needed[$test]=1
+      case "${bench_of[$test]}" in
+        top) if slice_only_file "$file"; then routes[index]=block; else routes[index]=whole; fi ;;
+        *) routes[index]=unit ;;
+      esac
     fi
     index=$((index + 1))
   done < <(table_rows)
 
   # REFERENCE
   # Every test that a row names runs once on the design itself and must pass there. Its
-  # build also fills the compiler cache before the mutants start.
+  # build also fills the compiler cache and holds the top-level objects that the mutants
+  # of the slice link with.
   local -A reference
   if [ ${#needed[@]} -ne 0 ]; then
-    local names
+    local names top_tests=0
     names=$(printf '%s|' "${!needed[@]}")
+    for test in "${!needed[@]}"; do
+      [ "${bench_of[$test]}" != top ] || top_tests=1
+    done
     make_copy "$WORK/reference"
-    run_tests_in "$WORK/reference" "^(${names%|})\$" "$jobs"
+    if [ "$top_tests" -eq 1 ]; then
+      top_build build "$WORK/reference" "^(${names%|})\$" "$jobs"
+      LGN_SKIP_BUILD=1 run_tests_in "$WORK/reference" "^(${names%|})\$" "$jobs"
+    else
+      run_tests_in "$WORK/reference" "^(${names%|})\$" "$jobs"
+    fi
     for test in "${!needed[@]}"; do
       if grep -qx "PASS $test" "$WORK/reference/run.log"; then
         reference[$test]=pass
@@ -220,22 +378,20 @@ run() {
   fi
 
   # MUTANTS
-  local running=0
-  for ((index = 0; index < ${#ids[@]}; index++)); do
-    [ "${states[index]}" = pending ] || continue
-    [ "${reference[${tests[index]}]:-}" = pass ] || continue
-    if [ "$running" -ge "$jobs" ]; then
-      wait -n || true
-      running=$((running - 1))
-    fi
-    (
-      copy="$WORK/${ids[index]}"
-      make_copy "$copy" "${files[index]}" "${numbers[index]}" "${news[index]}"
-      run_tests_in "$copy" "^${tests[index]}\$" 1
-      # The logs stay, the bench objects go
-      rm -rf "$copy"/build/unit_*
-    ) &
-    running=$((running + 1))
+  # Top-level rows start first, because they take longest
+  local running=0 pass
+  for pass in top unit; do
+    for ((index = 0; index < ${#ids[@]}; index++)); do
+      [ "${states[index]}" = pending ] || continue
+      [ "${reference[${tests[index]}]:-}" = pass ] || continue
+      case "$pass:${routes[index]}" in top:block | top:whole | unit:unit) ;; *) continue ;; esac
+      if [ "$running" -ge "$jobs" ]; then
+        wait -n || true
+        running=$((running - 1))
+      fi
+      run_row "$index" &
+      running=$((running + 1))
+    done
   done
   wait || true
 
@@ -257,6 +413,11 @@ run() {
       gone)
         echo "$id GONE ${files[index]} no longer holds its old text"
         gone=$((gone + 1))
+        continue
+        ;;
+      unlisted)
+        echo "$id NOT-RUN $test is in no test list (not a kill)"
+        survived=$((survived + 1))
         continue
         ;;
     esac
@@ -306,6 +467,7 @@ run() {
     status=1
   fi
   [ "$gone" -eq 0 ] || status=1
+  [ "$untested" -eq 0 ] || status=1
   [ "$survived" -eq 0 ] || status=1
   echo "$killed killed, $survived survived"
   return $status
@@ -315,6 +477,12 @@ case "${1:-}" in
   draw) draw "${2:-30}" ;;
   replace) replace "${2:?usage: $0 replace ID}" ;;
   run) run "${2:-build/mutants}" "${3:-.*}" ;;
+  # Steps that MUTANT_BUILD_WRAPPER runs
+  build)
+    LGN_BUILD_ONLY=1 run_tests_in "$2" "$3" "$4"
+    mv "$2/run.log" "$2/build.log"
+    ;;
+  build-top) build_top_mutant "$2" "$3" ;;
   *)
     echo "usage: $0 draw COUNT | replace ID | run DIR [ID]"
     exit 2
