@@ -13,6 +13,7 @@
 #   <test>    a unit test from dv/unit/*/list.txt or a top-level test from dv/tests, which
 #             must pass on the design and fail on the mutant, by its verdict, its cycle
 #             watchdog or a bound assertion
+#   eqy:NAME  an equivalence proof by dv/eqy/NAME.eqy between the design and the mutant
 #   waived    not run, with the reason in the notes (at most two rows)
 #   -         no test yet, with the reason in the notes
 # MUTANT_JOBS rows run at once (one per core by default). MUTANT_TOP_JOBS limits the
@@ -218,6 +219,8 @@ build_top_mutant() {
   mkdir -p "$top" "$copy/build/logs"
   local log="$copy/build/logs/build_top_$sets.log"
   : >"$log"
+  OBJCACHE=""
+  ! command -v ccache >/dev/null 2>&1 || OBJCACHE=ccache
   for arguments in "$reference"/*__hierMkArgs.f.design; do
     block=$(basename "$arguments" __hierMkArgs.f.design)
     name=${block#V}
@@ -232,7 +235,7 @@ build_top_mutant() {
     sed -i -E "s/expected_hash__V = [0-9]+U/$hash/" "$top/$block/$name.cpp"
     CCACHE_DIR="$WORK/ccache" CCACHE_BASEDIR="$WORK" \
       CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime \
-      make -C "$top/$block" -f "$block.mk" VM_PREFIX="$block" OBJCACHE=ccache OPT_FAST=-O0 \
+      make -C "$top/$block" -f "$block.mk" VM_PREFIX="$block" OBJCACHE="$OBJCACHE" OPT_FAST=-O0 \
       -j "${MUTANT_BUILD_JOBS:-1}" >>"$log" 2>&1 || return 1
     libraries="${libraries:-} $top/$block/lib$name.a"
   done
@@ -289,6 +292,13 @@ run_row() {
       fi
       rm -rf "$copy"/build/top_*
       ;;
+    eqy)
+      sed -e "s#@gold@#$WORK/reference#g; s#@gate@#$copy#g; s#@dv@#$PWD/dv#g" \
+        "dv/eqy/${test#eqy:}.eqy" \
+        >"$copy/proof.eqy"
+      (cd "$copy" && timeout "${MUTANT_EQY_TIMEOUT:-1800}" eqy -f -j 1 proof.eqy \
+        >"$copy/run.log" 2>&1) || true
+      ;;
     whole)
       top_build build "$copy" "^$test\$" 1
       LGN_SKIP_BUILD=1 run_tests_in "$copy" "^$test\$" 1
@@ -336,10 +346,12 @@ run() {
         ;;
     esac
     numbers[index]=$(find_line "$file" "$old" "$number")
-    if [ -z "${bench_of[$test]:-}" ]; then
-      states[index]=unlisted
-    elif [ -z "${numbers[index]}" ]; then
+    if [ -z "${numbers[index]}" ]; then
       states[index]=gone
+    elif [[ "$test" == eqy:* ]]; then
+      if [ -f "dv/eqy/${test#eqy:}.eqy" ]; then routes[index]=eqy; else states[index]=unlisted; fi
+    elif [ -z "${bench_of[$test]:-}" ]; then
+      states[index]=unlisted
     else
       needed[$test]=1
       case "${bench_of[$test]}" in
@@ -355,19 +367,34 @@ run() {
   # build also fills the compiler cache and holds the top-level objects that the mutants
   # of the slice link with.
   local -A reference
+  local tree
+  tree=$(git ls-files -z rtl dv | grep -zvE '^dv/(mutants.tsv|eqy/)' | xargs -0 sha1sum | sha1sum)
+  if [ "$(cat "$WORK/reference/tree" 2>/dev/null)" != "$tree" ]; then
+    make_copy "$WORK/reference"
+    echo "$tree" >"$WORK/reference/tree"
+  fi
   if [ ${#needed[@]} -ne 0 ]; then
-    local names top_tests=0
+    local names top_tests=0 missing=0 binary
     names=$(printf '%s|' "${!needed[@]}")
     for test in "${!needed[@]}"; do
-      [ "${bench_of[$test]}" != top ] || top_tests=1
+      case "${bench_of[$test]}" in
+        top)
+          top_tests=1
+          binary="$WORK/reference/build/top_${bench_sets[$test]}/Vlgn_tb_top"
+          ;;
+        *) binary="$WORK/reference/build/unit_${bench_of[$test]#unit/}_${bench_sets[$test]}/Vtop" ;;
+      esac
+      [ -x "$binary" ] || missing=1
     done
-    make_copy "$WORK/reference"
-    if [ "$top_tests" -eq 1 ]; then
+    # A reference of the same design files keeps its benches
+    if [ "$missing" -eq 0 ]; then
+      true
+    elif [ "$top_tests" -eq 1 ]; then
       top_build build "$WORK/reference" "^(${names%|})\$" "$jobs"
-      LGN_SKIP_BUILD=1 run_tests_in "$WORK/reference" "^(${names%|})\$" "$jobs"
     else
-      run_tests_in "$WORK/reference" "^(${names%|})\$" "$jobs"
+      bash "$SCRIPT" build "$WORK/reference" "^(${names%|})\$" "$jobs"
     fi
+    LGN_SKIP_BUILD=1 run_tests_in "$WORK/reference" "^(${names%|})\$" "$jobs"
     for test in "${!needed[@]}"; do
       if grep -qx "PASS $test" "$WORK/reference/run.log"; then
         reference[$test]=pass
@@ -383,8 +410,8 @@ run() {
   for pass in top unit; do
     for ((index = 0; index < ${#ids[@]}; index++)); do
       [ "${states[index]}" = pending ] || continue
-      [ "${reference[${tests[index]}]:-}" = pass ] || continue
-      case "$pass:${routes[index]}" in top:block | top:whole | unit:unit) ;; *) continue ;; esac
+      [ "${routes[index]}" = eqy ] || [ "${reference[${tests[index]}]:-}" = pass ] || continue
+      case "$pass:${routes[index]}" in top:block | top:whole | unit:unit | unit:eqy) ;; *) continue ;; esac
       if [ "$running" -ge "$jobs" ]; then
         wait -n || true
         running=$((running - 1))
@@ -396,7 +423,7 @@ run() {
   wait || true
 
   # REPORT
-  local killed=0 survived=0 waived=0 gone=0 untested=0
+  local killed=0 proved=0 survived=0 waived=0 gone=0 untested=0
   for ((index = 0; index < ${#ids[@]}; index++)); do
     local id=${ids[index]} test=${tests[index]} where="${files[index]}:${numbers[index]:-}"
     case "${states[index]}" in
@@ -421,6 +448,16 @@ run() {
         continue
         ;;
     esac
+    if [ "${routes[index]}" = eqy ]; then
+      if grep -q "Successfully proved designs equivalent" "$WORK/$id/run.log" 2>/dev/null; then
+        echo "$id PROVED $where equivalent ($test)"
+        proved=$((proved + 1))
+      else
+        echo "$id NOT-PROVED $where, see $WORK/$id/run.log (not a proof)"
+        survived=$((survived + 1))
+      fi
+      continue
+    fi
     if [ "${reference[$test]:-}" != pass ]; then
       echo "$id NOT-RUN $where, $test fails on the design itself, see $WORK/reference/run.log (not a kill)"
       survived=$((survived + 1))
@@ -469,7 +506,7 @@ run() {
   [ "$gone" -eq 0 ] || status=1
   [ "$untested" -eq 0 ] || status=1
   [ "$survived" -eq 0 ] || status=1
-  echo "$killed killed, $survived survived"
+  echo "$killed killed, $proved proved equivalent, $survived survived"
   return $status
 }
 
