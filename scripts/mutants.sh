@@ -19,7 +19,7 @@
 # MUTANT_JOBS rows run at once (one per core by default). MUTANT_TOP_JOBS limits the
 # top-level rows that build at once (MUTANT_JOBS by default), each with MUTANT_BUILD_JOBS
 # compiler jobs (one by default), and MUTANT_BUILD_WRAPPER, when set, is a command that
-# every top-level build runs under.
+# the run's top-level builds run under, all in one call.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -256,53 +256,53 @@ make_variable() {
     sed 's/^echo //'
 }
 
-# Runs a top-level build under one of MUTANT_TOP_JOBS slots and MUTANT_BUILD_WRAPPER
-top_build() {
-  local slot status
-  while true; do
-    for ((slot = 0; slot < ${MUTANT_TOP_JOBS:-$jobs}; slot++)); do
-      status=0
-      (
-        flock -n 9 || exit 99
-        ${MUTANT_BUILD_WRAPPER:-} bash "$SCRIPT" "$@"
-      ) 9>"$WORK/top_build_$slot.lock" || status=$?
-      [ "$status" -eq 99 ] || return "$status"
-    done
-    sleep 5
-  done
+# Top-level builds of a run, each line of LIST one copy: "reference PATTERN", "block SETS"
+# or "whole PATTERN". The reference builds first, then MUTANT_TOP_JOBS copies at once.
+build_tops() {
+  local list=$1 kind copy argument
+  while read -r copy kind argument; do
+    [ "$kind" = reference ] || continue
+    bash "$SCRIPT" build "$copy" "$argument" "$MUTANT_JOBS"
+  done <"$list"
+  grep -v ' reference ' "$list" | xargs -r -P "$MUTANT_TOP_JOBS" -L 1 bash "$SCRIPT" build-one
 }
 
-# Builds and runs row INDEX in its copy
+build_one() {
+  local copy=$1 kind=$2 argument=$3 status=0
+  case "$kind" in
+    block) build_top_mutant "$copy" "$argument" || status=1 ;;
+    whole)
+      bash "$SCRIPT" build "$copy" "$argument" 1
+      grep -q "^BUILD ok" "$copy/build.log" || status=1
+      ;;
+  esac
+  echo "$status" >"$copy/build.status"
+}
+
+# Runs row INDEX, whose top-level bench is already built
 run_row() {
   local index=$1
   local copy="$WORK/${ids[index]}" test=${tests[index]}
-  make_copy "$copy" "${files[index]}" "${numbers[index]}" "${news[index]}"
   case "${routes[index]}" in
     unit)
+      make_copy "$copy" "${files[index]}" "${numbers[index]}" "${news[index]}"
       run_tests_in "$copy" "^$test\$" 1
       rm -rf "$copy"/build/unit_*
       ;;
-    block)
-      if top_build build-top "$copy" "${bench_sets[$test]}"; then
-        (cd "$copy" && LGN_SKIP_BUILD=1 LGN_JOBS=1 LGN_TEST_TIMEOUT=${LGN_TEST_TIMEOUT:-900} \
-          bash dv/run_tests.sh "$copy/build" "^$test\$" >"$copy/run.log" 2>&1) || true
+    block | whole)
+      if [ "$(cat "$copy/build.status" 2>/dev/null)" = 0 ]; then
+        LGN_SKIP_BUILD=1 run_tests_in "$copy" "^$test\$" 1
       else
-        echo "FAIL $test: build failed, see $copy/build/logs/build_top_${bench_sets[$test]}.log" \
-          >"$copy/run.log"
+        echo "FAIL $test: build failed, see $copy/build/logs" >"$copy/run.log"
       fi
       rm -rf "$copy"/build/top_*
       ;;
     eqy)
+      make_copy "$copy" "${files[index]}" "${numbers[index]}" "${news[index]}"
       sed -e "s#@gold@#$WORK/reference#g; s#@gate@#$copy#g; s#@dv@#$PWD/dv#g" \
-        "dv/eqy/${test#eqy:}.eqy" \
-        >"$copy/proof.eqy"
+        "dv/eqy/${test#eqy:}.eqy" >"$copy/proof.eqy"
       (cd "$copy" && timeout "${MUTANT_EQY_TIMEOUT:-1800}" eqy -f -j 1 proof.eqy \
         >"$copy/run.log" 2>&1) || true
-      ;;
-    whole)
-      top_build build "$copy" "^$test\$" 1
-      LGN_SKIP_BUILD=1 run_tests_in "$copy" "^$test\$" 1
-      rm -rf "$copy"/build/top_*
       ;;
   esac
 }
@@ -367,55 +367,87 @@ run() {
   # build also fills the compiler cache and holds the top-level objects that the mutants
   # of the slice link with.
   local -A reference
-  local tree
+  local tree top_names="" unit_names="" binary top_missing=0 unit_missing=0
   tree=$(git ls-files -z rtl dv | grep -zvE '^dv/(mutants.tsv|eqy/)' | xargs -0 sha1sum | sha1sum)
   if [ "$(cat "$WORK/reference/tree" 2>/dev/null)" != "$tree" ]; then
     make_copy "$WORK/reference"
     echo "$tree" >"$WORK/reference/tree"
   fi
-  if [ ${#needed[@]} -ne 0 ]; then
-    local names top_tests=0 missing=0 binary
-    names=$(printf '%s|' "${!needed[@]}")
-    for test in "${!needed[@]}"; do
-      case "${bench_of[$test]}" in
-        top)
-          top_tests=1
-          binary="$WORK/reference/build/top_${bench_sets[$test]}/Vlgn_tb_top"
-          ;;
-        *) binary="$WORK/reference/build/unit_${bench_of[$test]#unit/}_${bench_sets[$test]}/Vtop" ;;
-      esac
-      [ -x "$binary" ] || missing=1
-    done
-    # A reference of the same design files keeps its benches
-    if [ "$missing" -eq 0 ]; then
-      true
-    elif [ "$top_tests" -eq 1 ]; then
-      top_build build "$WORK/reference" "^(${names%|})\$" "$jobs"
-    else
-      bash "$SCRIPT" build "$WORK/reference" "^(${names%|})\$" "$jobs"
+  for test in "${!needed[@]}"; do
+    case "${bench_of[$test]}" in
+      top)
+        top_names="$top_names|$test"
+        [ -x "$WORK/reference/build/top_${bench_sets[$test]}/Vlgn_tb_top" ] || top_missing=1
+        ;;
+      *)
+        unit_names="$unit_names|$test"
+        binary="$WORK/reference/build/unit_${bench_of[$test]#unit/}_${bench_sets[$test]}/Vtop"
+        [ -x "$binary" ] || unit_missing=1
+        ;;
+    esac
+  done
+
+  # TOP-LEVEL BUILDS
+  # They run under one call of MUTANT_BUILD_WRAPPER, beside the unit rows
+  local list="$WORK/top_builds.list" top_pid=""
+  : >"$list"
+  [ -z "$top_names" ] || [ "$top_missing" -eq 0 ] ||
+    echo "$WORK/reference reference ^(${top_names#|})\$" >>"$list"
+  for ((index = 0; index < ${#ids[@]}; index++)); do
+    [ "${states[index]}" = pending ] || continue
+    case "${routes[index]}" in
+      block | whole)
+        make_copy "$WORK/${ids[index]}" "${files[index]}" "${numbers[index]}" "${news[index]}"
+        rm -f "$WORK/${ids[index]}/build.status"
+        if [ "${routes[index]}" = block ]; then
+          echo "$WORK/${ids[index]} block ${bench_sets[${tests[index]}]}" >>"$list"
+        else
+          echo "$WORK/${ids[index]} whole ^${tests[index]}\$" >>"$list"
+        fi
+        ;;
+    esac
+  done
+  if [ -s "$list" ]; then
+    MUTANT_JOBS=$jobs MUTANT_TOP_JOBS=${MUTANT_TOP_JOBS:-$jobs} \
+      ${MUTANT_BUILD_WRAPPER:-} bash "$SCRIPT" build-tops "$list" &
+    top_pid=$!
+  fi
+
+  # UNIT ROWS
+  if [ -n "$unit_names" ]; then
+    [ "$unit_missing" -eq 0 ] || bash "$SCRIPT" build "$WORK/reference" "^(${unit_names#|})\$" "$jobs"
+    LGN_SKIP_BUILD=1 run_tests_in "$WORK/reference" "^(${unit_names#|})\$" "$jobs"
+    mv "$WORK/reference/run.log" "$WORK/reference/run_unit.log"
+  fi
+  local running=0 pass
+  for pass in unit top; do
+    if [ "$pass" = top ]; then
+      [ -z "$top_pid" ] || ! kill -0 "$top_pid" 2>/dev/null || wait "$top_pid" || true
+      if [ -n "$top_names" ]; then
+        LGN_SKIP_BUILD=1 run_tests_in "$WORK/reference" "^(${top_names#|})\$" "$jobs"
+        mv "$WORK/reference/run.log" "$WORK/reference/run_top.log"
+      fi
     fi
-    LGN_SKIP_BUILD=1 run_tests_in "$WORK/reference" "^(${names%|})\$" "$jobs"
     for test in "${!needed[@]}"; do
-      if grep -qx "PASS $test" "$WORK/reference/run.log"; then
+      if grep -qx "PASS $test" "$WORK/reference"/run_*.log 2>/dev/null; then
         reference[$test]=pass
       else
         reference[$test]=fail
       fi
     done
-  fi
-
-  # MUTANTS
-  # Top-level rows start first, because they take longest
-  local running=0 pass
-  for pass in top unit; do
     for ((index = 0; index < ${#ids[@]}; index++)); do
       [ "${states[index]}" = pending ] || continue
-      [ "${routes[index]}" = eqy ] || [ "${reference[${tests[index]}]:-}" = pass ] || continue
-      case "$pass:${routes[index]}" in top:block | top:whole | unit:unit | unit:eqy) ;; *) continue ;; esac
-      if [ "$running" -ge "$jobs" ]; then
-        wait -n || true
-        running=$((running - 1))
-      fi
+      case "$pass:${routes[index]}" in
+        unit:unit) [ "${reference[${tests[index]}]:-}" = pass ] || continue ;;
+        unit:eqy) ;;
+        top:block | top:whole) [ "${reference[${tests[index]}]:-}" = pass ] || continue ;;
+        *) continue ;;
+      esac
+      while [ "$running" -ge "$jobs" ]; do
+        local finished=""
+        wait -n -p finished || true
+        [ "$finished" = "$top_pid" ] || running=$((running - 1))
+      done
       run_row "$index" &
       running=$((running + 1))
     done
@@ -459,7 +491,7 @@ run() {
       continue
     fi
     if [ "${reference[$test]:-}" != pass ]; then
-      echo "$id NOT-RUN $where, $test fails on the design itself, see $WORK/reference/run.log (not a kill)"
+      echo "$id NOT-RUN $where, $test fails on the design itself, see $WORK/reference/run_*.log (not a kill)"
       survived=$((survived + 1))
       continue
     fi
@@ -519,7 +551,8 @@ case "${1:-}" in
     LGN_BUILD_ONLY=1 run_tests_in "$2" "$3" "$4"
     mv "$2/run.log" "$2/build.log"
     ;;
-  build-top) build_top_mutant "$2" "$3" ;;
+  build-tops) build_tops "$2" ;;
+  build-one) build_one "$2" "$3" "$4" ;;
   *)
     echo "usage: $0 draw COUNT | replace ID | run DIR [ID]"
     exit 2
