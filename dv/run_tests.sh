@@ -57,12 +57,26 @@ opt_fast=${LGN_OPT_FAST:--O2}
 # Fault-injection store shared by every RAM model
 fault_store=rtl/lib/lgn_sim_dpi.cpp
 
+# COVERAGE
+# LGN_COVERAGE=1 builds every bench with line, branch and covergroup points and writes
+# one coverage database a test into BUILD_DIR/coverage, which make coverage merges.
+coverage_flags=""
+coverage_design=""
+coverage_top=""
+if [ "${LGN_COVERAGE:-0}" = 1 ]; then
+  coverage_flags="--coverage-line --coverage-user dv/coverage/lgn_cov.vlt"
+  [ -f dv/coverage/lgn_cov.f ] && coverage_design="-f dv/coverage/lgn_cov.f"
+  coverage_top="-CFLAGS -DVL_USER_FINISH dv/coverage/lgn_cov_finish.cpp"
+  mkdir -p "$build/coverage"
+fi
+
 design_files() {
   if [ -n "${LGN_DESIGN_F:-}" ]; then
     echo "-f $LGN_DESIGN_F"
   else
     echo "-f rtl/lgn_llc.f -f rtl/lgn_sim.f"
   fi
+  echo "$coverage_design"
 }
 
 # The eight slices share one model: lgn_slice is a hierarchical block (dv/lgn_sim.vlt),
@@ -86,7 +100,7 @@ build_top() {
     LGN_BENCH_FILES="${bench_files[*]}" \
     verilator --binary --timing --assert -j "$top_jobs" --x-assign unique --x-initial unique \
     --hierarchical dv/lgn_sim.vlt \
-    $waivers $defines --top-module lgn_tb_top -GSETS="$sets" \
+    $waivers $defines $coverage_flags $coverage_top --top-module lgn_tb_top -GSETS="$sets" \
     -Idv/tb -Idv/tests --Mdir "$dir" -o Vlgn_tb_top \
     $(design_files) $fault_store "${bench_files[@]}" >"$build/logs/build_top_$sets.log" 2>&1
 }
@@ -99,10 +113,12 @@ build_unit() {
   local top
   top=$(head -n1 "dv/unit/$unit/top" 2>/dev/null)
   [ -n "$top" ] || return 1
+  local unit_cover=""
+  [ -n "$coverage_flags" ] && [ -f "dv/coverage/unit_$unit.f" ] && unit_cover="-f dv/coverage/unit_$unit.f"
   # Library modules that a bench's file list leaves out are found by name in rtl/lib
   verilator --binary --timing --assert -j "$unit_jobs" --x-assign unique --x-initial unique \
     --top-module "$top" -GSETS="$sets" -Idv/unit/"$unit" -y rtl/lib --Mdir "$dir" -o Vtop \
-    ${LGN_UNIT_FLAGS:-} -f "dv/unit/$unit/files.f" $fault_store \
+    ${LGN_UNIT_FLAGS:-} $coverage_flags -f "dv/unit/$unit/files.f" $unit_cover $fault_store \
     >"$build/logs/build_unit_${unit}_$sets.log" 2>&1
 }
 
@@ -201,6 +217,7 @@ run_one() {
   local log="$build/logs/$name.log"
   local extra=()
   [ "$budget" != "-" ] && extra+=("+CYCLES=$budget")
+  [ "${LGN_COVERAGE:-0}" = 1 ] && extra+=("+verilator+coverage+file+$build/coverage/$name.dat")
   timeout "$test_timeout" "$binary" +TEST="$name" +SEED="$seed" +test="$name" +seed="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 "${extra[@]}" >"$log" 2>&1
   echo $? >"$build/logs/$name.status"

@@ -1,0 +1,1 @@
+dv/coverage/lgn_data_bank_cov.sv

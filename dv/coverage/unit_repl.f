@@ -1,0 +1,1 @@
+dv/coverage/lgn_repl_part_cov.sv
