@@ -11,7 +11,7 @@ TOP_F := rtl/lgn_llc.f
 SIM_F := rtl/lgn_sim.f
 LINT_VLT := rtl/lint/verilator.vlt
 
-.PHONY: all ci lint lint-llc lint-sim lint-slang lint-slang-llc lint-slang-sim test elab model synth pnr mutants clean
+.PHONY: all ci lint lint-llc lint-sim lint-slang lint-slang-llc lint-slang-sim test elab model synth pnr mutants coverage formal clean
 
 all: ci
 
@@ -47,8 +47,21 @@ lint-slang-sim:
 	$(SLANG) -q -f $(TOP_F) -f $(SIM_F) --top lgn_llc -G SETS=512
 
 # TESTS
+# COVERAGE=1 builds the benches with coverage points, in a folder of their own
+COVERAGE ?= 0
+TEST_DIR := $(BUILD)/test$(if $(filter 1,$(COVERAGE)),_cov)
+
 test:
-	LGN_TEST_TIMEOUT=900 bash dv/run_tests.sh $(BUILD)/test
+	LGN_TEST_TIMEOUT=900 LGN_COVERAGE=$(COVERAGE) bash dv/run_tests.sh $(TEST_DIR)
+
+# COVERAGE
+# Merges the databases of the last make test COVERAGE=1 and checks them against the targets
+coverage:
+	python3 dv/coverage/lgn_cov_report.py $(BUILD)/test_cov/coverage $(BUILD)/coverage
+
+# FORMAL
+formal:
+	bash formal/run_formal.sh $(BUILD)/formal
 
 # ELABORATION CHECK
 elab:

@@ -49,6 +49,14 @@ def read_exclusions():
     return lines, bins
 
 
+def span(text):
+    lines = set()
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return sorted(lines)
+
+
 def parse(path):
     """Yields (keys, count) of every point in a Verilator coverage database."""
     pattern = re.compile(r"^C '(.*)' (\d+)$")
@@ -101,8 +109,14 @@ def main():
             path = keys.get("f", "")
             if not SHIPPED.match(path) or SIM_ONLY.match(path):
                 continue
-            point = (path, int(keys["l"]), keys.get("n", ""), kind, keys.get("o", ""))
-            code_points[point] = code_points.get(point, 0) + count
+            if kind == "line":
+                # A line point is a block, and it names the source lines that it spans
+                for line in span(keys.get("S", keys["l"])):
+                    point = (path, line, "", kind, "")
+                    code_points[point] = code_points.get(point, 0) + count
+            else:
+                point = (path, int(keys["l"]), keys.get("n", ""), kind, keys.get("o", ""))
+                code_points[point] = code_points.get(point, 0) + count
         elif kind == "covergroup":
             cover_bins[keys["h"]] += count
     if not code_points:

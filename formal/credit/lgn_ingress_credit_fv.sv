@@ -1,0 +1,136 @@
+// Credit state of one slice with free tracker counts and free request outcomes.
+module lgn_ingress_credit_fv
+  import lgn_pkg::*;
+(
+    input logic clk_i,
+
+    input logic [TRK_W:0]    trk_ing_busy_read_i,
+    input logic [TRK_W:0]    trk_ing_busy_write_i,
+    input logic [TRK_W:0]    trk_ing_busy_maint_i,
+    input logic              alloc_valid_i,
+    input logic              alloc_pool_i,
+    input logic              req_valid_i,
+    input logic [PORT_W-1:0] req_port_i,
+    input logic              req_cls_i,
+    input logic              req_retry_i,
+    input logic              req_consume_i,
+    input logic              req_cancel_i,
+    input logic              req_err_i
+);
+
+  localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
+  localparam int unsigned PAIR_W = $clog2(NUM_PAIRS);
+  localparam int unsigned SUM_W = TRK_W + 5;
+
+  // RESET
+  // One cycle of reset at the start, then none.
+  logic rst_ni;
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  assign rst_ni = started_q;
+
+  // UNIT
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] owed_sat;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] rsv_avail;
+  logic [NUM_CLASSES-1:0]                owed_any;
+  logic [NUM_CLASSES-1:0]                admit_ok;
+  logic                                  maint_ok;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] grant;
+  logic                                  timeout_valid;
+  logic [PORT_W-1:0]                     timeout_port;
+  logic                                  timeout_cls;
+
+  lgn_ingress_credit u_credit (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .trk_ing_busy_read_i (trk_ing_busy_read_i),
+      .trk_ing_busy_write_i(trk_ing_busy_write_i),
+      .trk_ing_busy_maint_i(trk_ing_busy_maint_i),
+      .alloc_valid_i       (alloc_valid_i),
+      .alloc_pool_i        (alloc_pool_i),
+      .req_valid_i         (req_valid_i),
+      .req_port_i          (req_port_i),
+      .req_cls_i           (req_cls_i),
+      .req_retry_i         (req_retry_i),
+      .req_consume_i       (req_consume_i),
+      .req_cancel_i        (req_cancel_i),
+      .req_err_i           (req_err_i),
+      .owed_sat_o          (owed_sat),
+      .rsv_avail_o         (rsv_avail),
+      .owed_any_o          (owed_any),
+      .admit_ok_o          (admit_ok),
+      .maint_ok_o          (maint_ok),
+      .ing_dist_grant_o    (grant),
+      .timeout_valid_o     (timeout_valid),
+      .timeout_port_o      (timeout_port),
+      .timeout_cls_o       (timeout_cls)
+  );
+
+  // LEGAL INPUTS
+  // A credited request uses a reservation only when its port and class hold one, and
+  // otherwise drops one owed credit. A request that uses a reservation is admitted.
+  always_comb begin
+    assume (!req_consume_i || rsv_avail[req_port_i][req_cls_i]);
+    assume (!(req_consume_i && req_cancel_i));
+    assume (!(req_consume_i && req_retry_i));
+  end
+
+  // PAST VALUES
+  logic [NUM_PAIRS-1:0][OWED_W-1:0] past_owed_q;
+  logic [NUM_PAIRS-1:0]             past_grant_q;
+  logic [NUM_PAIRS-1:0]             past_cancel_q;
+  logic                             past_valid_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    past_valid_q <= rst_ni;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      past_owed_q[pair]   <= u_credit.owed_q[pair];
+      past_grant_q[pair]  <= u_credit.fire_gnt[pair];
+      past_cancel_q[pair] <= req_valid_i && req_cancel_i
+                             && {req_port_i, req_cls_i} == PAIR_W'(pair);
+    end
+  end
+
+  // PROPERTIES
+  logic [NUM_CLASSES-1:0][SUM_W-1:0] rsv_sum;
+
+  always_comb begin
+    rsv_sum = '0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      rsv_sum[pair%NUM_CLASSES] = rsv_sum[pair%NUM_CLASSES] + SUM_W'(u_credit.rsv_q[pair]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        // Owed credits saturate at their maximum
+        assert (u_credit.owed_q[pair] <= OWED_W'(OWED_MAX));
+        // A grant goes only to a pair that is owed a credit, and holds a reservation. The
+        // second needs the slots' agreement with the counts, which no induction here states,
+        // so it is checked in a bounded run of its own.
+        assert (!u_credit.fire_gnt[pair] || u_credit.owed_q[pair] != '0);
+`ifdef LGN_FV_BOUNDED
+        assert (!grant[pair/NUM_CLASSES][pair%NUM_CLASSES] || u_credit.rsv_q[pair] != '0);
+`endif
+        // A reservation is used only when one is held
+        assert (!u_credit.consume[pair] || u_credit.rsv_q[pair] != '0);
+        // Reservations held are the grants made less those used or timed out
+        assert (u_credit.rsv_q[pair] == u_credit.granted_q[pair] - u_credit.ended_q[pair]);
+        // An owed credit leaves only by its grant or by a cancel, one each
+        if (past_valid_q) begin
+          assert (u_credit.owed_q[pair] >= past_owed_q[pair]
+                  || past_owed_q[pair] - u_credit.owed_q[pair]
+                     <= OWED_W'(past_grant_q[pair]) + OWED_W'(past_cancel_q[pair]));
+        end
+      end
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        // Each class total is the sum of its ports' reservations, compared at the width of
+        // the counters, because their bound of 64 depends on the slots
+        assert ((TRK_W + 1)'(rsv_sum[cls]) == u_credit.rsv_total_q[cls]);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,114 @@
+// Partition state with free events and configuration.
+module lgn_repl_part_fv
+  import lgn_pkg::*;
+(
+    input logic clk_i,
+
+    input lgn_part_cfg_t                               regs_repl_cfg_i,
+    input logic                                        regs_repl_end_interval_i,
+    input logic                                        hit_valid_i,
+    input logic          [   PART_W-1:0]               hit_req_part_i,
+    input logic          [   PART_W-1:0]               hit_owner_i,
+    input logic          [     HG_W-1:0]               hit_hg_i,
+    input logic                                        miss_valid_i,
+    input logic                                        occ_inc_valid_i,
+    input logic                                        occ_dec_valid_i,
+    input logic          [   PART_W-1:0]               occ_dec_part_i,
+    input logic          [NUM_PARTS-1:0][     WAY_W:0] occ_dec_count_i,
+    input logic                                        regs_repl_cnt_valid_i,
+    input lgn_cnt_req_t                                regs_repl_cnt_req_i,
+    input logic          [   PART_W-1:0]               miss_part_i
+);
+
+  // RESET
+  // One cycle of reset at the start, then none.
+  logic rst_ni;
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  assign rst_ni = started_q;
+
+  logic                                aging_miss;
+  logic [NUM_PARTS-1:0][NUM_WAYS-1:0]  way_mask;
+  logic [NUM_PARTS-1:0]                stash_en;
+  logic [NUM_PARTS-1:0][    HG_W-1:0]  phg;
+  logic [NUM_PARTS-1:0]                at_quota;
+  logic [NUM_PARTS-1:0]                over_quota;
+  logic                                quota_changed;
+  logic                                boundary_q;
+  logic                                cnt_valid;
+  logic [    CNT_W-1:0]                cnt_value;
+
+  lgn_repl_part u_part (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .regs_repl_cfg_i         (regs_repl_cfg_i),
+      .regs_repl_end_interval_i(regs_repl_end_interval_i),
+      .part_aging_miss_o       (aging_miss),
+      .part_way_mask_o         (way_mask),
+      .part_stash_en_o         (stash_en),
+      .hit_valid_i             (hit_valid_i),
+      .hit_req_part_i          (hit_req_part_i),
+      .hit_owner_i             (hit_owner_i),
+      .hit_hg_i                (hit_hg_i),
+      .miss_valid_i            (miss_valid_i),
+      .miss_part_i             (miss_part_i),
+      .occ_inc_valid_i         (occ_inc_valid_i),
+      .occ_inc_part_i          (miss_part_i),
+      .occ_dec_valid_i         (occ_dec_valid_i),
+      .occ_dec_part_i          (occ_dec_part_i),
+      .occ_dec_count_i         (occ_dec_count_i),
+      .part_phg_o              (phg),
+      .part_at_quota_o         (at_quota),
+      .part_over_quota_o       (over_quota),
+      .part_quota_changed_o    (quota_changed),
+      .part_boundary_q_o       (boundary_q),
+      .regs_repl_cnt_valid_i   (regs_repl_cnt_valid_i),
+      .regs_repl_cnt_req_i     (regs_repl_cnt_req_i),
+      .repl_regs_cnt_valid_o   (cnt_valid),
+      .repl_regs_cnt_value_o   (cnt_value)
+  );
+
+  // LEGAL INPUTS
+  // One operation reaches T4 in a cycle: a hit or a miss, and an allocation only with a
+  // miss. A victim is removed only by an allocation. The victim choice lets a partition at
+  // its quota replace only its own lines, and an operation that follows a change of the
+  // quota flags or a boundary is replayed instead of committed.
+  always_comb begin
+    assume (!(hit_valid_i && miss_valid_i));
+    assume (!occ_inc_valid_i || miss_valid_i);
+    assume (!occ_dec_valid_i || occ_inc_valid_i);
+    assume (!occ_inc_valid_i || !at_quota[miss_part_i]
+            || (occ_dec_valid_i && occ_dec_part_i == miss_part_i));
+    assume (!(hit_valid_i || miss_valid_i) || !(quota_changed || boundary_q));
+    assume (regs_repl_cfg_i.interval_log2 >= INTERVAL_LOG2_W'(INTERVAL_LOG2_MIN));
+    assume (regs_repl_cfg_i.interval_log2 <= INTERVAL_LOG2_W'(INTERVAL_LOG2_MAX));
+  end
+
+  // PROPERTIES
+  logic own_victim;
+
+  assign own_victim = occ_dec_valid_i && occ_dec_part_i == miss_part_i;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Allocation never raises a partition's occupancy above its quota
+      assert (!occ_inc_valid_i || own_victim
+              || u_part.occ_q[miss_part_i] < u_part.quota_q[miss_part_i]);
+      for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+        // The registered quota flags agree with the occupancy and quota of the same cycle
+        assert (at_quota[part] == (u_part.occ_q[part] >= u_part.quota_q[part]));
+        assert (over_quota[part] == (u_part.occ_q[part] > u_part.quota_q[part]));
+        // A thrashing partition alternates its predicted hit-gap between 0 and 1. It
+        // thrashes only after an interval of misses alone, which the induction is told.
+        assert (!u_part.thrashing_q[part] || phg[part] <= HG_W'(1));
+        assert (!u_part.thrashing_q[part] || u_part.miss_only_q[part]);
+      end
+      // The interval counter stays within the active interval. The first configuration
+      // load finds it at zero, which the induction is told.
+      assert (u_part.miss_count_q <= u_part.interval_limit_q);
+      assert (!u_part.cfg_init_q || u_part.miss_count_q == '0);
+    end
+  end
+
+endmodule

@@ -1,0 +1,120 @@
+// Victim choice with free keys, masks, quota flags and busy ways.
+module lgn_repl_victim_fv
+  import lgn_pkg::*;
+#(
+    parameter int unsigned SET_W = 11
+) (
+    input logic clk_i,
+
+    input logic                             t3_valid_i,
+    input logic [    SET_W-1:0]             set_t3_i,
+    input logic [   PART_W-1:0]             part_t3_i,
+    input logic                             safe_t3_i,
+    input logic [ NUM_WAYS-1:0]             valid_t3_i,
+    input logic [ NUM_WAYS-1:0][  HG_W-1:0] hg_t3_i,
+    input logic [ NUM_WAYS-1:0][PART_W-1:0] owner_t3_i,
+    input logic [NUM_PARTS-1:0][PART_W-1:0] recency_t3_i,
+    input logic [ NUM_WAYS-1:0]             ue_t3_i,
+    input logic [ NUM_WAYS-1:0]             way_mask_t3_i,
+    input logic                             at_quota_t3_i,
+    input logic [NUM_PARTS-1:0]             over_quota_t3_i,
+    input logic [NUM_PARTS-1:0][  HG_W-1:0] phg_t3_i,
+    input logic [ NUM_WAYS-1:0]             busy_t4_i
+);
+
+  // RESET
+  // One cycle of reset at the start, then none.
+  logic rst_ni;
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  assign rst_ni = started_q;
+
+  logic [NUM_WAYS-1:0] eligible;
+  logic [NUM_WAYS-1:0] avail;
+  logic [NUM_WAYS-1:0] victim;
+  logic [   WAY_W-1:0] victim_way;
+
+  lgn_repl_victim #(
+      .SET_W(SET_W)
+  ) u_victim (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .t3_valid_i     (t3_valid_i),
+      .set_t3_i       (set_t3_i),
+      .part_t3_i      (part_t3_i),
+      .safe_t3_i      (safe_t3_i),
+      .valid_t3_i     (valid_t3_i),
+      .hg_t3_i        (hg_t3_i),
+      .owner_t3_i     (owner_t3_i),
+      .recency_t3_i   (recency_t3_i),
+      .ue_t3_i        (ue_t3_i),
+      .way_mask_t3_i  (way_mask_t3_i),
+      .at_quota_t3_i  (at_quota_t3_i),
+      .over_quota_t3_i(over_quota_t3_i),
+      .phg_t3_i       (phg_t3_i),
+      .busy_t4_i      (busy_t4_i),
+      .eligible_t4_o  (eligible),
+      .avail_t4_o     (avail),
+      .victim_t4_o    (victim),
+      .victim_way_t4_o(victim_way)
+  );
+
+  // PREVIOUS T3 INPUTS
+  // The keys of the last T3 are kept so that the induction can relate the registered
+  // order to them.
+  logic [NUM_WAYS-1:0]             valid_q;
+  logic [NUM_WAYS-1:0][PART_W-1:0] owner_q;
+  logic [  PART_W-1:0]             part_q;
+  logic                            at_quota_q;
+  logic                            seen_q = 1'b0;
+  logic [NUM_WAYS-1:0][HG_W+PART_W+2:0] key_q;  // class, life and recency
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      seen_q <= 1'b0;
+    end else if (t3_valid_i) begin
+      valid_q    <= valid_t3_i;
+      owner_q    <= owner_t3_i;
+      part_q     <= part_t3_i;
+      at_quota_q <= at_quota_t3_i;
+      key_q      <= u_victim.key;
+      seen_q     <= 1'b1;
+    end
+  end
+
+  // PROPERTIES
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // At most one victim, an idle way that the partition may use
+      assert ((victim & (victim - 1'b1)) == '0);
+      assert ((victim & busy_t4_i) == '0);
+      assert ((victim & ~eligible) == '0);
+      assert ((victim & ~avail) == '0);
+      assert (victim == '0 || victim == (NUM_WAYS'(1) << victim_way));
+      // The registered order and candidates are those of the last keys
+      assert ((u_victim.candidate_q & ~u_victim.eligible_q) == '0);
+      assert (seen_q || u_victim.eligible_q == '0);
+      if (seen_q) begin
+        for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+          for (int unsigned other = 0; other < NUM_WAYS; other++) begin
+            if (way < other) begin
+              assert (u_victim.precedes_q[way][other] == (key_q[way] <= key_q[other]));
+            end else if (way > other) begin
+              assert (u_victim.precedes_q[way][other] == (key_q[way] < key_q[other]));
+            end else begin
+              assert (u_victim.precedes_q[way][other]);
+            end
+          end
+        end
+      end
+      // A partition at its quota may only replace its own valid lines
+      if (seen_q) begin
+        for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+          assert (!eligible[way] || !at_quota_q || (valid_q[way] && owner_q[way] == part_q));
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# Runs every SymbiYosys task in formal/ side by side and prints one line a task.
+#
+# usage: formal/run_formal.sh BUILD_DIR
+#
+# A task passes only when SymbiYosys reports PASS. A counterexample, an unknown or
+# undecided result, an error or the time limit fails the run.
+set -u
+
+if [ $# -ne 1 ]; then
+  echo "usage: $0 BUILD_DIR" >&2
+  exit 2
+fi
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=$(realpath -m "$1")
+jobs=${LGN_FORMAL_JOBS:-$(nproc)}
+limit=${LGN_FORMAL_TIMEOUT:-600}
+cd "$root" || exit 2
+
+for tool in sby yosys z3 bitwuzla; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "FORMAL FAILED: missing tool $tool"
+    exit 1
+  fi
+done
+mkdir -p "$build"
+
+# TASKS
+# Each line names the .sby file, its task and what a pass means for the results table.
+tasks=(
+  "formal/secded/secded.sby data proved"
+  "formal/secded/secded.sby strobe proved"
+  "formal/secded/secded.sby tag_large proved"
+  "formal/secded/secded.sby tag_small proved"
+  "formal/repl/repl.sby part proved"
+  "formal/repl/repl.sby victim proved"
+  "formal/credit/credit.sby prove proved"
+  "formal/credit/credit.sby bounded bounded"
+)
+
+run_task() {
+  local file=$1 task=$2 build=$3 limit=$4
+  local name
+  name=$(basename "$file" .sby)_$task
+  local start
+  start=$(date +%s)
+  timeout "$limit" sby -f -d "$build/$name" "$file" "$task" >"$build/$name.log" 2>&1
+  echo "$? $(($(date +%s) - start))" >"$build/$name.result"
+}
+export -f run_task
+
+for line in "${tasks[@]}"; do
+  read -r file task _ <<<"$line"
+  rm -f "$build/$(basename "$file" .sby)_$task.result"
+  echo "$file $task $build $limit"
+done | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _
+
+# RESULTS
+failed=0
+printf '%-22s %-8s %-34s %s\n' task result "depth" seconds
+for line in "${tasks[@]}"; do
+  read -r file task claim <<<"$line"
+  name=$(basename "$file" .sby)_$task
+  read -r code seconds <"$build/$name.result" 2>/dev/null || { code=missing; seconds=-; }
+  status=$(cat "$build/$name/status" 2>/dev/null | awk '{print $1}')
+  mode=$(sed -n "s/^\(${task}: \)\{0,1\}mode \(.*\)/\2/p" "$file" | head -n1)
+  depth=$(sed -n "s/^\(${task}: \)\{0,1\}depth \(.*\)/\2/p" "$file" | head -n1)
+  if [ "$code" = 124 ]; then
+    result="TIMEOUT"
+  elif [ "$code" = 0 ] && [ "$status" = PASS ]; then
+    result="PASS"
+  else
+    result="${status:-ERROR}"
+  fi
+  case "$mode" in
+    prove) scope="$claim, k-induction depth ${depth:-20}" ;;
+    bmc) scope="bounded, ${depth:-20} cycles" ;;
+    *) scope="mode ${mode:-unknown}" ;;
+  esac
+  printf '%-22s %-8s %-34s %s\n' "$name" "$result" "$scope" "$seconds"
+  [ "$result" = PASS ] || failed=$((failed + 1))
+done
+
+if [ $failed -ne 0 ]; then
+  echo "FORMAL FAILED: $failed of ${#tasks[@]} tasks did not pass (logs in $build)"
+  exit 1
+fi
+echo "FORMAL PASSED: ${#tasks[@]} tasks"
