@@ -105,31 +105,37 @@ module lgn_ingress_credit_fv
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+`ifdef LGN_FV_OWED
         // Owed credits saturate at their maximum
         assert (u_credit.owed_q[pair] <= OWED_W'(OWED_MAX));
-        // A grant goes only to a pair that is owed a credit, and holds a reservation. The
-        // second needs the slots' agreement with the counts, which no induction here states,
-        // so it is checked in a bounded run of its own.
+        // A grant goes only to a pair that is owed a credit
         assert (!u_credit.fire_gnt[pair] || u_credit.owed_q[pair] != '0);
-`ifdef LGN_FV_BOUNDED
-        assert (!grant[pair/NUM_CLASSES][pair%NUM_CLASSES] || u_credit.rsv_q[pair] != '0);
-`endif
-        // A reservation is used only when one is held
-        assert (!u_credit.consume[pair] || u_credit.rsv_q[pair] != '0);
-        // Reservations held are the grants made less those used or timed out
-        assert (u_credit.rsv_q[pair] == u_credit.granted_q[pair] - u_credit.ended_q[pair]);
         // An owed credit leaves only by its grant or by a cancel, one each
         if (past_valid_q) begin
           assert (u_credit.owed_q[pair] >= past_owed_q[pair]
                   || past_owed_q[pair] - u_credit.owed_q[pair]
                      <= OWED_W'(past_grant_q[pair]) + OWED_W'(past_cancel_q[pair]));
         end
+`endif
+`ifdef LGN_FV_RESERVE
+        // A reservation is used only when one is held
+        assert (!u_credit.consume[pair] || u_credit.rsv_q[pair] != '0);
+        // Reservations held are the grants made less those used or timed out
+        assert (u_credit.rsv_q[pair] == u_credit.granted_q[pair] - u_credit.ended_q[pair]);
+`endif
+`ifdef LGN_FV_BOUNDED
+        // A grant holds a reservation. This needs the slots' agreement with the counts,
+        // which no induction here states, so it is checked to a bounded depth.
+        assert (!grant[pair/NUM_CLASSES][pair%NUM_CLASSES] || u_credit.rsv_q[pair] != '0);
+`endif
       end
+`ifdef LGN_FV_TOTALS
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         // Each class total is the sum of its ports' reservations, compared at the width of
         // the counters, because their bound of 64 depends on the slots
         assert ((TRK_W + 1)'(rsv_sum[cls]) == u_credit.rsv_total_q[cls]);
       end
+`endif
     end
   end
 
