@@ -183,18 +183,19 @@ PASSED`` or ``TEST FAILED`` with its first reason.
    * - Data array events
      - ``data_ue_burst``: 16 lines over even and odd sets of one slice, with an
        uncorrectable word in both beats, read 12 times from every port, so every read
-       of a beat is one event on one of the four banks. Then the same reads beside 32
-       evictions of dirty lines and 32 partial writes, all with uncorrectable words, so
-       victim reads and read-modify-writes add events in the same cycles.
-       ``data_ce_ue_mixed``: 64 lines read once beside 48 evictions and 64 partial
-       writes, with correctable words, uncorrectable words, both or neither in each beat
-       and every case on every bank. Both records of the slice are read back to back
-       while a burst runs, and each read must count at least the events whose array
-       read lies 16 cycles before it, told by the DATA beat, the ACK of a partial write
-       or the last W beat of a victim. The final counts equal the beats read with an
-       error (a beat with both kinds counts as uncorrectable). Each burst runs first on
-       clean lines with memory at a fixed latency and in order, and the read hits of the
-       burst with errors may take at most 1% and 8 cycles longer.
+       of a beat is one event on one of the four banks. ``data_ue_beside``: the same
+       reads beside 32 evictions of dirty lines and 32 partial writes, all with
+       uncorrectable words, so victim reads and read-modify-writes add events in the
+       same cycles. ``data_ce_ue_mixed``: 192 lines read once, with a correctable word,
+       an uncorrectable word or both in every beat and every case on every bank.
+       ``data_ce_ue_beside``: 64 such lines beside 48 evictions and 64 partial writes of
+       the same kind. Both records of the slice are read back to back while a burst
+       runs, and each read must count at least the events whose array read lies 16
+       cycles before it, told by the DATA beat, the ACK of a partial write or the last W
+       beat of a victim. The final counts equal the beats read with an error (a beat with
+       both kinds counts as uncorrectable). Each burst runs first on clean lines with
+       memory at a fixed latency and in order, and the read hits of the burst with
+       errors may take at most 1% and 8 cycles longer.
    * - Configuration and counters
      - ``waymask_dirty``, ``quota_occupancy``, ``stash_enable``, ``apb_registers``,
        ``counters_partition``.

@@ -36,8 +36,10 @@ class lgn_test_array_events extends lgn_test_checked;
     env.regs.clear_all_records();
     env.regs.irq_clear(32'hF);
     case (variant)
-      "data_ue_burst": ue_burst();
-      "data_ce_ue_mixed": ce_ue_mixed();
+      "data_ue_burst": ue_burst(1'b0);
+      "data_ue_beside": ue_burst(1'b1);
+      "data_ce_ue_mixed": ce_ue_mixed(1'b0);
+      "data_ce_ue_beside": ce_ue_mixed(1'b1);
       default: fail($sformatf("unknown data array event test %s", variant));
     endcase
     read_back_all();
@@ -193,31 +195,43 @@ class lgn_test_array_events extends lgn_test_checked;
       begin
         first_send = env.cycle;
         for (int unsigned round = 0; round < burst.rounds; round++) begin
-          foreach (burst.hits[index]) begin
-            lgn_tb_request request = lgn_tb_request::make_read(lgn_env::addr_of(burst.hits[index]),
-                                                               63, 0);
-            env.port[(index+round)%NUM_PORTS].send(request);
-            reads.push_back(request);
-          end
+          lgn_tb_request batch[$];
+          lgn_tb_request round_evictors[$];
+          lgn_tb_request round_partials[$];
           foreach (burst.victim_sets[index]) begin
             for (int unsigned k = 0; k < 4; k++) begin
-              lgn_tb_request request;
               if ((index * 4 + k) % burst.rounds != round) continue;
-              request = lgn_tb_request::make_read(
-                  lgn_env::addr_of(env.line_in(slice, burst.victim_sets[index], NUM_WAYS + k)), 63, 0
-              );
-              env.port[(index+k+round)%NUM_PORTS].send(request);
-              evictors.push_back(request);
+              round_evictors.push_back(lgn_tb_request::make_read(
+                                       lgn_env::addr_of(env.line_in(
+                                       slice, burst.victim_sets[index], NUM_WAYS + k)), 63, 0));
             end
           end
           foreach (burst.partials[index]) begin
-            lgn_tb_request request;
             if (index % burst.rounds != round) continue;
-            request = lgn_tb_request::make_write(
-                lgn_env::addr_of(burst.partials[index], 32 * (index % 2) + 8), 7, 0);
-            env.port[(index+round+3)%NUM_PORTS].send(request);
-            partials.push_back(request);
+            round_partials.push_back(lgn_tb_request::make_write(
+                                     lgn_env::addr_of(burst.partials[index], 32 * (index % 2) + 8),
+                                     7, 0));
           end
+
+          // Hits, evicting reads and partial writes taken in turn
+          for (int unsigned position = 0; position < burst.hits.size() ||
+               position < round_evictors.size() || position < round_partials.size(); position++) begin
+            if (position < burst.hits.size()) begin
+              lgn_tb_request request = lgn_tb_request::make_read(
+                  lgn_env::addr_of(burst.hits[position]), 63, 0);
+              reads.push_back(request);
+              batch.push_back(request);
+            end
+            if (position < round_evictors.size()) begin
+              evictors.push_back(round_evictors[position]);
+              batch.push_back(round_evictors[position]);
+            end
+            if (position < round_partials.size()) begin
+              partials.push_back(round_partials[position]);
+              batch.push_back(round_partials[position]);
+            end
+          end
+          foreach (batch[index]) env.port[(index+round)%NUM_PORTS].send(batch[index]);
         end
         last_hit = 0;
         foreach (reads[index]) begin
@@ -314,65 +328,52 @@ class lgn_test_array_events extends lgn_test_checked;
   // UNCORRECTABLE WORDS ON ALL FOUR BANKS
   // Sixteen lines over even and odd sets of one slice, each with an uncorrectable word in
   // both beats, read twelve times from every port: the rewritten word stays uncorrectable,
-  // so every read of every beat is one event. The same reads then run beside 32 evictions
-  // of dirty lines and 32 partial writes, all with uncorrectable words, so victim reads
-  // and read-modify-writes add their events on every bank. Each burst also runs on clean
-  // lines first, and the one with errors may take no more cycles.
-  task ue_burst();
-    burst_t hits_only;
-    burst_t clean_mixed;
-    burst_t error_mixed;
-    longint alone_cycles;
-    longint beside_cycles;
+  // so every read of every beat is one event. Beside them, the same reads run with 32
+  // evictions of dirty lines and 32 partial writes, all with uncorrectable words, so victim
+  // reads and read-modify-writes add their events on every bank. The same burst runs on
+  // clean lines first, and the one with errors may take no more cycles.
+  task ue_burst(bit beside);
+    burst_t clean;
+    burst_t flipped;
+    longint clean_cycles;
+    longint flipped_cycles;
 
     slice = 3;
     steady_memory();
-    hits_only = make_burst(60, 1, 16, 12, 0, 0, 0, 0);
-    clean_mixed = make_burst(60, 1, 16, 12, 80, 8, 100, 32);
-    error_mixed = make_burst(60, 1, 16, 12, 90, 8, 140, 32);
-    clean_mixed.hits.delete();
-    error_mixed.hits.delete();
-    write_burst_lines(hits_only);
-    write_burst_lines(clean_mixed);
-    write_burst_lines(error_mixed);
-    clean_mixed.hits = hits_only.hits;
-    error_mixed.hits = hits_only.hits;
+    clean = make_burst(60, 1, 16, 12, 80, beside ? 8 : 0, 100, beside ? 32 : 0);
+    flipped = make_burst(60, 1, 16, 12, 90, beside ? 8 : 0, 140, beside ? 32 : 0);
+    flipped.hits.delete();
+    write_burst_lines(clean);
+    write_burst_lines(flipped);
+    flipped.hits = clean.hits;
+    run_burst(clean, "clean lines", clean_cycles);
 
-    run_burst(hits_only, "read hits on clean lines", alone_cycles);
-    run_burst(clean_mixed, "hits, evictions and partial writes on clean lines", beside_cycles);
-
-    foreach (hits_only.hits[index])
+    foreach (flipped.hits[index])
       for (int unsigned beat = 0; beat < 2; beat++)
-        plant(hits_only.hits[index], beat, (index + beat) % 4, 1'b1, 3 + 5 * index + beat);
-    foreach (error_mixed.victim_sets[index]) begin
+        plant(flipped.hits[index], beat, (index + beat) % 4, 1'b1, 3 + 5 * index + beat);
+    foreach (flipped.victim_sets[index]) begin
       for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-        line_addr_t line = env.line_in(slice, error_mixed.victim_sets[index], way);
+        line_addr_t line = env.line_in(slice, flipped.victim_sets[index], way);
         for (int unsigned beat = 0; beat < 2; beat++)
           plant(line, beat, (way + 2 * beat) % 4, 1'b1, 7 * way + 11 * beat + index);
       end
     end
-    foreach (error_mixed.partials[index])
-      plant(error_mixed.partials[index], index % 2, 2 + index % 2, 1'b1, 13 + index);
+    foreach (flipped.partials[index])
+      plant(flipped.partials[index], index % 2, 2 + index % 2, 1'b1, 13 + index);
     env.wait_cycles(2);
 
-    begin
-      longint flipped;
-      run_burst(hits_only, "read hits on uncorrectable lines", flipped);
-      compare_cycles(alone_cycles, flipped, "read hits alone");
-      run_burst(error_mixed, "hits, evictions and partial writes on uncorrectable lines",
-                flipped);
-      compare_cycles(beside_cycles, flipped, "read hits beside evictions and partial writes");
-    end
+    run_burst(flipped, "uncorrectable words", flipped_cycles);
+    compare_cycles(clean_cycles, flipped_cycles, "uncorrectable words");
   endtask
 
   // CORRECTABLE AND UNCORRECTABLE WORDS MIXED ON EVERY BANK
-  // 64 lines over even and odd sets, two to a set, each read once from every port, beside
-  // 48 evictions and 64 partial writes. A beat holds a correctable word, an uncorrectable word,
-  // both or neither, in a pattern that puts every case on every bank. A beat with both
-  // logs only the uncorrectable event. A correctable word is corrected in place, so each
-  // line is read once. The lines of a victim set share their pattern, so the events of an
-  // eviction do not depend on the way chosen.
-  task ce_ue_mixed();
+  // 192 lines over even and odd sets, two to a set, each read once from every port, or 64
+  // such lines beside 48 evictions and 64 partial writes. A beat holds a correctable word, an
+  // uncorrectable word or both, in a pattern that puts every case on every bank, and a
+  // beat with both logs only the uncorrectable event. A correctable word is corrected in
+  // place, so each line is read once. The lines of a victim set share their pattern, so
+  // the events of an eviction do not depend on the way chosen.
+  task ce_ue_mixed(bit beside);
     burst_t clean;
     burst_t mixed;
     longint clean_cycles;
@@ -380,35 +381,33 @@ class lgn_test_array_events extends lgn_test_checked;
 
     slice = 5;
     steady_memory();
-    clean = make_burst(200, 2, 32, 1, 300, 12, 320, 64);
-    mixed = make_burst(240, 2, 32, 1, 400, 12, 420, 64);
+    clean = make_burst(100, 2, beside ? 32 : 96, 1, 200, beside ? 12 : 0, 212, beside ? 64 : 0);
+    mixed = make_burst(300, 2, beside ? 32 : 96, 1, 396, beside ? 12 : 0, 408, beside ? 64 : 0);
     write_burst_lines(clean);
     write_burst_lines(mixed);
     run_burst(clean, "clean lines", clean_cycles);
 
     foreach (mixed.hits[index]) begin
       for (int unsigned beat = 0; beat < 2; beat++) begin
-        int unsigned pattern = (index / 2 + beat + index % 2) % 4;  // 0 none, 1 CE, 2 UE, 3 both
-        if (pattern == 1 || pattern == 3)
-          plant(mixed.hits[index], beat, (index + 1) % 4, 1'b0, 5 + index);
-        if (pattern == 2 || pattern == 3)
-          plant(mixed.hits[index], beat, (index + 3) % 4, 1'b1, 9 + 3 * index);
+        int unsigned pattern = (index / 2 + beat + index % 2) % 3 + 1;  // 1 CE, 2 UE, 3 both
+        if (pattern != 2) plant(mixed.hits[index], beat, (index + 1) % 4, 1'b0, 5 + index);
+        if (pattern != 1) plant(mixed.hits[index], beat, (index + 3) % 4, 1'b1, 9 + 3 * index);
       end
     end
     foreach (mixed.victim_sets[index]) begin
       for (int unsigned way = 0; way < NUM_WAYS; way++) begin
         line_addr_t line = env.line_in(slice, mixed.victim_sets[index], way);
         for (int unsigned beat = 0; beat < 2; beat++) begin
-          int unsigned pattern = (index + beat) % 4;
-          if (pattern == 1 || pattern == 3) plant(line, beat, 0, 1'b0, way + 3 * beat);
-          if (pattern == 2 || pattern == 3) plant(line, beat, 3, 1'b1, 2 * way + beat);
+          int unsigned pattern = (index + beat) % 3 + 1;
+          if (pattern != 2) plant(line, beat, 0, 1'b0, way + 3 * beat);
+          if (pattern != 1) plant(line, beat, 3, 1'b1, 2 * way + beat);
         end
       end
     end
     foreach (mixed.partials[index]) begin
-      int unsigned pattern = index / 2 % 4;
-      if (pattern == 1 || pattern == 3) plant(mixed.partials[index], index % 2, 0, 1'b0, index);
-      if (pattern == 2 || pattern == 3) plant(mixed.partials[index], index % 2, 3, 1'b1, 5 + index);
+      int unsigned pattern = index / 2 % 3 + 1;
+      if (pattern != 2) plant(mixed.partials[index], index % 2, 0, 1'b0, index);
+      if (pattern != 1) plant(mixed.partials[index], index % 2, 3, 1'b1, 5 + index);
     end
     env.wait_cycles(2);
 

@@ -89,7 +89,7 @@ function automatic lgn_test lgn_select_test(string name);
       framing = new(name, name);
       test = framing;
     end
-    "data_ue_burst", "data_ce_ue_mixed": begin
+    "data_ue_burst", "data_ue_beside", "data_ce_ue_mixed", "data_ce_ue_beside": begin
       array_events = new(name, name);
       test = array_events;
     end
