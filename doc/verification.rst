@@ -233,7 +233,7 @@ therefore place the flip on one side of it, and each has one expected result.
 
 The before tests assume that the master does not read a victim line for W while three
 write-backs wait ahead of it on a stalled channel. The specification does not forbid
-such a prefetch, but it would need a buffer of eight beats.
+such a prefetch, but it would need seven beats held behind the one on the channel.
 
 Unit benches (``dv/unit``) check the replacement unit, the data array, the line
 buffer, SECDED, the registers and the trackers against models of their own. The results of the last
