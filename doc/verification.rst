@@ -389,7 +389,8 @@ a state dump.
      - A set is filled so that its first line is the next victim. A miss to a new line
        takes that way, and a read or partial write of the old line follows 0 to 6
        cycles behind. The old line is clean or dirty and the miss is a read or a
-       full-line write.
+       full-line write. The write-back of a dirty old line shows that the miss took
+       its way, and the test fails when that never happened.
    * - ``race_reset``
      - A burst of misses, joins, victim reads and set conflicts into a dirty set, then
        a reset 0 to 33 cycles later. Requests queued during the reset (same line,

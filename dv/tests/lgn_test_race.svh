@@ -619,6 +619,7 @@ class lgn_test_race extends lgn_test;
     line_addr_t lines[$];
     int unsigned slices[$];
     int unsigned rounds = KINDS * 7;
+    int unsigned evicted = 0;
     lgn_tb_request requests[$];
     env.full_flush_at_end = 1;
 
@@ -656,6 +657,7 @@ class lgn_test_race extends lgn_test;
       lgn_tb_request follower;
       lgn_tb_request both[$];
       string what = $sformatf("round %0d", round);
+      int unsigned writes_before = env.mem[slice].writes_of(oldest);
       miss = (kind / 2 % 2 == 1) ? lgn_tb_request::make_write(lgn_env::addr_of(fresh), 63, 0) :
           lgn_tb_request::make_read(lgn_env::addr_of(fresh), 63, 0);
       follower = (kind / 4 == 1) ? own_bytes(oldest, follower_port) :
@@ -669,9 +671,14 @@ class lgn_test_race extends lgn_test;
       expect_type(miss, normal_type(miss), what);
       expect_type(follower, normal_type(follower), what);
       note_offset(follower.accept_cycle - miss.accept_cycle);
+      if (kind % 2 == 1 && env.mem[slice].writes_of(oldest) != writes_before) evicted++;
       lines.push_back(fresh);
     end
     expect_offsets("follower's handshake after the miss", 0, 6);
+
+    // A dirty oldest line shows at the ports whether the miss took its way
+    lgn_report::info($sformatf("oldest line written back in %0d of %0d rounds", evicted, rounds / 2));
+    if (evicted == 0) fail("the miss never took the oldest line's way, the case was not reached");
     read_back(lines);
     all_slices(slices);
     expect_trackers(slices, 300);
