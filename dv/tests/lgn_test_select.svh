@@ -9,6 +9,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_maint maint;
   lgn_test_credit credit;
   lgn_test_errors errors;
+  lgn_test_credit_balance credit_balance;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -81,6 +82,10 @@ function automatic lgn_test lgn_select_test(string name);
         "err_irq_masking", "err_reg_refused_kept", "err_ce_slices": begin
       errors = new(name, name);
       test   = errors;
+    end
+    "credit_balance": begin
+      credit_balance = new(name);
+      test = credit_balance;
     end
     default: test = null;
   endcase
