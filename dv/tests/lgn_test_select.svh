@@ -10,6 +10,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_credit credit;
   lgn_test_errors errors;
   lgn_test_credit_balance credit_balance;
+  lgn_test_set_wait set_wait;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -86,6 +87,10 @@ function automatic lgn_test lgn_select_test(string name);
     "credit_balance": begin
       credit_balance = new(name);
       test = credit_balance;
+    end
+    "set_wait_line_burst": begin
+      set_wait = new(name);
+      test = set_wait;
     end
     default: test = null;
   endcase

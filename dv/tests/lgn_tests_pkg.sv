@@ -13,6 +13,7 @@ package lgn_tests_pkg;
   `include "lgn_test_maint.svh"
   `include "lgn_test_errors.svh"
   `include "lgn_test_credit_balance.svh"
+  `include "lgn_test_set_wait.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
