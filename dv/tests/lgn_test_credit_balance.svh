@@ -6,6 +6,10 @@ class lgn_test_credit_balance extends lgn_test;
 
   virtual task run();
     lgn_tb_request fillers[$];
+    bit valid;
+    lgn_err_code_e code;
+    int unsigned count;
+    logic [51:0] info;
     env.wait_ready();
 
     // FULL SLICE
@@ -53,6 +57,13 @@ class lgn_test_credit_balance extends lgn_test;
                      $sformatf("unused grants of port %0d for slice %0d class %0d", port_index,
                                slice, cls));
     end
+
+    // No request was illegal, no owed count came near its limit and every grant was used,
+    // so the request error record stays empty
+    env.regs.read_record(0, 0, valid, code, count, info);
+    if (valid)
+      fail($sformatf("request error record holds %s (count %0d) after legal retried traffic",
+                     code.name(), count));
     lgn_report::info($sformatf("%0d requests retried on port 0", env.port[0].retried));
   endtask
 endclass
