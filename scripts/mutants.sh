@@ -6,7 +6,8 @@
 #   scripts/mutants.sh replace ID   remove row ID, whose line is gone, and draw one row in
 #                                   its place from the same file and of the same kind
 #   scripts/mutants.sh run DIR [ID] apply each row (or the rows whose id matches the
-#                                   pattern ID) to a copy under DIR and run its check
+#                                   pattern ID) to a copy under DIR and run its check,
+#                                   keeping the top-level benches when MUTANT_KEEP is set
 #
 # Rows are deliberate test bugs. Each is applied to a copy of the repository, never to the
 # product. The test column of a row names what runs it:
@@ -224,6 +225,23 @@ build_top_mutant() {
   for arguments in "$reference"/*__hierMkArgs.f.design; do
     block=$(basename "$arguments" __hierMkArgs.f.design)
     name=${block#V}
+    hash=$(grep -oE 'expected_hash__V = [0-9]+U' "$reference/$block/$name.cpp") || return 1
+
+    # A block library built earlier from the same design files, options and reference
+    # hash is reused
+    local key cached
+    key=$( (
+      echo "$hash"
+      grep -v '^-Mdir' "$arguments"
+      cd "$copy" && git -C "$OLDPWD" ls-files -z rtl | xargs -0 sha1sum
+    ) | sha1sum | cut -c1-16)
+    cached="$WORK/blocks/$key/lib$name.a"
+    if [ -f "$cached" ]; then
+      echo "block library from $cached" >>"$log"
+      libraries="${libraries:-} $cached"
+      continue
+    fi
+
     sed "s#^-Mdir .*#-Mdir $top/$block#" "$arguments" >"$top/$block.f"
     (cd "$copy" && verilator -f "$top/$block.f") >>"$log" 2>&1 || return 1
     if ! diff <(wrapper_text "$reference/$block/$name.sv") \
@@ -231,13 +249,14 @@ build_top_mutant() {
       echo "the block's ports differ from the reference" >>"$log"
       return 1
     fi
-    hash=$(grep -oE 'expected_hash__V = [0-9]+U' "$reference/$block/$name.cpp") || return 1
     sed -i -E "s/expected_hash__V = [0-9]+U/$hash/" "$top/$block/$name.cpp"
     CCACHE_DIR="$WORK/ccache" CCACHE_BASEDIR="$WORK" \
       CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime \
       make -C "$top/$block" -f "$block.mk" VM_PREFIX="$block" OBJCACHE="$OBJCACHE" OPT_FAST=-O0 \
       -j "${MUTANT_BUILD_JOBS:-1}" >>"$log" 2>&1 || return 1
-    libraries="${libraries:-} $top/$block/lib$name.a"
+    mkdir -p "$WORK/blocks/$key"
+    cp "$top/$block/lib$name.a" "$cached"
+    libraries="${libraries:-} $cached"
   done
   objects=$(make_variable "$reference" '$(VK_USER_OBJS) $(VK_GLOBAL_OBJS) $(VK_OBJS)')
   # shellcheck disable=SC2046,SC2086
@@ -268,7 +287,7 @@ build_tops() {
 }
 
 build_one() {
-  local copy=$1 kind=$2 argument=$3 status=0
+  local copy=$1 kind=$2 argument=$3 status=0 start=$SECONDS
   case "$kind" in
     block) build_top_mutant "$copy" "$argument" || status=1 ;;
     whole)
@@ -277,6 +296,7 @@ build_one() {
       ;;
   esac
   echo "$status" >"$copy/build.status"
+  echo "$((SECONDS - start)) s" >"$copy/build.time"
 }
 
 # Runs row INDEX, whose top-level bench is already built
@@ -295,7 +315,7 @@ run_row() {
       else
         echo "FAIL $test: build failed, see $copy/build/logs" >"$copy/run.log"
       fi
-      rm -rf "$copy"/build/top_*
+      [ -n "${MUTANT_KEEP:-}" ] || rm -rf "$copy"/build/top_*
       ;;
     eqy)
       make_copy "$copy" "${files[index]}" "${numbers[index]}" "${news[index]}"
