@@ -3,8 +3,10 @@
 # drawn faults against their checks.
 #
 #   scripts/mutants.sh draw COUNT   append COUNT new rows to dv/mutants.tsv
-#   scripts/mutants.sh replace ID   remove row ID, whose line is gone, and draw one row in
-#                                   its place from the same file and of the same kind
+#   scripts/mutants.sh replace ID [unbuildable]
+#                                   remove row ID, whose line is gone or whose mutant does
+#                                   not build, and draw one row in its place from the same
+#                                   file and of the same kind
 #   scripts/mutants.sh run DIR [ID] apply each row (or the rows whose id matches the
 #                                   pattern ID) to a copy under DIR and run its check,
 #                                   keeping the top-level benches when MUTANT_KEEP is set
@@ -59,7 +61,7 @@ table_rows() {
 
 draw() {
   local count=$1
-  local only_file=${2:-} only_kind=${3:-} seed_text=${4:-$SEED_TEXT}
+  local only_file=${2:-} only_kind=${3:-} seed_text=${4:-$SEED_TEXT} exclude=${5:-}
   local next_id=1
   if [ -f "$TABLE" ]; then
     next_id=$(($(table_rows | cut -f1 | tr -d M | sort -n | tail -n1) + 1))
@@ -77,7 +79,8 @@ draw() {
       while IFS=: read -r number text; do
         local kind=data
         control_line "$text" && kind=control
-        # A line that a row already holds is not drawn again
+        # A line that a row already holds, or whose mutant did not build, is not drawn again
+        [ "$(sed 's/^\s*//' <<<"$text")" != "$exclude" ] || continue
         if ! table_rows | awk -F'\t' -v file="$file" -v old="$(sed 's/^\s*//' <<<"$text")" \
           '$2 == file && $5 == old { found = 1 } END { exit !found }'; then
           printf '%s\t%s\t%s\n' "$file" "$number" "$kind"
@@ -125,7 +128,7 @@ find_line() {
 
 # REPLACE
 replace() {
-  local id=$1
+  local id=$1 reason=${2:-gone}
   local row file number kind old
   row=$(table_rows | awk -F'\t' -v id="$id" '$1 == id')
   if [ -z "$row" ]; then
@@ -133,13 +136,15 @@ replace() {
     return 1
   fi
   IFS=$'\t' read -r _ file number kind old _ <<<"$row"
-  if [ -f "$file" ] && [ -n "$(find_line "$file" "$old" "$number")" ]; then
+  if [ "$reason" != unbuildable ] && [ -f "$file" ] && [ -n "$(find_line "$file" "$old" "$number")" ]; then
     echo "$id: $file still holds its line, so the row stays"
     return 1
   fi
   awk -F'\t' -v id="$id" '$1 != id' "$TABLE" >"$TABLE.new"
   mv "$TABLE.new" "$TABLE"
-  draw 1 "$file" "$kind" "$SEED_TEXT $id"
+  local exclude=""
+  [ "$reason" != unbuildable ] || exclude=$old
+  draw 1 "$file" "$kind" "$SEED_TEXT $id" "$exclude"
   echo "$id removed, drawn in its place:"
   tail -n1 "$TABLE"
 }
@@ -564,7 +569,7 @@ run() {
 
 case "${1:-}" in
   draw) draw "${2:-30}" ;;
-  replace) replace "${2:?usage: $0 replace ID}" ;;
+  replace) replace "${2:?usage: $0 replace ID [unbuildable]}" "${3:-gone}" ;;
   run) run "${2:-build/mutants}" "${3:-.*}" ;;
   # Steps that MUTANT_BUILD_WRAPPER runs
   build)
@@ -574,7 +579,7 @@ case "${1:-}" in
   build-tops) build_tops "$2" ;;
   build-one) build_one "$2" "$3" "$4" ;;
   *)
-    echo "usage: $0 draw COUNT | replace ID | run DIR [ID]"
+    echo "usage: $0 draw COUNT | replace ID [unbuildable] | run DIR [ID]"
     exit 2
     ;;
 esac
