@@ -582,8 +582,7 @@ Mutants
 
 ``dv/mutants.tsv`` holds deliberate test bugs: one-line faults in the RTL that
 ``scripts/mutants.sh`` applies to a copy of the repository, never to the design itself.
-``make mutants`` runs every row that names a test, and ``.ci/run`` fails when one of
-them survives.
+``make mutants`` runs every row, and ``.ci/run`` runs ``make mutants``.
 
 The rows were drawn by ``scripts/mutants.sh draw`` from a fixed seed, half on lines that
 carry control (valid, ready, state and the like) and half on data, each with the first
@@ -592,31 +591,68 @@ text with runs of blanks squeezed, so a reformatted or moved line keeps its row.
 leaves the table only when its line is gone from the design, and ``scripts/mutants.sh
 replace ID`` then draws one row in its place from the same file and of the same kind.
 
-A row is killed when its unit test, which must pass on the design, fails on the mutant
-through its verdict, its cycle watchdog or a bound assertion. A build error, the
-runner's wall-clock limit or a crash without a verdict is not a kill.
+A row names the check that runs it: a unit test, a top-level test, or an equivalence
+proof (``eqy:NAME`` for ``dv/eqy/NAME.eqy``). A row is killed when its test, which must
+pass on the design, fails on the mutant through its verdict, its cycle watchdog or a
+bound assertion. A build error, the runner's wall-clock limit or a crash without a
+verdict is not a kill. A row with a proof counts only when eqy proves every partition
+equivalent, and an undecided or timed-out proof counts as a survivor. ``make mutants``
+fails on a survivor, a row whose line is gone, a row without a check and more than two
+waivers.
 
-The run first builds each unit bench that the rows need from an unmutated copy and runs
-their tests there. That checks that every named test passes on the design and fills
-the compiler cache that all copies share. Each mutant then builds only its own unit
-bench, with one job and without C++ optimization (``-O0``), and the rows run side by
-side, ``MUTANT_JOBS`` at once (one per core, or half the cores under ``.ci/run``, where
-the tests run at the same time). The bench's own C++ does not change between mutants,
-so a mutant recompiles only the few files that hold the changed module.
+The run first copies the repository once, unmutated, as the reference. Every test that
+a row names runs there and must pass. Each unit row then builds only its own unit bench, with one job and without C++ optimization (``-O0``), from the
+compiler cache that all copies share, so a mutant recompiles only the few files that
+hold the changed module.
 
-M31 to M33 were drawn in place of M4, M5 and M8, whose lines left the data bank with
-its registered macro request, and M34 and M35 in place of M22 and M25, whose lines left
-the tracker entry when its flops moved to event enables. M26 is waived because the value
-it changes is never read. M3 is equivalent by the same kind of reasoning, but the table
-allows two waivers, so it stays without a test. M31 survived ``data_array_random_1``,
-because the unit bench never fills the bank's error queue, and M34 survived
-``tracker_chain_heads`` and ``tracker_random_1``, so neither names a test until one
-catches it.
+Top-level rows share the reference's bench. The bench compiles ``lgn_slice`` as a
+hierarchical block, a library of its own that the eight slices instance, so a mutant
+inside the slice needs only that block again:
 
-The results below come from ``make mutants`` inside ``.ci/run`` on an idle eight-core
-machine, where the run of its 16 rows took 567 s beside the tests (``MUTANT_JOBS`` of
-4), and for M34 and M35 from ``scripts/mutants.sh run`` of those rows alone. On the loaded
-build machine the run of 18 rows had taken 3,426 s of wall time and 2,047 s of CPU time.
+- The block is verilated from the mutant's copy with the reference's own argument file
+  and compiled at ``-O0`` (about 25 s and 140 s of CPU time, 2 GB at most per compiler
+  job).
+- Its wrapper module must match the reference's apart from two lines. Verilator writes
+  a hash of the block's contents into the wrapper and the library, and the bench stops
+  at start-up when the two differ. The mutant's library is therefore given the
+  reference's hash after its ports were compared, and the scheduling costs are ignored.
+- The library is linked with the reference's other objects, the bench and the top level
+  unchanged (under a second).
+
+A row whose module is also instanced outside the slice (the distributor's FIFOs and
+arbiters, the registers) would change in the slice alone, so such a row rebuilds the
+whole bench instead. The reference bench is built at ``-O0`` as well, which makes the
+top-level tests about four times slower than under ``make test``, so rows name short
+tests. All top-level builds of a run go through one call of ``MUTANT_BUILD_WRAPPER``
+when it is set, ``MUTANT_TOP_JOBS`` at once with ``MUTANT_BUILD_JOBS`` compiler jobs
+each, beside the unit rows, and the top-level tests run once they are built.
+
+The proof of M3 compares the tracker CAM with its mutant under eqy. The CAM's line-entry
+and victim valid inputs come from registers cleared by the same reset
+(``dv/eqy/lgn_tracker_cam_env.sv``), which is how the tracker entries drive them, and
+both designs start from their reset state (Yosys ``sim``), so the proof covers every
+run after a reset. The registers of the lookup address and tracker are matched, the
+other CAM signals are left unmatched, and the SAT strategy proves each output by
+induction of depth 3. As a check of the setup, a mutant that loads the lookup valid
+register with 1 in every cycle fails the same proof on all 15 response bits.
+
+M31 to M33 were drawn in place of M4, M5 and M8, whose lines left the data bank, and
+M34 and M35 in place of M22 and M25, whose lines left the tracker entry. M36, M37 and
+M38 were drawn in place of M21, M26 and M28, whose lines left the tracker entry, the age
+matrix and the tag pipeline, and M39 in place of M37, whose mutant does not elaborate
+(a replication count of -1). With M26 gone, M23 is the only waiver.
+
+The unit rows' results come from ``make mutants`` inside ``.ci/run`` on an idle
+eight-core machine, where the run of 16 rows took 567 s beside the tests
+(``MUTANT_JOBS`` of 4), and from ``scripts/mutants.sh run`` of single rows. The
+top-level rows and M3 come from ``scripts/mutants.sh run`` of rows M2 to M34 on the
+loaded build machine, with the top-level builds one at a time. There every slice block
+took 79 s to 312 s of wall time with three compiler jobs, and the proof of M3 158 s of
+CPU time. That run named ``smoke_write_hit`` for M13 and ``retry_credit`` for M14, which
+both survived, and its kept benches then failed ``smoke_partial_write`` (M13, a bound
+assertion in the tag pipeline) and ``req_owed_saturation`` (M14, the request record's
+count), which the table now names. M16 hangs the slice, and ``writeback_hit`` ends at
+its own cycle limit of 40,000 cycles, which takes several minutes at ``-O0``.
 
 .. list-table::
    :header-rows: 1
@@ -635,23 +671,23 @@ build machine the run of 18 rows had taken 3,426 s of wall time and 2,047 s of C
    * - M2
      - ``lgn_ingress.sv``
      - control
-     - none
-     - no test
+     - ``retry_credit``
+     - killed (verdict)
    * - M3
      - ``lgn_tracker_cam.sv``
      - control
-     - none
-     - no test
+     - ``eqy:tracker_cam``
+     - proved equivalent
    * - M6
      - ``lgn_ingress_credit.sv``
      - control
-     - none
-     - no test
+     - ``credit_other_class``
+     - killed (bound assertion)
    * - M7
      - ``lgn_axi_master.sv``
      - control
-     - none
-     - no test
+     - ``smoke_write_miss``
+     - killed (bound assertion)
    * - M9
      - ``lgn_tracker_slot.sv``
      - control
@@ -675,13 +711,13 @@ build machine the run of 18 rows had taken 3,426 s of wall time and 2,047 s of C
    * - M13
      - ``lgn_ingress.sv``
      - control
-     - none
-     - no test
+     - ``smoke_partial_write``
+     - killed (bound assertion), see below
    * - M14
      - ``lgn_ingress_credit.sv``
      - control
-     - none
-     - no test
+     - ``req_owed_saturation``
+     - killed (verdict), see below
    * - M15
      - ``lgn_data_bank.sv``
      - control
@@ -690,13 +726,13 @@ build machine the run of 18 rows had taken 3,426 s of wall time and 2,047 s of C
    * - M16
      - ``lgn_axi_master.sv``
      - data
-     - none
-     - no test
+     - ``writeback_hit``
+     - killed (verdict, its cycle limit)
    * - M17
      - ``lgn_ingress.sv``
      - data
-     - none
-     - no test
+     - ``smoke_write_hit``
+     - killed (verdict)
    * - M18
      - ``lgn_data_bank.sv``
      - data
@@ -712,11 +748,6 @@ build machine the run of 18 rows had taken 3,426 s of wall time and 2,047 s of C
      - data
      - ``line_buffer_random_1``
      - killed (verdict)
-   * - M21
-     - ``lgn_tracker_entry.sv``
-     - data
-     - none
-     - no test
    * - M23
      - ``lgn_data_bank.sv``
      - data
@@ -727,21 +758,11 @@ build machine the run of 18 rows had taken 3,426 s of wall time and 2,047 s of C
      - data
      - ``line_buffer_unwritten_beat``
      - killed (verdict)
-   * - M26
-     - ``lgn_tracker_age.sv``
-     - data
-     - waived
-     - waived, equivalent by reasoning
    * - M27
      - ``lgn_data_bank.sv``
      - data
      - ``data_array_random_1``
      - killed (bound assertion)
-   * - M28
-     - ``lgn_tag_pipe.sv``
-     - data
-     - none
-     - no test
    * - M29
      - ``lgn_data_array.sv``
      - data
@@ -770,20 +791,28 @@ build machine the run of 18 rows had taken 3,426 s of wall time and 2,047 s of C
    * - M34
      - ``lgn_tracker_entry.sv``
      - data
-     - none (``tracker_chain_heads`` and ``tracker_random_1`` survived)
-     - no test
+     - ``set_wait_line_burst``
+     - not run yet (``tracker_chain_heads``, ``tracker_random_1``, ``chains`` and ``one_way_wait`` survived)
    * - M35
      - ``lgn_tracker_entry.sv``
      - data
      - ``tracker_wakes``
      - killed (cycle watchdog)
-
-Rows in the ingress, the tag pipeline and the AXI master have no test, because only the
-top-level bench reaches those units. Rebuilding the top-level bench for one mutant (M2,
-in ``lgn_ingress``) took 1,758 s with 4 jobs on the loaded build machine, with a
-compiler cache from a build of ``main`` in which 113 of 510 compilations hit, which is
-longer than the whole mutant run (``dv/run_tests.sh`` with ``LGN_BUILD_ONLY=1``, wall
-time).
+   * - M36
+     - ``lgn_tracker_entry.sv``
+     - data
+     - ``tracker_random_1``
+     - not run yet
+   * - M38
+     - ``lgn_tag_pipe.sv``
+     - data
+     - ``ecc_tag_double_busy_alone``
+     - not run yet
+   * - M39
+     - ``lgn_tracker_age.sv``
+     - data
+     - ``tracker_random_1``
+     - not run yet
 
 Cover points
 ------------
