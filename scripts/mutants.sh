@@ -3,10 +3,13 @@
 # drawn faults against their checks.
 #
 #   scripts/mutants.sh draw COUNT   append COUNT new rows to dv/mutants.tsv
-#   scripts/mutants.sh replace ID   remove row ID, whose line is gone, and draw one row in
-#                                   its place from the same file and of the same kind
+#   scripts/mutants.sh replace ID [unbuildable]
+#                                   remove row ID, whose line is gone or whose mutant does
+#                                   not build, and draw one row in its place from the same
+#                                   file and of the same kind
 #   scripts/mutants.sh run DIR [ID] apply each row (or the rows whose id matches the
-#                                   pattern ID) to a copy under DIR and run its check
+#                                   pattern ID) to a copy under DIR and run its check,
+#                                   keeping the top-level benches when MUTANT_KEEP is set
 #
 # Rows are deliberate test bugs. Each is applied to a copy of the repository, never to the
 # product. The test column of a row names what runs it:
@@ -58,7 +61,7 @@ table_rows() {
 
 draw() {
   local count=$1
-  local only_file=${2:-} only_kind=${3:-} seed_text=${4:-$SEED_TEXT}
+  local only_file=${2:-} only_kind=${3:-} seed_text=${4:-$SEED_TEXT} exclude=${5:-}
   local next_id=1
   if [ -f "$TABLE" ]; then
     next_id=$(($(table_rows | cut -f1 | tr -d M | sort -n | tail -n1) + 1))
@@ -76,7 +79,8 @@ draw() {
       while IFS=: read -r number text; do
         local kind=data
         control_line "$text" && kind=control
-        # A line that a row already holds is not drawn again
+        # A line that a row already holds, or whose mutant did not build, is not drawn again
+        [ "$(sed 's/^\s*//' <<<"$text")" != "$exclude" ] || continue
         if ! table_rows | awk -F'\t' -v file="$file" -v old="$(sed 's/^\s*//' <<<"$text")" \
           '$2 == file && $5 == old { found = 1 } END { exit !found }'; then
           printf '%s\t%s\t%s\n' "$file" "$number" "$kind"
@@ -124,7 +128,7 @@ find_line() {
 
 # REPLACE
 replace() {
-  local id=$1
+  local id=$1 reason=${2:-gone}
   local row file number kind old
   row=$(table_rows | awk -F'\t' -v id="$id" '$1 == id')
   if [ -z "$row" ]; then
@@ -132,13 +136,15 @@ replace() {
     return 1
   fi
   IFS=$'\t' read -r _ file number kind old _ <<<"$row"
-  if [ -f "$file" ] && [ -n "$(find_line "$file" "$old" "$number")" ]; then
+  if [ "$reason" != unbuildable ] && [ -f "$file" ] && [ -n "$(find_line "$file" "$old" "$number")" ]; then
     echo "$id: $file still holds its line, so the row stays"
     return 1
   fi
   awk -F'\t' -v id="$id" '$1 != id' "$TABLE" >"$TABLE.new"
   mv "$TABLE.new" "$TABLE"
-  draw 1 "$file" "$kind" "$SEED_TEXT $id"
+  local exclude=""
+  [ "$reason" != unbuildable ] || exclude=$old
+  draw 1 "$file" "$kind" "$SEED_TEXT $id" "$exclude"
   echo "$id removed, drawn in its place:"
   tail -n1 "$TABLE"
 }
@@ -224,6 +230,23 @@ build_top_mutant() {
   for arguments in "$reference"/*__hierMkArgs.f.design; do
     block=$(basename "$arguments" __hierMkArgs.f.design)
     name=${block#V}
+    hash=$(grep -oE 'expected_hash__V = [0-9]+U' "$reference/$block/$name.cpp") || return 1
+
+    # A block library built earlier from the same design files, options and reference
+    # hash is reused
+    local key cached
+    key=$( (
+      echo "$hash"
+      grep -v '^-Mdir' "$arguments"
+      cd "$copy" && git -C "$OLDPWD" ls-files -z rtl | xargs -0 sha1sum
+    ) | sha1sum | cut -c1-16)
+    cached="$WORK/blocks/$key/lib$name.a"
+    if [ -f "$cached" ]; then
+      echo "block library from $cached" >>"$log"
+      libraries="${libraries:-} $cached"
+      continue
+    fi
+
     sed "s#^-Mdir .*#-Mdir $top/$block#" "$arguments" >"$top/$block.f"
     (cd "$copy" && verilator -f "$top/$block.f") >>"$log" 2>&1 || return 1
     if ! diff <(wrapper_text "$reference/$block/$name.sv") \
@@ -231,13 +254,14 @@ build_top_mutant() {
       echo "the block's ports differ from the reference" >>"$log"
       return 1
     fi
-    hash=$(grep -oE 'expected_hash__V = [0-9]+U' "$reference/$block/$name.cpp") || return 1
     sed -i -E "s/expected_hash__V = [0-9]+U/$hash/" "$top/$block/$name.cpp"
     CCACHE_DIR="$WORK/ccache" CCACHE_BASEDIR="$WORK" \
       CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime \
       make -C "$top/$block" -f "$block.mk" VM_PREFIX="$block" OBJCACHE="$OBJCACHE" OPT_FAST=-O0 \
       -j "${MUTANT_BUILD_JOBS:-1}" >>"$log" 2>&1 || return 1
-    libraries="${libraries:-} $top/$block/lib$name.a"
+    mkdir -p "$WORK/blocks/$key"
+    cp "$top/$block/lib$name.a" "$cached"
+    libraries="${libraries:-} $cached"
   done
   objects=$(make_variable "$reference" '$(VK_USER_OBJS) $(VK_GLOBAL_OBJS) $(VK_OBJS)')
   # shellcheck disable=SC2046,SC2086
@@ -268,7 +292,7 @@ build_tops() {
 }
 
 build_one() {
-  local copy=$1 kind=$2 argument=$3 status=0
+  local copy=$1 kind=$2 argument=$3 status=0 start=$SECONDS
   case "$kind" in
     block) build_top_mutant "$copy" "$argument" || status=1 ;;
     whole)
@@ -277,6 +301,7 @@ build_one() {
       ;;
   esac
   echo "$status" >"$copy/build.status"
+  echo "$((SECONDS - start)) s" >"$copy/build.time"
 }
 
 # Runs row INDEX, whose top-level bench is already built
@@ -295,7 +320,7 @@ run_row() {
       else
         echo "FAIL $test: build failed, see $copy/build/logs" >"$copy/run.log"
       fi
-      rm -rf "$copy"/build/top_*
+      [ -n "${MUTANT_KEEP:-}" ] || rm -rf "$copy"/build/top_*
       ;;
     eqy)
       make_copy "$copy" "${files[index]}" "${numbers[index]}" "${news[index]}"
@@ -544,7 +569,7 @@ run() {
 
 case "${1:-}" in
   draw) draw "${2:-30}" ;;
-  replace) replace "${2:?usage: $0 replace ID}" ;;
+  replace) replace "${2:?usage: $0 replace ID [unbuildable]}" "${3:-gone}" ;;
   run) run "${2:-build/mutants}" "${3:-.*}" ;;
   # Steps that MUTANT_BUILD_WRAPPER runs
   build)
@@ -554,7 +579,7 @@ case "${1:-}" in
   build-tops) build_tops "$2" ;;
   build-one) build_one "$2" "$3" "$4" ;;
   *)
-    echo "usage: $0 draw COUNT | replace ID | run DIR [ID]"
+    echo "usage: $0 draw COUNT | replace ID [unbuildable] | run DIR [ID]"
     exit 2
     ;;
 esac

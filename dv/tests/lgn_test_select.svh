@@ -12,6 +12,8 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_framing framing;
   lgn_test_array_events array_events;
   lgn_test_race race;
+  lgn_test_credit_balance credit_balance;
+  lgn_test_set_wait set_wait;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -98,6 +100,14 @@ function automatic lgn_test lgn_select_test(string name);
         "race_set_wait", "race_stale_hit", "race_reset": begin
       race = new(name, name.substr(5, name.len() - 1));
       test = race;
+    end
+    "credit_balance": begin
+      credit_balance = new(name);
+      test = credit_balance;
+    end
+    "set_wait_line_burst": begin
+      set_wait = new(name);
+      test = set_wait;
     end
     default: test = null;
   endcase

@@ -15,6 +15,8 @@ package lgn_tests_pkg;
   `include "lgn_test_framing.svh"
   `include "lgn_test_array_events.svh"
   `include "lgn_test_race.svh"
+  `include "lgn_test_credit_balance.svh"
+  `include "lgn_test_set_wait.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
