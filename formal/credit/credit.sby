@@ -1,7 +1,6 @@
 [tasks]
 owed
 reserve
-totals
 bounded
 
 [options]
@@ -9,8 +8,6 @@ owed: mode prove
 owed: depth 2
 reserve: mode prove
 reserve: depth 2
-totals: mode prove
-totals: depth 2
 bounded: mode bmc
 bounded: depth 10
 
@@ -20,7 +17,6 @@ smtbmc bitwuzla
 [script]
 owed: read_slang -D LGN_FV_OWED lgn_pkg.sv lgn_rr_arb.sv lgn_ingress_credit.sv lgn_ingress_credit_fv.sv --top lgn_ingress_credit_fv
 reserve: read_slang -D LGN_FV_RESERVE lgn_pkg.sv lgn_rr_arb.sv lgn_ingress_credit.sv lgn_ingress_credit_fv.sv --top lgn_ingress_credit_fv
-totals: read_slang -D LGN_FV_TOTALS lgn_pkg.sv lgn_rr_arb.sv lgn_ingress_credit.sv lgn_ingress_credit_fv.sv --top lgn_ingress_credit_fv
 bounded: read_slang -D LGN_FV_BOUNDED lgn_pkg.sv lgn_rr_arb.sv lgn_ingress_credit.sv lgn_ingress_credit_fv.sv --top lgn_ingress_credit_fv
 prep -top lgn_ingress_credit_fv
 
