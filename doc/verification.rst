@@ -793,7 +793,201 @@ RETRY responses and grants per port, grants that came before their RETRY, reads
 answered while their line was being written back, memory reads outstanding at most,
 predicted hits, misses and write-backs in exact mode, and injected memory errors and
 stray beats. A directed test fails when the case it was written for is not reached.
-Functional coverage through covergroups is not collected yet.
+
+The coverage build (below) also samples covergroups for the plan's cover points. They
+are bound into the design from ``dv/coverage`` and are compiled only into that build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Covergroup
+     - Bound into
+     - Bins
+   * - ``cg_tp_outcome``
+     - ``lgn_tag_pipe``
+     - every outcome kind at T4, including a read served from the write-back buffer
+       (``writeback_hit``)
+   * - ``cg_error_code``
+     - ``lgn_regs_err``
+     - every error code that reaches the error records, from any slice or the registers
+   * - ``cg_maint_busy``
+     - ``lgn_maint``
+     - a busy way met by a walk by address, by partition, of every line, and by a drain
+   * - ``cg_interval``
+     - ``lgn_repl_part``
+     - a boundary in each aging mode, a boundary in the cycle of a hit that raises the
+       owner's sPHG, a miss refused allocation by a quota of zero under a full way mask
+   * - ``cg_retry_credit``
+     - ``lgn_slice``
+     - a RETRY while every tracker is busy on one set, a credit grant, a reservation
+       time-out
+   * - ``cg_write_ue``
+     - ``lgn_data_bank``
+     - a write hit merged over a word with an uncorrectable error
+
+The set compare of ``cg_retry_credit`` uses the nine set bits that every build has. The
+write bin counts every write hit over an uncorrectable word, and the strobes of the write
+are not looked at.
+
+Code coverage
+-------------
+
+``make test COVERAGE=1`` builds every bench with Verilator's line, branch and user
+coverage (``--coverage-line --coverage-user``) in ``build/test_cov`` and runs the same
+lists as ``make test``. Every test writes its own database into
+``build/test_cov/coverage``. ``make coverage`` merges them with ``verilator_coverage``,
+writes ``build/coverage/coverage.md`` (the table per unit, every cover bin and every
+hole) and an annotated copy of the sources, and fails on:
+
+- a missing or empty database, or a line of one that cannot be parsed;
+- lines or branches of the shipped RTL below 90%;
+- a cover bin that no test hits and that has no waiver;
+- an exclusion or waiver that matches nothing.
+
+Verilator counts a line point per block of statements. We count the source lines that
+each block spans, and a line is covered when a block that holds it ran in any instance of
+any bench. A branch point is one arm of an ``if``, ``case`` or ``?:``. Combinational
+blocks run once when the model settles at time zero, so line figures of combinational
+code are optimistic, and the branch figures are the sharper measure.
+
+Only the shipped RTL in ``rtl`` and ``rtl/lib`` is measured. ``dv/coverage/lgn_cov.vlt``
+turns coverage off for the benches, the bound checkers, the behavioural RAM models with
+the fault-injection package, and the wrapper that Verilator generates around the
+hierarchical slice block. Every other point that no test can reach is listed, with its
+reason, in ``dv/coverage/exclusions.txt``, matched by file and source text so that a
+moved line keeps its entry.
+
+Verilator 5.052 deletes the model of each hierarchical block in the final processes,
+and its generated ``main`` writes the database afterwards from freed counters, which
+crashed every top-level test. The coverage build therefore replaces ``vl_finish``
+(``dv/coverage/lgn_cov_finish.cpp``, compiled with ``VL_USER_FINISH``) and writes the
+database at ``$finish``. A test that ends in an assertion or ``$fatal`` writes none, and
+it fails anyway.
+
+COVERAGE_RESULTS
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys tasks in ``formal`` side by side
+(``formal/run_formal.sh``). A task passes only when SymbiYosys reports PASS, and a
+counterexample, an undecided proof, an error or the limit of 600 s per task fails the
+target. The harnesses instance one unit with its inputs free and constrain them only by
+assumptions, each with its reason in the harness. Yosys takes immediate assertions only,
+so each property is one expression checked on every clock edge after a reset at the
+start. A proved property holds in every reachable state by k-induction, and the base
+case and induction step are both run to the depth given. A few properties are lemmas that
+the induction needs, and they are marked so below.
+
+The figures below are from one run of ``make formal`` on the 8-core build machine at a
+load average of about 18, 152 s of wall time for the whole target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 40 22
+
+   * - Task
+     - Unit and size
+     - Properties
+     - Result
+   * - ``secded_data``, ``secded_strobe``, ``secded_tag_large``, ``secded_tag_small``
+     - ``lgn_secded_enc`` into ``lgn_secded_dec`` at 64, 32, 41 and 43 data bits
+       (8, 7, 7 and 7 check bits), every size that the design uses
+     - Without a flip the data, poison and flags come back as sent. Every single flip of
+       any code bit is corrected and flagged correctable only. Every double flip is
+       flagged uncorrectable only. One flip on a poisoned word never reads as
+       correctable.
+     - proved for every data value and flip position (combinational, so one step covers
+       every input), 15 s to 49 s each
+   * - ``repl_part``
+     - ``lgn_repl_part``, 16 partitions
+     - Allocation never raises a partition's occupancy above its quota. The registered
+       quota flags equal occupancy compared with quota in every cycle. A thrashing
+       partition's PHG is 0 or 1. The interval counter stays within the active interval.
+       Lemmas: thrashing only after an interval of misses alone, and a zero count at the
+       first configuration load.
+     - proved, k-induction depth 2, 22 s
+   * - ``repl_victim``
+     - ``lgn_repl_victim``, 16 ways, 2048 sets
+     - At most one victim, never a busy way, always eligible and available, and the victim
+       number matches the victim bit. A partition at its quota may only replace its own
+       valid lines. Lemmas: candidates are eligible, and the registered order is the
+       order of the last keys.
+     - proved, k-induction depth 2, 65 s
+   * - ``credit_owed``
+     - ``lgn_ingress_credit``, 8 ports, 2 classes, 64 trackers
+     - Owed credits never pass 256. A grant goes only to a port and class that is owed a
+       credit. An owed credit leaves only by its grant or by a cancel, one of each at
+       most.
+     - proved, k-induction depth 2, 63 s
+   * - ``credit_reserve``
+     - the same
+     - A reservation is used only when one is held. The reservations held equal the
+       grants made less those used or timed out (at the counters' width).
+     - proved, k-induction depth 2, 78 s
+   * - ``credit_bounded``
+     - the same
+     - A grant holds a reservation, and each class total equals the sum of its ports'
+       reservations.
+     - bounded, 10 cycles from reset, 136 s
+
+The assumptions are these. The SECDED harness flips zero, one or two distinct bits of
+the code word. The partition harness gets one operation a cycle at T4, an allocation only
+with a miss and a victim removal only with an allocation, a partition at its quota
+allocates only over its own line (the victim choice's side, proved in ``repl_victim``),
+an operation after a change of the quota flags or a boundary is replayed (as
+``lgn_repl`` does), and interval lengths of 4 to 24 (the registers refuse others). The
+credit harness uses a reservation only when the port and class hold one, and never
+together with a cancel or a RETRY (the request path's rules). Everything else is free.
+Other units of the slice are not modelled, so a proof holds for any behaviour of them
+within these assumptions.
+
+What is not proved:
+
+- that a victim exists whenever a way is available. The induction did not finish in ten
+  minutes, so ``a_miss_has_victim`` checks it in simulation only;
+- the two properties of ``credit_bounded`` beyond 10 cycles. Their induction needs the
+  agreement between the reservation slots and the counts, which no harness states yet.
+  A reservation times out only after 4,096 cycles, so the bounded run never sees a
+  time-out;
+- the properties of ``lgn_repl`` between the two: the replay on a change of the quota
+  flags and the bypass of the replacement rows. A harness of the whole unit with a RAM
+  that reads any row closed its induction at depth 8, but its base case took five to ten
+  minutes for each step from the sixth on, and was stopped.
+
+At depth 2 the base case ends before the first T4 of the victim choice, so a fault there
+shows as an induction that does not close rather than as a trace. Both fail the target.
+A fault planted in a copy of ``lgn_repl_victim`` (a partition at its quota allowed any
+valid line) failed ``repl_victim`` in this way.
+
+The SECDED proofs use z3, whose rewriting cancels the two parity trees of the encoder and
+decoder. Bitwuzla proved the 64-bit and 32-bit sizes in 35 s and 178 s, and neither
+bitwuzla, yices nor boolector finished the 41-bit size in ten minutes. The other tasks
+use bitwuzla.
+
+The same properties run as concurrent assertions in the bound checkers in every
+Verilator test that builds the unit: ``lgn_repl_part_chk`` (``a_alloc_below_quota``,
+``a_at_quota_exact``, ``a_over_quota_exact``, ``a_thrashing_alternates``,
+``a_count_in_range``), ``lgn_repl_chk`` (``a_victim_onehot``, ``a_victim_not_busy``,
+``a_victim_eligible``, ``a_victim_available``), ``lgn_repl_victim_chk``
+(``a_at_quota_own_lines``), ``lgn_ingress_chk`` (``a_owed_max``, ``a_fire_owed``,
+``a_consume_rsv``, ``a_grant_rsv``, ``a_rsv_total``) and ``lgn_ingress_credit_chk``
+(``a_owed_kept``, ``a_rsv_counted``). The SECDED decoder is combinational, so
+``lgn_secded_dec_chk`` checks it with immediate assertions: every decoded word is a
+code word, its poisoned form, or one flip from the code word of the corrected data.
+It is bound only in the SECDED unit bench, because an encoder beside every decoder of the
+top level would slow every test. The checker catches a decoder that corrects the wrong
+bit (a planted fault in a copy of the decoder, run in the SECDED bench).
+
+The issue-level proofs of the slice are not run yet. They need one ``lgn_slice`` with
+4 sets and 4 ways, and the way and tracker counts are not parameters of the slice and
+its units, and the set count has a minimum of 512. Until those parameters exist, these
+properties are checked only in simulation: a line in at most one way of the slice, one
+response to every accepted request within the specification's bound, occupancy counters
+equal to the tag array's count of valid lines per owner, memory holding the latest data
+after a clean of every line, and nothing lost or duplicated between the ingress and the
+trackers.
 
 Not tested yet
 --------------

@@ -10,6 +10,7 @@ rtl/lgn_repl_victim.sv
 rtl/lgn_repl.sv
 rtl/chk/lgn_repl_part_chk.sv
 rtl/chk/lgn_repl_chk.sv
+rtl/chk/lgn_repl_victim_chk.sv
 dv/tb/lgn_repl_model.sv
 +incdir+dv/unit/repl
 dv/unit/repl/lgn_repl_tb.sv

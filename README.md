@@ -47,9 +47,13 @@ the layout flow has not been run.
 | `make synth-slice`, `make synth-sta-slice` | ASAP7 synthesis of one slice at 2048 sets with the stock OpenROAD flow, and its timing at the slow (setup) and fast (hold) corners (outside CI) |
 | `make synth` | the above, the top level synthesized with the slice as a black box, the top timed with the slice netlist in all eight instances, and `syn/report.py` (outside CI) |
 | `make model` | the rumur models (outside CI, installs the Debian package `rumur`) |
+| `make test COVERAGE=1` | the same tests on benches built with line, branch and covergroup coverage, in `build/test_cov`, one database a test |
+| `make coverage` | merges the databases of `make test COVERAGE=1` and fails below 90% of lines or branches of the shipped RTL, on a missing database, or on a cover bin that is neither hit nor waived (`dv/coverage/exclusions.txt`) |
+| `make formal` | the SymbiYosys proofs in `formal/` (SECDED pairs, partition bookkeeping, victim choice, credit state); fails on a counterexample, an undecided proof or a time-out |
 
-The test command is `.ci/run`, which runs `make test` with `make lint`, `make elab` and
-`make mutants` beside it, one after the other. Every top-level test ends with its own verdict: a cycle watchdog in the bench
+The test command is `.ci/run`, which runs `make test COVERAGE=1` and then `make coverage`,
+with `make lint`, `make elab`, `make formal` and `make mutants` beside them, one after the
+other. `.ci/run` installs `z3` from the distribution when it is missing. Every top-level test ends with its own verdict: a cycle watchdog in the bench
 fails a test that stops making progress and prints the busy trackers, queue heads,
 reservations and owed credits of every slice. The runner's wall-clock limit of 900
 seconds is a backstop only. Tests marked `known` in a list still run and are counted in
