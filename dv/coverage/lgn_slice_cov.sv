@@ -14,18 +14,32 @@ module lgn_slice_cov
 );
 
   localparam int unsigned MIN_SET_W = 9;
+  // Trackers that one class can hold, with the other class's and maintenance's reserves left
+  localparam int unsigned CLASS_MAX = NUM_TRK - CLASS_RESERVE - MAINT_RESERVE;
 
-  logic retry;
-  logic one_set;
+  logic                   retry;
+  logic                   one_set;
+  logic [$clog2(NUM_TRK):0] busy;
+  logic [  MIN_SET_W-1:0] set;
+  logic                   set_seen;
 
   assign retry = ing_rsp_valid && rsp_ing_ready && ing_rsp.rsp.rtype == RSP_RETRY;
 
-  // Compared on the set bits that every build has, so that this holds at any set count
+  // Every busy tracker on one set, compared on the set bits that every build has
   always_comb begin
-    one_set = trk_free == '0;
-    for (int unsigned trk = 1; trk < NUM_TRK; trk++) begin
-      if (trk_line[trk][MIN_SET_W-1:0] != trk_line[0][MIN_SET_W-1:0]) one_set = 1'b0;
+    busy     = '0;
+    set      = '0;
+    set_seen = 1'b0;
+    one_set  = 1'b1;
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      if (!trk_free[trk]) begin
+        busy = busy + 1'b1;
+        if (set_seen && trk_line[trk][MIN_SET_W-1:0] != set) one_set = 1'b0;
+        set      = trk_line[trk][MIN_SET_W-1:0];
+        set_seen = 1'b1;
+      end
     end
+    one_set = one_set && 32'(busy) >= CLASS_MAX;
   end
 
   covergroup cg_retry_credit @(posedge clk_i);
