@@ -865,7 +865,207 @@ crashed every top-level test. The coverage build therefore replaces ``vl_finish`
 database at ``$finish``. A test that ends in an assertion or ``$fatal`` writes none, and
 it fails anyway.
 
-COVERAGE_RESULTS
+The figures below come from the coverage build of this version: all 117 tests of the
+top-level bench at 512 sets and all 49 unit tests passed on it, and their 166 databases
+(and one more of ``rand_mix``, run again to time the build) were merged by
+``lgn_cov_report.py``, the script of ``make coverage``. The eight tests at 2048 sets
+(``rand_long`` and the performance tests) are not in these figures. The benches were
+built and run through ``dv/run_tests.sh`` with ``LGN_COVERAGE=1``, which is what ``make
+test COVERAGE=1`` does, in three runs because the build machine was shared, so ``.ci/run``
+has not been run with coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 26 26 20
+
+   * - Unit
+     - Lines
+     - Branches
+     - Excluded points
+   * - ``lgn_axi_master``
+     - 64 of 64 (100.0%)
+     - 20 of 20 (100.0%)
+     - 0
+   * - ``lgn_data_array``
+     - 69 of 69 (100.0%)
+     - 28 of 28 (100.0%)
+     - 0
+   * - ``lgn_data_bank``
+     - 67 of 67 (100.0%)
+     - 38 of 38 (100.0%)
+     - 0
+   * - ``lgn_dist``
+     - 43 of 43 (100.0%)
+     - 22 of 22 (100.0%)
+     - 0
+   * - ``lgn_dist_rsp``
+     - 13 of 13 (100.0%)
+     - 6 of 6 (100.0%)
+     - 0
+   * - ``lgn_fifo``
+     - 10 of 10 (100.0%)
+     - 14 of 14 (100.0%)
+     - 0
+   * - ``lgn_ingress``
+     - 107 of 109 (98.2%)
+     - 30 of 30 (100.0%)
+     - 0
+   * - ``lgn_ingress_credit``
+     - 104 of 104 (100.0%)
+     - 49 of 50 (98.0%)
+     - 2
+   * - ``lgn_line_buffer``
+     - 129 of 129 (100.0%)
+     - 85 of 86 (98.8%)
+     - 0
+   * - ``lgn_llc``
+     - 5 of 5 (100.0%)
+     - 0 of 0 (100.0%)
+     - 0
+   * - ``lgn_maint``
+     - 151 of 151 (100.0%)
+     - 84 of 84 (100.0%)
+     - 0
+   * - ``lgn_regs``
+     - 177 of 177 (100.0%)
+     - 69 of 70 (98.6%)
+     - 0
+   * - ``lgn_regs_err``
+     - 35 of 35 (100.0%)
+     - 26 of 26 (100.0%)
+     - 2
+   * - ``lgn_repl``
+     - 75 of 75 (100.0%)
+     - 80 of 80 (100.0%)
+     - 0
+   * - ``lgn_repl_part``
+     - 73 of 73 (100.0%)
+     - 58 of 58 (100.0%)
+     - 4
+   * - ``lgn_repl_victim``
+     - 45 of 45 (100.0%)
+     - 10 of 10 (100.0%)
+     - 0
+   * - ``lgn_rr_arb``
+     - 10 of 10 (100.0%)
+     - 8 of 8 (100.0%)
+     - 0
+   * - ``lgn_rst_sync``
+     - 1 of 1 (100.0%)
+     - 2 of 2 (100.0%)
+     - 0
+   * - ``lgn_secded_dec``
+     - 10 of 11 (90.9%)
+     - 0 of 0 (100.0%)
+     - 6
+   * - ``lgn_secded_enc``
+     - 4 of 5 (80.0%)
+     - 0 of 0 (100.0%)
+     - 6
+   * - ``lgn_slice_resp``
+     - 48 of 48 (100.0%)
+     - 48 of 48 (100.0%)
+     - 0
+   * - ``lgn_tag_issue``
+     - 34 of 34 (100.0%)
+     - 7 of 8 (87.5%)
+     - 0
+   * - ``lgn_tag_outcome``
+     - 120 of 120 (100.0%)
+     - 40 of 40 (100.0%)
+     - 0
+   * - ``lgn_tag_pipe``
+     - 113 of 113 (100.0%)
+     - 60 of 60 (100.0%)
+     - 0
+   * - ``lgn_tracker``
+     - 68 of 68 (100.0%)
+     - 36 of 36 (100.0%)
+     - 0
+   * - ``lgn_tracker_age``
+     - 12 of 12 (100.0%)
+     - 6 of 6 (100.0%)
+     - 0
+   * - ``lgn_tracker_cam``
+     - 41 of 41 (100.0%)
+     - 7 of 8 (87.5%)
+     - 0
+   * - ``lgn_tracker_entry``
+     - 54 of 59 (91.5%)
+     - 96 of 98 (98.0%)
+     - 0
+   * - ``lgn_tracker_err``
+     - 16 of 16 (100.0%)
+     - 12 of 12 (100.0%)
+     - 0
+   * - ``lgn_tracker_issue``
+     - 26 of 26 (100.0%)
+     - 40 of 40 (100.0%)
+     - 0
+   * - ``lgn_tracker_slot``
+     - 6 of 6 (100.0%)
+     - 4 of 4 (100.0%)
+     - 0
+   * - all units
+     - 1730 of 1739 (99.5%)
+     - 985 of 992 (99.3%)
+     - 20
+
+Every cover bin was hit except three. A walk by partition and a quota drain never met a
+busy way, and the retry bin, which asked for all 64 trackers busy on one set, was never
+hit because the class reserves keep some trackers free. The retry bin now counts a RETRY
+while every busy tracker holds a line of one set and at least 58 are busy, and the walk
+bins now count only a walk's outcome (the scrubber's busy ways had counted as walks by
+address). Both changes are built into the coverage bench but were not run again, so we
+do not know yet whether ``retry_one_set`` and the maintenance tests hit the new bins. At
+least 58 trackers are what one class can hold, with the other class's reserve of 4 and
+maintenance's 2 left.
+
+The holes left after the exclusions are these. None has a test yet.
+
+- ``lgn_ingress``: the RETRY for an empty free mask. The admission count refuses a request
+  before every tracker is busy, so we expect this guard to be unreachable, but it is not
+  proved.
+- ``lgn_ingress_credit``: a reservation used and another of its class timed out in the
+  same cycle.
+- ``lgn_tracker_entry`` and ``lgn_tracker_cam``: a write that waits for a write-back and
+  joins a line chain (``park_join``), and the CAM's choice of the waiting victim entry.
+- ``lgn_line_buffer``: the validity check of a victim beat read through the row function.
+- ``lgn_tag_issue``: the maintenance starvation counter at its maximum.
+- ``lgn_regs``: the counter-read state machine's default arm while the APB transfer
+  holds.
+- ``lgn_secded_enc`` and ``lgn_secded_dec``: the loop header of the column table
+  function, which runs at elaboration but shares its text with a loop that runs.
+
+We measured the cost of the coverage build on the loaded build machine, so the wall times
+only bound it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Value
+     - Measured with
+   * - Top-level bench at 512 sets, line and branch points only, 3 jobs
+     - 11.0 minutes, 1,051 s CPU, 2.2 GB peak per process, load 7 to 16
+     - ``dv/run_tests.sh`` with ``LGN_BUILD_ONLY=1``, ``/usr/bin/time``
+   * - Top-level bench at 2048 sets with covergroups, 3 jobs
+     - 28.7 minutes, 1,125 s CPU, 2.2 GB peak per process, load about 20
+     - the same
+   * - ``rand_mix`` (seed 11) on the plain and the coverage bench, side by side
+     - 49.0 s and 70.3 s CPU (1.43 times), 22 MB and 95 MB resident
+     - Verilator's CPU time at ``$finish``, ``/usr/bin/time``
+   * - All 117 top-level tests at 512 sets, 4 jobs
+     - 38 minutes, 2,554 s CPU, load 15 to 24
+     - ``dv/run_tests.sh`` with ``LGN_SKIP_BUILD=1``
+   * - Merge and report of 92 databases
+     - 6.6 s
+     - ``lgn_cov_report.py``
+
+``.ci/run`` took 967 s to 1,237 s on an idle machine without coverage, most of it in the
+tests. With 1.43 times the simulation time it is expected to come close to the limit of
+30 minutes, which has not been measured.
 
 Formal proofs
 -------------
@@ -973,7 +1173,10 @@ Verilator test that builds the unit: ``lgn_repl_part_chk`` (``a_alloc_below_quot
 ``a_victim_eligible``, ``a_victim_available``), ``lgn_repl_victim_chk``
 (``a_at_quota_own_lines``), ``lgn_ingress_chk`` (``a_owed_max``, ``a_fire_owed``,
 ``a_consume_rsv``, ``a_grant_rsv``, ``a_rsv_total``) and ``lgn_ingress_credit_chk``
-(``a_owed_kept``, ``a_rsv_counted``). The SECDED decoder is combinational, so
+(``a_owed_kept``, ``a_rsv_counted``). The last two checkers are new in this version.
+``lgn_repl_victim_chk`` ran in five replacement unit tests without a failure, and
+``lgn_ingress_credit_chk`` has passed the lint only, because the top-level bench was not
+built again with it. The SECDED decoder is combinational, so
 ``lgn_secded_dec_chk`` checks it with immediate assertions: every decoded word is a
 code word, its poisoned form, or one flip from the code word of the corrected data.
 It is bound only in the SECDED unit bench, because an encoder beside every decoder of the

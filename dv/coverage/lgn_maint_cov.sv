@@ -4,15 +4,15 @@ module lgn_maint_cov
 (
     input logic          clk_i,
     input logic          rst_ni,
-    input logic          tp_out_valid_i,
-    input lgn_tp_out_t   tp_out_i,
+    input logic          revisit_push,  // a walk met a busy way
     input lgn_mt_scope_e job_scope,
     input logic          job_drain
 );
 
   logic busy;
 
-  assign busy = rst_ni && tp_out_valid_i && tp_out_i.kind == TP_OUT_MT_BUSY;
+  // The scrubber also meets busy ways, so only a walk's outcome counts
+  assign busy = rst_ni && revisit_push;
 
   covergroup cg_maint_busy @(posedge clk_i);
     option.per_instance = 0;
@@ -29,10 +29,9 @@ module lgn_maint_cov
 endmodule
 
 bind lgn_maint lgn_maint_cov u_lgn_maint_cov (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .tp_out_valid_i(tp_out_valid_i),
-    .tp_out_i      (tp_out_i),
-    .job_scope     (job_q.scope),
-    .job_drain     (job_q.drain)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .revisit_push(revisit_push),
+    .job_scope   (job_q.scope),
+    .job_drain   (job_q.drain)
 );

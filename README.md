@@ -135,6 +135,9 @@ test` on the design as landed (eight cores).
 | Top level without the slices, previous RTL | 164,299 cells; alone, setup WNS -308.4 ps on the APB read paths | `make synth-top` |
 | Top level with all eight slice netlists at 450 MHz, previous RTL | setup WNS -1,499.6 ps, TNS -22,063,462 ps over 33,818 endpoints; hold WNS -1.0 ps | `make synth-sta-top` |
 | Protocol models | 11 runs, each under five minutes, no error (`doc/models.rst`), not run again on this version | `make model` |
+| Code coverage of the shipped RTL (target 90%) | 99.5% of lines (1,730 of 1,739) and 99.3% of branches (985 of 992), 20 points excluded with reasons; all tests at 512 sets and all unit tests, not the tests at 2048 sets | `make test COVERAGE=1`, `make coverage` |
+| Cover points (covergroups) | every bin hit except a busy way met by a walk by partition and by a drain, and the retry with every tracker on one set (see known issues) | `make test COVERAGE=1`, `make coverage` |
+| Proofs | SECDED encoder and decoder at all four sizes, partition bookkeeping, victim choice, owed credits and reservation counts proved by k-induction (depth 1 or 2); credit grants with a reservation and class totals bounded to 10 cycles; 9 tasks in 152 s (`doc/verification.rst`) | `make formal` |
 
 Cells of one slice by unit (`make synth-slice`, previous RTL): trackers with their CAM 210,240, slice
 response 133,526, data array 112,058, tag pipeline 86,269 (of which replacement 49,426),
@@ -201,7 +204,30 @@ its reason. Tests named here are marked `known` in their list.
 - The layout slice (512 sets) is linted only inside the simulation build, which
   instances it with no other parameter; no planted warning has shown that this run
   reports everything that the separate run did.
-- The coverage and formal targets are not built.
+- Coverage: the figures leave out the tests at 2048 sets unless stated, and `.ci/run`
+  has not been run with coverage, so its time against the 30-minute limit is not known.
+  The coverage bench is 1.43 times slower (`rand_mix`), which is expected to bring CI
+  close to the limit.
+- Cover points not hit: a busy way met by a walk by partition and by a quota drain. The
+  retry bin and the walk bins were corrected after the run (a RETRY while every busy
+  tracker is on one set with at least 58 busy, and walk outcomes only), and the corrected
+  bins have not been run.
+- Code coverage holes without a test: the ingress RETRY for an empty free mask, a
+  reservation used and another timed out in one cycle, a write that waits for a
+  write-back and joins a line chain, and four more single branches
+  (`doc/verification.rst`).
+- Proofs: the slice-level properties (a line in at most one way, one response per request
+  within the bound, occupancy equal to the tag array's count, memory up to date after a
+  full clean, nothing lost between ingress and trackers) are not proved, because the way
+  and tracker counts of `lgn_slice` are not parameters yet and its set count cannot go
+  below 512. A grant holding a reservation and the class totals of the credit state are
+  bounded to 10 cycles only, and that a victim exists whenever a way is available is not
+  proved.
+- `lgn_ingress_credit_chk` (new) has passed the lint but has not run in a test, because
+  the top-level bench was not built again with it.
+- The top-level coverage build replaces Verilator's `vl_finish` to write the database at
+  `$finish`, because Verilator 5.052 writes it after deleting the hierarchical slice
+  models; a test that ends in an assertion or `$fatal` writes no database.
 - The tag pipeline model's case TP-1: a chain successor is woken at the install, so its
   DATA can leave before the chain head's. The specification lets responses of one port
   and class return in any order, so this is allowed at the ports, but it is stricter in
