@@ -1145,8 +1145,8 @@ within these assumptions.
 
 What is not proved:
 
-- that a victim exists whenever a way is available. The induction did not finish in ten
-  minutes, so ``a_miss_has_victim`` checks it in simulation only;
+- that a victim exists whenever a way is available. The induction did not finish in
+  eight minutes, so ``a_miss_has_victim`` checks it in simulation only;
 - the two properties of ``credit_bounded`` beyond 10 cycles. Their induction needs the
   agreement between the reservation slots and the counts, which no harness states yet.
   A reservation times out only after 4,096 cycles, so the bounded run never sees a
@@ -1162,9 +1162,9 @@ A fault planted in a copy of ``lgn_repl_victim`` (a partition at its quota allow
 valid line) failed ``repl_victim`` in this way.
 
 The SECDED proofs use z3, whose rewriting cancels the two parity trees of the encoder and
-decoder. Bitwuzla proved the 64-bit and 32-bit sizes in 35 s and 178 s, and neither
-bitwuzla, yices nor boolector finished the 41-bit size in ten minutes. The other tasks
-use bitwuzla.
+decoder. In a one-step bounded run, bitwuzla proved the 64-bit and 32-bit sizes in 35 s
+and 178 s, and none of bitwuzla, yices (ten minutes each) and boolector (seven minutes)
+finished the 41-bit size. The other tasks use bitwuzla.
 
 The same properties run as concurrent assertions in the bound checkers in every
 Verilator test that builds the unit: ``lgn_repl_part_chk`` (``a_alloc_below_quota``,
@@ -1183,7 +1183,7 @@ It is bound only in the SECDED unit bench, because an encoder beside every decod
 top level would slow every test. The checker catches a decoder that corrects the wrong
 bit (a planted fault in a copy of the decoder, run in the SECDED bench).
 
-The issue-level proofs of the slice are not run yet. They need one ``lgn_slice`` with
+The slice-level proofs are not run yet. They need one ``lgn_slice`` with
 4 sets and 4 ways, and the way and tracker counts are not parameters of the slice and
 its units, and the set count has a minimum of 512. Until those parameters exist, these
 properties are checked only in simulation: a line in at most one way of the slice, one
