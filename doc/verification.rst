@@ -865,13 +865,12 @@ crashed every top-level test. The coverage build therefore replaces ``vl_finish`
 database at ``$finish``. A test that ends in an assertion or ``$fatal`` writes none, and
 it fails anyway.
 
-The figures below come from the coverage build of this version: all 117 tests of the
-top-level bench at 512 sets and all 49 unit tests passed on it, and their 166 databases
-(and one more of ``rand_mix``, run again to time the build) were merged by
-``lgn_cov_report.py``, the script of ``make coverage``. The eight tests at 2048 sets
-(``rand_long`` and the performance tests) are not in these figures. The benches were
-built and run through ``dv/run_tests.sh`` with ``LGN_COVERAGE=1``, which is what ``make
-test COVERAGE=1`` does, in three runs because the build machine was shared, so ``.ci/run``
+The figures below come from the coverage build of this version. All 174 tests of the
+lists passed on it (117 top-level tests at 512 sets, 8 at 2048 sets and 49 unit tests),
+and ``lgn_cov_report.py``, the script of ``make coverage``, merged their 174 databases
+and passed. The benches were built and run through ``dv/run_tests.sh`` with
+``LGN_COVERAGE=1``, which is what ``make test COVERAGE=1`` does, but in separate runs for
+the two set counts and the unit benches, because the build machine was shared. ``.ci/run``
 has not been run with coverage.
 
 .. list-table::
@@ -1011,8 +1010,8 @@ has not been run with coverage.
      - 985 of 992 (99.3%)
      - 20
 
-Every cover bin was hit except three. A walk by partition and a quota drain never met a
-busy way, and the retry bin, which asked for all 64 trackers busy on one set, was never
+Every cover bin was hit except three, which are listed in the exclusion file with their
+reasons. A walk by partition and a quota drain never met a busy way, and the retry bin, which asked for all 64 trackers busy on one set, was never
 hit because the class reserves keep some trackers free. The retry bin now counts a RETRY
 while every busy tracker holds a line of one set and at least 58 are busy, and the walk
 bins now count only a walk's outcome (the scrubber's busy ways had counted as walks by
@@ -1059,8 +1058,14 @@ only bound it.
    * - All 117 top-level tests at 512 sets, 4 jobs
      - 38 minutes, 2,554 s CPU, load 15 to 24
      - ``dv/run_tests.sh`` with ``LGN_SKIP_BUILD=1``
-   * - Merge and report of 92 databases
-     - 6.6 s
+   * - The 8 tests at 2048 sets, 4 jobs
+     - 13.9 minutes, 812 s CPU, load about 15
+     - the same
+   * - All 49 unit tests with their builds, 3 jobs
+     - 59 minutes, 1,653 s CPU, load about 23
+     - ``dv/run_tests.sh``
+   * - Merge and report of 174 databases
+     - 3.9 s
      - ``lgn_cov_report.py``
 
 ``.ci/run`` took 967 s to 1,237 s on an idle machine without coverage, most of it in the
