@@ -1086,7 +1086,8 @@ case and induction step are both run to the depth given. A few properties are le
 the induction needs, and they are marked so below.
 
 The figures below are from one run of ``make formal`` on the 8-core build machine at a
-load average of about 18, 152 s of wall time for the whole target.
+load average of about 18, 152 s of wall time for the whole target. A second run of the
+same version at a load average of 16 took 47 s, each task between 9 s and 38 s.
 
 .. list-table::
    :header-rows: 1

@@ -137,7 +137,7 @@ test` on the design as landed (eight cores).
 | Protocol models | 11 runs, each under five minutes, no error (`doc/models.rst`), not run again on this version | `make model` |
 | Code coverage of the shipped RTL (target 90%) | 99.5% of lines (1,730 of 1,739) and 99.3% of branches (985 of 992) over all 174 tests, 20 points excluded with reasons | `make test COVERAGE=1`, `make coverage` |
 | Cover points (covergroups) | every bin hit except a busy way met by a walk by partition and by a drain, and the retry with every tracker on one set, which are listed with their reasons (see known issues) | `make test COVERAGE=1`, `make coverage` |
-| Proofs | SECDED encoder and decoder at all four sizes, partition bookkeeping, victim choice, owed credits and reservation counts proved by k-induction (depth 1 or 2); credit grants with a reservation and class totals bounded to 10 cycles; 9 tasks in 152 s (`doc/verification.rst`) | `make formal` |
+| Proofs | SECDED encoder and decoder at all four sizes, partition bookkeeping, victim choice, owed credits and reservation counts proved by k-induction (depth 1 or 2); credit grants with a reservation and class totals bounded to 10 cycles; 9 tasks in 47 s to 152 s on the loaded build machine (`doc/verification.rst`) | `make formal` |
 
 Cells of one slice by unit (`make synth-slice`, previous RTL): trackers with their CAM 210,240, slice
 response 133,526, data array 112,058, tag pipeline 86,269 (of which replacement 49,426),
