@@ -1179,7 +1179,10 @@ Verilator test that builds the unit: ``lgn_repl_part_chk`` (``a_alloc_below_quot
 ``a_victim_eligible``, ``a_victim_available``), ``lgn_repl_victim_chk``
 (``a_at_quota_own_lines``), ``lgn_ingress_chk`` (``a_owed_max``, ``a_fire_owed``,
 ``a_consume_rsv``, ``a_grant_rsv``, ``a_rsv_total``) and ``lgn_ingress_credit_chk``
-(``a_owed_kept``, ``a_rsv_counted``). The last two checkers are new in this version.
+(``a_owed_kept``, ``a_rsv_counted``). ``a_owed_kept`` allows a credit to leave with any
+request of its pair, where the proof names the cancel, because it binds to the credit
+block's counts and request match and not to its request inputs. The last two checkers are new
+in this version.
 ``lgn_repl_victim_chk`` ran in five replacement unit tests without a failure, and
 ``lgn_ingress_credit_chk`` has passed the lint only, because the top-level bench was not
 built again with it. The SECDED decoder is combinational, so
