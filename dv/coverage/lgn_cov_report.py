@@ -1,8 +1,4 @@
 #!/usr/bin/env python3
-"""Merges the coverage databases of a test run and checks them against the targets.
-
-usage: lgn_cov_report.py DATABASE_DIR REPORT_DIR
-"""
 import glob
 import os
 import re
@@ -10,6 +6,7 @@ import subprocess
 import sys
 from collections import defaultdict
 
+USAGE = "usage: lgn_cov_report.py DATABASE_DIR REPORT_DIR"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 EXCLUSIONS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "exclusions.txt")
@@ -77,7 +74,7 @@ def parse(path):
 
 def main():
     if len(sys.argv) != 3:
-        print(__doc__.strip())
+        print(USAGE)
         sys.exit(2)
     database_dir, report_dir = sys.argv[1], sys.argv[2]
     databases = sorted(glob.glob(os.path.join(database_dir, "*.dat")))
