@@ -967,7 +967,413 @@ RETRY responses and grants per port, grants that came before their RETRY, reads
 answered while their line was being written back, memory reads outstanding at most,
 predicted hits, misses and write-backs in exact mode, and injected memory errors and
 stray beats. A directed test fails when the case it was written for is not reached.
-Functional coverage through covergroups is not collected yet.
+
+The coverage build (below) also samples covergroups for the plan's cover points. They
+are bound into the design from ``dv/coverage`` and are compiled only into that build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Covergroup
+     - Bound into
+     - Bins
+   * - ``cg_tp_outcome``
+     - ``lgn_tag_pipe``
+     - every outcome kind at T4, including a read served from the write-back buffer
+       (``writeback_hit``)
+   * - ``cg_error_code``
+     - ``lgn_regs_err``
+     - every error code that reaches the error records, from any slice or the registers
+   * - ``cg_maint_busy``
+     - ``lgn_maint``
+     - a busy way met by a walk by address, by partition, of every line, and by a drain
+   * - ``cg_interval``
+     - ``lgn_repl_part``
+     - a boundary in each aging mode, a boundary in the cycle of a hit that raises the
+       owner's sPHG, a miss refused allocation by a quota of zero under a full way mask
+   * - ``cg_retry_credit``
+     - ``lgn_slice``
+     - a RETRY while every tracker is busy on one set, a credit grant, a reservation
+       time-out
+   * - ``cg_write_ue``
+     - ``lgn_data_bank``
+     - a write hit merged over a word with an uncorrectable error
+
+The set compare of ``cg_retry_credit`` uses the nine set bits that every build has. The
+write bin counts every write hit over an uncorrectable word, and the strobes of the write
+are not looked at.
+
+Code coverage
+-------------
+
+``make test COVERAGE=1`` builds every bench with Verilator's line, branch and user
+coverage (``--coverage-line --coverage-user``) in ``build/test_cov`` and runs the same
+lists as ``make test``. Every test writes its own database into
+``build/test_cov/coverage``. ``make coverage`` merges them with ``verilator_coverage``,
+writes ``build/coverage/coverage.md`` (the table per unit, every cover bin and every
+hole) and an annotated copy of the sources, and fails on:
+
+- a missing or empty database, or a line of one that cannot be parsed;
+- lines or branches of the shipped RTL below 90%;
+- a cover bin that no test hits and that has no waiver;
+- an exclusion or waiver that matches nothing.
+
+Verilator counts a line point per block of statements. We count the source lines that
+each block spans, and a line is covered when a block that holds it ran in any instance of
+any bench. A branch point is one arm of an ``if``, ``case`` or ``?:``. Combinational
+blocks run once when the model settles at time zero, so line figures of combinational
+code are optimistic, and the branch figures are the sharper measure.
+
+Only the shipped RTL in ``rtl`` and ``rtl/lib`` is measured. ``dv/coverage/lgn_cov.vlt``
+turns coverage off for the benches, the bound checkers, the behavioural RAM models with
+the fault-injection package, and the wrapper that Verilator generates around the
+hierarchical slice block. Every other point that no test can reach is listed, with its
+reason, in ``dv/coverage/exclusions.txt``, matched by file and source text so that a
+moved line keeps its entry.
+
+Verilator 5.052 deletes the model of each hierarchical block in the final processes,
+and its generated ``main`` writes the database afterwards from freed counters, which
+crashed every top-level test. The coverage build therefore replaces ``vl_finish``
+(``dv/coverage/lgn_cov_finish.cpp``, compiled with ``VL_USER_FINISH``) and writes the
+database at ``$finish``. A test that ends in an assertion or ``$fatal`` writes none, and
+it fails anyway.
+
+The figures below come from the coverage build of this version. All 174 tests of the
+lists passed on it (117 top-level tests at 512 sets, 8 at 2048 sets and 49 unit tests),
+and ``lgn_cov_report.py``, the script of ``make coverage``, merged their 174 databases
+and passed. The benches were built and run through ``dv/run_tests.sh`` with
+``LGN_COVERAGE=1``, which is what ``make test COVERAGE=1`` does, but in separate runs for
+the two set counts and the unit benches, because the build machine was shared. ``.ci/run``
+has not been run with coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 26 26 20
+
+   * - Unit
+     - Lines
+     - Branches
+     - Excluded points
+   * - ``lgn_axi_master``
+     - 64 of 64 (100.0%)
+     - 20 of 20 (100.0%)
+     - 0
+   * - ``lgn_data_array``
+     - 69 of 69 (100.0%)
+     - 28 of 28 (100.0%)
+     - 0
+   * - ``lgn_data_bank``
+     - 67 of 67 (100.0%)
+     - 38 of 38 (100.0%)
+     - 0
+   * - ``lgn_dist``
+     - 43 of 43 (100.0%)
+     - 22 of 22 (100.0%)
+     - 0
+   * - ``lgn_dist_rsp``
+     - 13 of 13 (100.0%)
+     - 6 of 6 (100.0%)
+     - 0
+   * - ``lgn_fifo``
+     - 10 of 10 (100.0%)
+     - 14 of 14 (100.0%)
+     - 0
+   * - ``lgn_ingress``
+     - 107 of 109 (98.2%)
+     - 30 of 30 (100.0%)
+     - 0
+   * - ``lgn_ingress_credit``
+     - 104 of 104 (100.0%)
+     - 49 of 50 (98.0%)
+     - 2
+   * - ``lgn_line_buffer``
+     - 129 of 129 (100.0%)
+     - 85 of 86 (98.8%)
+     - 0
+   * - ``lgn_llc``
+     - 5 of 5 (100.0%)
+     - 0 of 0 (100.0%)
+     - 0
+   * - ``lgn_maint``
+     - 151 of 151 (100.0%)
+     - 84 of 84 (100.0%)
+     - 0
+   * - ``lgn_regs``
+     - 177 of 177 (100.0%)
+     - 69 of 70 (98.6%)
+     - 0
+   * - ``lgn_regs_err``
+     - 35 of 35 (100.0%)
+     - 26 of 26 (100.0%)
+     - 2
+   * - ``lgn_repl``
+     - 75 of 75 (100.0%)
+     - 80 of 80 (100.0%)
+     - 0
+   * - ``lgn_repl_part``
+     - 73 of 73 (100.0%)
+     - 58 of 58 (100.0%)
+     - 4
+   * - ``lgn_repl_victim``
+     - 45 of 45 (100.0%)
+     - 10 of 10 (100.0%)
+     - 0
+   * - ``lgn_rr_arb``
+     - 10 of 10 (100.0%)
+     - 8 of 8 (100.0%)
+     - 0
+   * - ``lgn_rst_sync``
+     - 1 of 1 (100.0%)
+     - 2 of 2 (100.0%)
+     - 0
+   * - ``lgn_secded_dec``
+     - 10 of 11 (90.9%)
+     - 0 of 0 (100.0%)
+     - 6
+   * - ``lgn_secded_enc``
+     - 4 of 5 (80.0%)
+     - 0 of 0 (100.0%)
+     - 6
+   * - ``lgn_slice_resp``
+     - 48 of 48 (100.0%)
+     - 48 of 48 (100.0%)
+     - 0
+   * - ``lgn_tag_issue``
+     - 34 of 34 (100.0%)
+     - 7 of 8 (87.5%)
+     - 0
+   * - ``lgn_tag_outcome``
+     - 120 of 120 (100.0%)
+     - 40 of 40 (100.0%)
+     - 0
+   * - ``lgn_tag_pipe``
+     - 113 of 113 (100.0%)
+     - 60 of 60 (100.0%)
+     - 0
+   * - ``lgn_tracker``
+     - 68 of 68 (100.0%)
+     - 36 of 36 (100.0%)
+     - 0
+   * - ``lgn_tracker_age``
+     - 12 of 12 (100.0%)
+     - 6 of 6 (100.0%)
+     - 0
+   * - ``lgn_tracker_cam``
+     - 41 of 41 (100.0%)
+     - 7 of 8 (87.5%)
+     - 0
+   * - ``lgn_tracker_entry``
+     - 54 of 59 (91.5%)
+     - 96 of 98 (98.0%)
+     - 0
+   * - ``lgn_tracker_err``
+     - 16 of 16 (100.0%)
+     - 12 of 12 (100.0%)
+     - 0
+   * - ``lgn_tracker_issue``
+     - 26 of 26 (100.0%)
+     - 40 of 40 (100.0%)
+     - 0
+   * - ``lgn_tracker_slot``
+     - 6 of 6 (100.0%)
+     - 4 of 4 (100.0%)
+     - 0
+   * - all units
+     - 1730 of 1739 (99.5%)
+     - 985 of 992 (99.3%)
+     - 20
+
+Every cover bin was hit except three, which are listed in the exclusion file with their
+reasons. A walk by partition and a quota drain never met a busy way, and the retry bin, which asked for all 64 trackers busy on one set, was never
+hit because the class reserves keep some trackers free. The retry bin now counts a RETRY
+while every busy tracker holds a line of one set and at least 58 are busy, and the walk
+bins now count only a walk's outcome (the scrubber's busy ways had counted as walks by
+address). Both changes are built into the coverage bench but were not run again, so we
+do not know yet whether ``retry_one_set`` and the maintenance tests hit the new bins. At
+least 58 trackers are what one class can hold, with the other class's reserve of 4 and
+maintenance's 2 left.
+
+The holes left after the exclusions are these. None has a test yet.
+
+- ``lgn_ingress``: the RETRY for an empty free mask. The admission count refuses a request
+  before every tracker is busy, so we expect this guard to be unreachable, but it is not
+  proved.
+- ``lgn_ingress_credit``: a reservation used and another of its class timed out in the
+  same cycle.
+- ``lgn_tracker_entry`` and ``lgn_tracker_cam``: a write that waits for a write-back and
+  joins a line chain (``park_join``), and the CAM's choice of the waiting victim entry.
+- ``lgn_line_buffer``: the validity check of a victim beat read through the row function.
+- ``lgn_tag_issue``: the maintenance starvation counter at its maximum.
+- ``lgn_regs``: the counter-read state machine's default arm while the APB transfer
+  holds.
+- ``lgn_secded_enc`` and ``lgn_secded_dec``: the loop header of the column table
+  function, which runs at elaboration but shares its text with a loop that runs.
+
+We measured the cost of the coverage build on the loaded build machine, so the wall times
+only bound it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Value
+     - Measured with
+   * - Top-level bench at 512 sets, line and branch points only, 3 jobs
+     - 11.0 minutes, 1,051 s CPU, 2.2 GB peak per process, load 7 to 16
+     - ``dv/run_tests.sh`` with ``LGN_BUILD_ONLY=1``, ``/usr/bin/time``
+   * - Top-level bench at 2048 sets with covergroups, 3 jobs
+     - 28.7 minutes, 1,125 s CPU, 2.2 GB peak per process, load about 20
+     - the same
+   * - ``rand_mix`` (seed 11) on the plain and the coverage bench, side by side
+     - 49.0 s and 70.3 s CPU (1.43 times), 22 MB and 95 MB resident
+     - Verilator's CPU time at ``$finish``, ``/usr/bin/time``
+   * - All 117 top-level tests at 512 sets, 4 jobs
+     - 38 minutes, 2,554 s CPU, load 15 to 24
+     - ``dv/run_tests.sh`` with ``LGN_SKIP_BUILD=1``
+   * - The 8 tests at 2048 sets, 4 jobs
+     - 13.9 minutes, 812 s CPU, load about 15
+     - the same
+   * - All 49 unit tests with their builds, 3 jobs
+     - 59 minutes, 1,653 s CPU, load about 23
+     - ``dv/run_tests.sh``
+   * - Merge and report of 174 databases
+     - 3.9 s
+     - ``lgn_cov_report.py``
+
+``.ci/run`` took 967 s to 1,237 s on an idle machine without coverage, most of it in the
+tests. With 1.43 times the simulation time it is expected to come close to the limit of
+30 minutes, which has not been measured.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys tasks in ``formal`` side by side
+(``formal/run_formal.sh``). A task passes only when SymbiYosys reports PASS, and a
+counterexample, an undecided proof, an error or the limit of 600 s per task fails the
+target. The harnesses instance one unit with its inputs free and constrain them only by
+assumptions, each with its reason in the harness. Yosys takes immediate assertions only,
+so each property is one expression checked on every clock edge after a reset at the
+start. A proved property holds in every reachable state by k-induction, and the base
+case and induction step are both run to the depth given. A few properties are lemmas that
+the induction needs, and they are marked so below.
+
+The figures below are from one run of ``make formal`` on the 8-core build machine at a
+load average of about 18, 152 s of wall time for the whole target. A second run of the
+same version at a load average of 16 took 47 s, each task between 9 s and 38 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 40 22
+
+   * - Task
+     - Unit and size
+     - Properties
+     - Result
+   * - ``secded_data``, ``secded_strobe``, ``secded_tag_large``, ``secded_tag_small``
+     - ``lgn_secded_enc`` into ``lgn_secded_dec`` at 64, 32, 41 and 43 data bits
+       (8, 7, 7 and 7 check bits), every size that the design uses
+     - Without a flip the data, poison and flags come back as sent. Every single flip of
+       any code bit is corrected and flagged correctable only. Every double flip is
+       flagged uncorrectable only. One flip on a poisoned word never reads as
+       correctable.
+     - proved for every data value and flip position (combinational, so one step covers
+       every input), 15 s to 49 s each
+   * - ``repl_part``
+     - ``lgn_repl_part``, 16 partitions
+     - Allocation never raises a partition's occupancy above its quota. The registered
+       quota flags equal occupancy compared with quota in every cycle. A thrashing
+       partition's PHG is 0 or 1. The interval counter stays within the active interval.
+       Lemmas: thrashing only after an interval of misses alone, and a zero count at the
+       first configuration load.
+     - proved, k-induction depth 2, 22 s
+   * - ``repl_victim``
+     - ``lgn_repl_victim``, 16 ways, 2048 sets
+     - At most one victim, never a busy way, always eligible and available, and the victim
+       number matches the victim bit. A partition at its quota may only replace its own
+       valid lines. Lemmas: candidates are eligible, and the registered order is the
+       order of the last keys.
+     - proved, k-induction depth 2, 65 s
+   * - ``credit_owed``
+     - ``lgn_ingress_credit``, 8 ports, 2 classes, 64 trackers
+     - Owed credits never pass 256. A grant goes only to a port and class that is owed a
+       credit. An owed credit leaves only by its grant or by a cancel, one of each at
+       most.
+     - proved, k-induction depth 2, 63 s
+   * - ``credit_reserve``
+     - the same
+     - A reservation is used only when one is held. The reservations held equal the
+       grants made less those used or timed out (at the counters' width).
+     - proved, k-induction depth 2, 78 s
+   * - ``credit_bounded``
+     - the same
+     - A grant holds a reservation, and each class total equals the sum of its ports'
+       reservations.
+     - bounded, 10 cycles from reset, 136 s
+
+The assumptions are these. The SECDED harness flips zero, one or two distinct bits of
+the code word. The partition harness gets one operation a cycle at T4, an allocation only
+with a miss and a victim removal only with an allocation, a partition at its quota
+allocates only over its own line (the victim choice's side, proved in ``repl_victim``),
+an operation after a change of the quota flags or a boundary is replayed (as
+``lgn_repl`` does), and interval lengths of 4 to 24 (the registers refuse others). The
+credit harness uses a reservation only when the port and class hold one, and never
+together with a cancel or a RETRY (the request path's rules). Everything else is free.
+Other units of the slice are not modelled, so a proof holds for any behaviour of them
+within these assumptions.
+
+What is not proved:
+
+- that a victim exists whenever a way is available. The induction did not finish in
+  eight minutes, so ``a_miss_has_victim`` checks it in simulation only;
+- the two properties of ``credit_bounded`` beyond 10 cycles. Their induction needs the
+  agreement between the reservation slots and the counts, which no harness states yet.
+  A reservation times out only after 4,096 cycles, so the bounded run never sees a
+  time-out;
+- the properties of ``lgn_repl`` between the two: the replay on a change of the quota
+  flags and the bypass of the replacement rows. A harness of the whole unit with a RAM
+  that reads any row closed its induction at depth 8, but its base case took five to ten
+  minutes for each step from the sixth on, and was stopped.
+
+At depth 2 the base case ends before the first T4 of the victim choice, so a fault there
+shows as an induction that does not close rather than as a trace. Both fail the target.
+A fault planted in a copy of ``lgn_repl_victim`` (a partition at its quota allowed any
+valid line) failed ``repl_victim`` in this way.
+
+The SECDED proofs use z3, whose rewriting cancels the two parity trees of the encoder and
+decoder. In a one-step bounded run, bitwuzla proved the 64-bit and 32-bit sizes in 35 s
+and 178 s, and none of bitwuzla, yices (ten minutes each) and boolector (seven minutes)
+finished the 41-bit size. The other tasks use bitwuzla.
+
+The same properties run as concurrent assertions in the bound checkers in every
+Verilator test that builds the unit: ``lgn_repl_part_chk`` (``a_alloc_below_quota``,
+``a_at_quota_exact``, ``a_over_quota_exact``, ``a_thrashing_alternates``,
+``a_count_in_range``), ``lgn_repl_chk`` (``a_victim_onehot``, ``a_victim_not_busy``,
+``a_victim_eligible``, ``a_victim_available``), ``lgn_repl_victim_chk``
+(``a_at_quota_own_lines``), ``lgn_ingress_chk`` (``a_owed_max``, ``a_fire_owed``,
+``a_consume_rsv``, ``a_grant_rsv``, ``a_rsv_total``) and ``lgn_ingress_credit_chk``
+(``a_owed_kept``, ``a_rsv_counted``). ``a_owed_kept`` allows a credit to leave with any
+request of its pair, where the proof names the cancel, because it binds to the credit
+block's counts and request match and not to its request inputs. The last two checkers are new
+in this version.
+``lgn_repl_victim_chk`` ran in five replacement unit tests without a failure, and
+``lgn_ingress_credit_chk`` has passed the lint only, because the top-level bench was not
+built again with it. The SECDED decoder is combinational, so
+``lgn_secded_dec_chk`` checks it with immediate assertions: every decoded word is a
+code word, its poisoned form, or one flip from the code word of the corrected data.
+It is bound only in the SECDED unit bench, because an encoder beside every decoder of the
+top level would slow every test. The checker catches a decoder that corrects the wrong
+bit (a planted fault in a copy of the decoder, run in the SECDED bench).
+
+The slice-level proofs are not run yet. They need one ``lgn_slice`` with
+4 sets and 4 ways, and the way and tracker counts are not parameters of the slice and
+its units, and the set count has a minimum of 512. Until those parameters exist, these
+properties are checked only in simulation: a line in at most one way of the slice, one
+response to every accepted request within the specification's bound, occupancy counters
+equal to the tag array's count of valid lines per owner, memory holding the latest data
+after a clean of every line, and nothing lost or duplicated between the ingress and the
+trackers.
 
 Not tested yet
 --------------
