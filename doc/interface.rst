@@ -227,14 +227,31 @@ A request is illegal in the following cases, checked in this order for the logge
 code: an opcode above 2 (``ERR_REQ_OPCODE``), offset plus ``len`` above 63
 (``ERR_REQ_CROSS``), ``part`` 16 or above (``ERR_REQ_PART``), and ``credited`` set with
 no reservation for its port, slice and class (``ERR_REQ_CREDIT``). An illegal request
-gets one ERROR, all of its transfers up to the one with ``last`` are dropped, it is
-logged in the request error record, and it makes no lookup and takes no tracker. A
-credited request without a reservation also cancels one credit owed to its port for
-that slice and class, when one is owed.
+gets one ERROR, all of its transfers up to the one with ``last`` are dropped whatever
+their number, it is logged in the request error record, and it makes no lookup and
+takes no tracker. A credited request without a reservation also cancels one credit owed
+to its port for that slice and class, when one is owed.
 
-A port that sends a legal request with the wrong number of data transfers breaks the
-protocol. Its own requests can then be lost or get wrong data, but the block never
-hangs and other ports are not affected.
+A legal request breaks the framing when its number of transfers is not the one given
+above: one for a read, and one for each line beat that the range of a write or stash
+touches. Such a request is handled as follows:
+
+- It gets one ERROR, is logged as ``ERR_REQ_FRAME`` with its address, makes no lookup
+  and takes no tracker. A write or stash that breaks the framing writes nothing.
+- It gets ERROR even when it would otherwise be retried, and it adds no owed credit.
+- When ``last`` comes before the expected final transfer (too few), the request ends
+  at the transfer with ``last``.
+- When the expected final transfer comes without ``last`` (too many), it and every
+  later transfer up to the one with ``last`` are dropped.
+
+In either case the port's next transfer is the header of a new request, which is
+checked as usual. An illegal request is logged with its illegal code whatever its number
+of transfers. The block decides every response by the second transfer of a request, so
+the ERROR of a request of three or more transfers can reach the port before the
+transfer with ``last``. A credited request that has a reservation uses it when it gets
+ERROR for its opcode, range, partition or framing, and the tracker returns to the pool.
+Illegal requests and requests that break the framing never hang the block, and other
+ports are not affected by them.
 
 Response channel
 ----------------
@@ -274,8 +291,8 @@ Every request that completes a handshake on its port gets exactly one response:
   first, with ``last`` on the final one. Each carries the whole 32-byte line beat.
 - A legal write or stash gets one ACK.
 - A request that is not admitted gets one RETRY.
-- An illegal request, a read or partial write whose fill failed, and a write without
-  allocation whose memory write failed get one ERROR.
+- An illegal request, a request that breaks the framing, a read or partial write whose
+  fill failed, and a write without allocation whose memory write failed get one ERROR.
 
 ACK, ERROR and RETRY are one transfer with ``last`` set. Fields that do not apply to a
 response type carry no meaning and are not checked. The transfers of one response are
@@ -762,6 +779,9 @@ Errors
    * - credited request without a reservation
      - ERROR, as above, and one owed credit of its port, slice and class is cancelled
      - ``ERR_REQ_CREDIT``
+   * - legal request with too few or too many transfers
+     - ERROR, transfers dropped up to ``last``, no lookup, nothing written
+     - ``ERR_REQ_FRAME`` with the address
    * - reservation unused for 4096 cycles
      - the tracker returns to the pool, no response
      - ``ERR_REQ_RSV_TIMEOUT`` with port and class
@@ -1288,7 +1308,7 @@ Error records
 
 There is one request error record in the register block and, in each slice, one
 correctable and one uncorrectable record. Bits 4 and 3 of a code select its record
-(0 request, 1 correctable, 2 uncorrectable), so the request codes of every slice
+(0 and 3 request, 1 correctable, 2 uncorrectable), so the request codes of every slice
 share the one request record.
 
 - The first event after a clear is captured: ``VALID`` rises and ``CODE`` and ``INFO``
@@ -1314,8 +1334,8 @@ Events are counted at this granularity:
   the lowest correctable word. A word holding the poison pattern gives none;
 - a failed fill gives one ``ERR_AXI_RRESP``, a failed write one ``ERR_AXI_BRESP``, each
   stray R beat one ``ERR_AXI_STRAY_R`` and each stray B one ``ERR_AXI_STRAY_B``;
-- each illegal request, reservation time-out, owed-count saturation, refused register
-  write and unfinished drain gives one event.
+- each illegal request, request that breaks the framing, reservation time-out,
+  owed-count saturation, refused register write and unfinished drain gives one event.
 
 An event reaches its record within 16 cycles.
 
@@ -1327,7 +1347,8 @@ The info layout depends on the code.
 
    * - Codes
      - Info
-   * - ``ERR_REQ_OPCODE``, ``ERR_REQ_CROSS``, ``ERR_REQ_PART``, ``ERR_REQ_CREDIT``
+   * - ``ERR_REQ_OPCODE``, ``ERR_REQ_CROSS``, ``ERR_REQ_PART``, ``ERR_REQ_CREDIT``,
+       ``ERR_REQ_FRAME``
      - byte address of the request
    * - ``ERR_REQ_RSV_TIMEOUT``, ``ERR_REQ_OWED_SAT``
      - port in bits 2 to 0, class in bit 3

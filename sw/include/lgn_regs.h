@@ -207,6 +207,7 @@
 #define LGN_ERR_AXI_STRAY_R          21u
 #define LGN_ERR_AXI_STRAY_B          22u
 #define LGN_ERR_DRAIN_OVER_QUOTA     23u
+#define LGN_ERR_REQ_FRAME            24u
 
 /* CNT_SEL */
 #define LGN_CNT_SEL_SLICE_SHIFT      0u
