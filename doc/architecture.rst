@@ -75,12 +75,34 @@ with bit-flip injection in simulation.
 Life of a request
 -----------------
 
-The distributor registers each port, hashes the address and arbitrates per slice among
-the port heads that target it. A request's beats stay together, and a slice takes at
-most one beat per cycle. Ingress checks the header in one cycle. An illegal request is
+The distributor buffers each port in a three-entry queue, hashes the header's address
+and arbitrates per slice among the port heads that target it. No legal request has more
+than two transfers, so the distributor passes at most the first two transfers of a
+request to its slice and accepts and drops the rest up to ``last``, at one a cycle and
+without waiting for queue space. A long request therefore costs its slice no more
+cycles than a legal one. A header competes only once its second transfer, if it has
+one, is queued behind it, so a request's transfers stay together and a port that
+stalls between them never holds a slice. A slice takes at most one transfer per cycle.
+
+The distributor also decodes each port head (opcode, partition, range end, line
+crossing and whether a write touches both beats) and registers the decode with the
+transfer, so that the slice's checks start from flops. This keeps the range adder off
+the slice's input path, on which the wire from the distributor takes 30% of the period.
+
+The ingress ends a request at ``last`` or at its second transfer and checks it in the
+cycle of that transfer. A second transfer without ``last`` stands for a request of
+three or more transfers. An illegal request, and a legal one whose transfer count is
+not the expected one (one for a read, one per touched beat for a write or stash), is
 answered with ERROR on the spot and takes no tracker. A legal one gets a free tracker,
 its write beats go into the tracker's request line, and the tracker index is pushed
 into its class queue after the last beat.
+
+Admission must not wait on the trackers' class counts, which include the allocations
+up to the previous cycle. The credit block computes the spare trackers of each pool a
+cycle ahead and takes off the allocation and the grant of the previous cycle, so the
+request only selects among registered compares. A reservation that times out is picked
+from flops as well, and it waits a cycle when its port and class use a reservation in
+the same cycle.
 
 The tag pipeline issues one operation per cycle. Its sources, from the highest
 priority: tag row writes, woken trackers, the two class queue heads in round-robin,

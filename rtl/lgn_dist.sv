@@ -32,43 +32,54 @@ module lgn_dist
   localparam int unsigned PORT_DEPTH = 3;
   localparam int unsigned PORT_COUNT_W = $clog2(PORT_DEPTH + 1);
 
+  typedef enum logic [1:0] {
+    FRAME_HEADER = 2'd0,
+    FRAME_SECOND = 2'd1,
+    FRAME_DROP   = 2'd2
+  } frame_e;
+
   typedef struct packed {
-    lgn_req_t req;  // last marks the final beat as framed here
+    lgn_req_t req;
     logic [SLICE_W-1:0] slice;
     logic first;
+    logic final_beat;  // the last transfer that goes to the slice
   } port_entry_t;
 
   localparam int unsigned PORT_ENTRY_W = $bits(port_entry_t);
 
-  logic                                              swept_q;
+  logic                                               swept_q;
 
   // PORT BUFFERS
-  logic           [ NUM_PORTS-1:0]                   port_fifo_ready;
-  logic           [ NUM_PORTS-1:0]                   port_push;
-  port_entry_t    [ NUM_PORTS-1:0]                   port_push_entry;
-  logic           [ NUM_PORTS-1:0]                   port_head_valid;
-  port_entry_t    [ NUM_PORTS-1:0]                   port_head;
-  logic           [ NUM_PORTS-1:0][PORT_COUNT_W-1:0] port_count;
-  logic           [ NUM_PORTS-1:0]                   port_head_go;
-  logic           [ NUM_PORTS-1:0]                   port_pop;
-  logic           [ NUM_PORTS-1:0]                   port_in_request_q;
-  logic           [ NUM_PORTS-1:0][     SLICE_W-1:0] port_slice_q;
+  logic            [ NUM_PORTS-1:0]                   port_fifo_ready;
+  logic            [ NUM_PORTS-1:0]                   port_push;
+  port_entry_t     [ NUM_PORTS-1:0]                   port_push_entry;
+  logic            [ NUM_PORTS-1:0]                   port_head_valid;
+  port_entry_t     [ NUM_PORTS-1:0]                   port_head;
+  logic            [ NUM_PORTS-1:0][PORT_COUNT_W-1:0] port_count;
+  logic            [ NUM_PORTS-1:0]                   port_head_go;
+  logic            [ NUM_PORTS-1:0]                   port_pop;
+  frame_e          [ NUM_PORTS-1:0]                   port_frame_q;
+  frame_e          [ NUM_PORTS-1:0]                   port_frame_next;
+  logic            [ NUM_PORTS-1:0]                   port_accept;
+  logic            [ NUM_PORTS-1:0][     SLICE_W-1:0] port_slice_q;
+  lgn_req_decode_t [ NUM_PORTS-1:0]                   port_head_decode;
 
   // SLICE ARBITRATION
-  logic           [NUM_SLICES-1:0][   NUM_PORTS-1:0] slice_req;
-  logic           [NUM_SLICES-1:0][   NUM_PORTS-1:0] slice_arb_gnt;
-  logic           [NUM_SLICES-1:0][      PORT_W-1:0] slice_arb_idx;
-  logic           [NUM_SLICES-1:0]                   slice_arb_valid;
-  logic           [NUM_SLICES-1:0][   NUM_PORTS-1:0] slice_gnt;
-  logic           [NUM_SLICES-1:0]                   slice_gnt_valid;
-  logic           [NUM_SLICES-1:0][      PORT_W-1:0] slice_gnt_port;
-  logic           [NUM_SLICES-1:0]                   slice_load;
-  logic           [NUM_SLICES-1:0]                   slice_take;
-  logic           [NUM_SLICES-1:0]                   slice_lock_q;
-  logic           [NUM_SLICES-1:0][      PORT_W-1:0] slice_lock_port_q;
-  port_entry_t    [NUM_SLICES-1:0]                   slice_entry;
-  logic           [NUM_SLICES-1:0]                   slice_out_valid_q;
-  lgn_slice_req_t [NUM_SLICES-1:0]                   slice_out_q;
+  logic            [NUM_SLICES-1:0][   NUM_PORTS-1:0] slice_req;
+  logic            [NUM_SLICES-1:0][   NUM_PORTS-1:0] slice_arb_gnt;
+  logic            [NUM_SLICES-1:0][      PORT_W-1:0] slice_arb_idx;
+  logic            [NUM_SLICES-1:0]                   slice_arb_valid;
+  logic            [NUM_SLICES-1:0][   NUM_PORTS-1:0] slice_gnt;
+  logic            [NUM_SLICES-1:0]                   slice_gnt_valid;
+  logic            [NUM_SLICES-1:0][      PORT_W-1:0] slice_gnt_port;
+  logic            [NUM_SLICES-1:0]                   slice_load;
+  logic            [NUM_SLICES-1:0]                   slice_take;
+  logic            [NUM_SLICES-1:0]                   slice_lock_q;
+  logic            [NUM_SLICES-1:0][      PORT_W-1:0] slice_lock_port_q;
+  port_entry_t     [NUM_SLICES-1:0]                   slice_entry;
+  lgn_req_decode_t [NUM_SLICES-1:0]                   slice_decode;
+  logic            [NUM_SLICES-1:0]                   slice_out_valid_q;
+  lgn_slice_req_t  [NUM_SLICES-1:0]                   slice_out_q;
 
   // SWEEP GATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -80,26 +91,40 @@ module lgn_dist
   end
 
   // PORT FRAMING
-  // A request ends at its last flag or after its second beat, whichever comes first, and
-  // every beat carries the slice picked by the hash of its header.
+  // The first two transfers of a request go to its slice, which checks the count, and the
+  // rest are accepted and dropped here up to last. Every transfer carries the slice that
+  // the hash of its header picked.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    assign dist_port_req_ready_o[port] = port_fifo_ready[port] && swept_q;
-    assign port_push[port] = port_dist_req_valid_i[port] && dist_port_req_ready_o[port];
+    assign dist_port_req_ready_o[port] = swept_q &&
+        (port_fifo_ready[port] || (port_frame_q[port] == FRAME_DROP));
+    assign port_accept[port] = port_dist_req_valid_i[port] && dist_port_req_ready_o[port];
+    assign port_push[port] = port_accept[port] && (port_frame_q[port] != FRAME_DROP);
 
     always_comb begin
       port_push_entry[port] = '0;
       port_push_entry[port].req = port_dist_req_i[port];
-      port_push_entry[port].first = !port_in_request_q[port];
-      port_push_entry[port].req.last = port_dist_req_i[port].last || port_in_request_q[port];
-      port_push_entry[port].slice = port_in_request_q[port] ? port_slice_q[port] :
-          slice_of_addr(port_dist_req_i[port].addr);
+      port_push_entry[port].first = port_frame_q[port] == FRAME_HEADER;
+      port_push_entry[port].final_beat = port_dist_req_i[port].last ||
+          (port_frame_q[port] == FRAME_SECOND);
+      port_push_entry[port].slice = port_push_entry[port].first ?
+          slice_of_addr(port_dist_req_i[port].addr) : port_slice_q[port];
+    end
+
+    always_comb begin
+      if (port_dist_req_i[port].last) begin
+        port_frame_next[port] = FRAME_HEADER;
+      end else if (port_frame_q[port] == FRAME_HEADER) begin
+        port_frame_next[port] = FRAME_SECOND;
+      end else begin
+        port_frame_next[port] = FRAME_DROP;
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        port_in_request_q[port] <= 1'b0;
-      end else if (port_push[port]) begin
-        port_in_request_q[port] <= !port_push_entry[port].req.last;
+        port_frame_q[port] <= FRAME_HEADER;
+      end else if (port_accept[port]) begin
+        port_frame_q[port] <= port_frame_next[port];
       end
     end
 
@@ -129,7 +154,14 @@ module lgn_dist
     // A header competes only once its whole request is buffered, so a stalled port never
     // holds a slice between two beats.
     assign port_head_go[port] = port_head_valid[port] &&
-        (!port_head[port].first || port_head[port].req.last || (port_count[port] >= 2));
+        (!port_head[port].first || port_head[port].final_beat || (port_count[port] >= 2));
+
+    assign port_head_decode[port] = decode_of_header(
+        port_head[port].req.addr[OFFSET_W-1:0],
+        port_head[port].req.len,
+        port_head[port].req.opcode,
+        port_head[port].req.part
+    );
 
     always_comb begin
       port_pop[port] = 1'b0;
@@ -178,10 +210,12 @@ module lgn_dist
     assign slice_take[slice] = slice_load[slice] && slice_gnt_valid[slice];
 
     always_comb begin
-      slice_entry[slice] = '0;
+      slice_entry[slice]  = '0;
+      slice_decode[slice] = '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (slice_gnt[slice][port]) begin
-          slice_entry[slice] = slice_entry[slice] | port_head[port];
+          slice_entry[slice]  = slice_entry[slice] | port_head[port];
+          slice_decode[slice] = slice_decode[slice] | port_head_decode[port];
         end
       end
     end
@@ -190,7 +224,7 @@ module lgn_dist
       if (!rst_ni) begin
         slice_lock_q[slice] <= 1'b0;
       end else if (slice_take[slice]) begin
-        slice_lock_q[slice] <= !slice_entry[slice].req.last;
+        slice_lock_q[slice] <= !slice_entry[slice].final_beat;
       end
     end
 
@@ -215,8 +249,9 @@ module lgn_dist
       if (!rst_ni) begin
         slice_out_q[slice] <= '0;
       end else if (slice_take[slice]) begin
-        slice_out_q[slice].port <= slice_gnt_port[slice];
-        slice_out_q[slice].req  <= slice_entry[slice].req;
+        slice_out_q[slice].port   <= slice_gnt_port[slice];
+        slice_out_q[slice].decode <= slice_decode[slice];
+        slice_out_q[slice].req    <= slice_entry[slice].req;
       end
     end
 

@@ -81,6 +81,7 @@ module lgn_ingress
   logic [OFFSET_W:0] end_byte;
   logic crosses;
   logic part_ok;
+  logic count_ok;
   logic credited;
   logic rsv_here;
   logic sat_here;
@@ -112,6 +113,7 @@ module lgn_ingress
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] rsv_avail;
   logic [NUM_CLASSES-1:0] owed_any;
   logic [NUM_CLASSES-1:0] admit_ok;
+  logic [NUM_CLASSES-1:0] admit_pool;
   logic maint_ok;
   logic timeout_valid;
   logic [PORT_W-1:0] timeout_port;
@@ -140,7 +142,8 @@ module lgn_ingress
   logic [NUM_CLASSES-1:0][QUEUE_COUNT_W-1:0] queue_count;
 
   // FRAMING
-  // A request is checked in the cycle its final beat arrives. The header of a two-beat
+  // A request ends at last or at its second transfer, because the distributor drops the
+  // rest. It is checked in the cycle of its final transfer, and the header of a two-beat
   // request waits in hdr_q for one cycle.
   assign ing_dist_req_ready_o = ready_q;
   assign beat_fire = dist_ing_req_valid_i && ready_q;
@@ -169,13 +172,15 @@ module lgn_ingress
   end
 
   // HEADER CHECK
+  // The distributor decodes the header before its slice register, so the checks here
+  // start from its flops.
   assign port = header.port;
-  assign cls = class_of_opcode(header.req.opcode);
-  assign opcode_ok = header.req.opcode inside {OPC_READ, OPC_WRITE, OPC_STASH};
+  assign cls = header.decode.cls;
+  assign opcode_ok = header.decode.opcode_ok;
   assign first_byte = header.req.addr[OFFSET_W-1:0];
-  assign end_byte = {1'b0, first_byte} + {1'b0, header.req.len};
-  assign crosses = end_byte[OFFSET_W];
-  assign part_ok = header.req.part < PART_ID_W'(NUM_PARTS);
+  assign end_byte = header.decode.end_byte;
+  assign crosses = header.decode.crosses;
+  assign part_ok = header.decode.part_ok;
   assign credited = header.req.credited;
   assign rsv_here = rsv_avail[port][cls];
   assign sat_here = owed_sat[port][cls];
@@ -196,21 +201,27 @@ module lgn_ingress
       check_code = ERR_REQ_CROSS;
     end else if (!part_ok) begin
       check_code = ERR_REQ_PART;
-    end else begin
+    end else if (credited && !rsv_here) begin
       check_code = ERR_REQ_CREDIT;
+    end else begin
+      check_code = ERR_REQ_FRAME;
     end
   end
 
+  // A write or stash that touches both line beats has two transfers, any other request
+  // one. A second transfer without last stands for a longer request.
+  assign count_ok = hdr_valid_q ? (header.decode.two_beats && dist_ing_req_i.req.last) :
+      !header.decode.two_beats;
+
   // An uncredited request of a class with credits owed is retried, so that freed trackers
-  // reach the ports that were retried first.
+  // reach the ports that were retried first. The admission of each class is ready before
+  // the request arrives, which then only selects.
+  assign admit_pool = {NUM_CLASSES{free_any}} & ~owed_any & admit_ok;
+
   always_comb begin
-    if (illegal) begin
+    if (illegal || !count_ok) begin
       outcome = OUT_ERROR;
-    end else if (!free_any) begin
-      outcome = OUT_RETRY;
-    end else if (credited) begin
-      outcome = OUT_ADMIT;
-    end else if (!owed_any[cls] && admit_ok[cls]) begin
+    end else if (credited ? free_any : admit_pool[cls]) begin
       outcome = OUT_ADMIT;
     end else begin
       outcome = OUT_RETRY;
@@ -324,10 +335,10 @@ module lgn_ingress
       .req_valid_i         (complete),
       .req_port_i          (port),
       .req_cls_i           (cls),
-      .req_retry_i         (outcome == OUT_RETRY),
-      .req_consume_i       (credited && rsv_here),
-      .req_cancel_i        (credited && !rsv_here),
+      .req_credited_i      (credited),
+      .req_legal_i         (opcode_ok && !crosses && part_ok && count_ok),
       .req_err_i           (1'b0),
+      .free_any_i          (free_any),
       .owed_sat_o          (owed_sat),
       .rsv_avail_o         (rsv_avail),
       .owed_any_o          (owed_any),

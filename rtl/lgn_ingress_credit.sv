@@ -12,14 +12,14 @@ module lgn_ingress_credit
     input logic           alloc_valid_i,
     input logic           alloc_pool_i,          // the tracker did not come from a reservation
 
-    // REQUEST OUTCOME
+    // REQUEST
     input logic              req_valid_i,
     input logic [PORT_W-1:0] req_port_i,
     input logic              req_cls_i,
-    input logic              req_retry_i,    // one more credit owed
-    input logic              req_consume_i,  // one reservation used
-    input logic              req_cancel_i,   // one owed credit dropped
-    input logic              req_err_i,      // the request path logs an event this cycle
+    input logic              req_credited_i,
+    input logic              req_legal_i,     // opcode, range, partition and count are fine
+    input logic              req_err_i,       // the request path logs an event this cycle
+    input logic              free_any_i,
 
     // STATE SEEN BY THE REQUEST PATH
     output logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] owed_sat_o,
@@ -73,6 +73,10 @@ module lgn_ingress_credit
   logic [NUM_PAIRS-1:0] fire_gnt;
   logic fire;
   logic [NUM_PAIRS-1:0] req_hit;
+  logic [NUM_PAIRS-1:0] rsv_any;
+  logic [NUM_PAIRS-1:0] retry_when;
+  logic [NUM_PAIRS-1:0] retry;
+  logic [NUM_PAIRS-1:0] cancel;
   logic [NUM_PAIRS-1:0] expire;
   logic [NUM_PAIRS-1:0] consume;
   logic [NUM_POOLS-1:0] step_ok;
@@ -209,9 +213,9 @@ module lgn_ingress_credit
   // Every reservation has a slot with its pair, its place in the pair's grant order and the
   // cycle of its grant. A use takes the oldest reservation of its pair, so the oldest one
   // of a pair is always the first to run out. A slot is due 4096 cycles after its grant and
-  // stays due until it is returned, one per cycle, each with its own event. Nothing is
-  // returned in a cycle in which the request path logs, because the slice has one event
-  // port, and a pair that uses a reservation in this cycle returns none.
+  // stays due until it is returned, one per cycle, each with its own event.
+  // The slot to return is picked from flops alone, because the request arrives late in the
+  // cycle. The pick waits a cycle when its pair uses a reservation in this cycle.
   logic [NUM_SLOTS-1:0]              slot_valid_q;
   logic [NUM_SLOTS-1:0]              slot_due_q;
   logic [NUM_SLOTS-1:0][ PAIR_W-1:0] slot_pair_q;
@@ -224,6 +228,9 @@ module lgn_ingress_credit
   logic [NUM_SLOTS-1:0]              slot_oldest;
   logic [NUM_SLOTS-1:0]              slot_due;
   logic [NUM_SLOTS-1:0]              slot_use;
+  logic [NUM_SLOTS-1:0]              slot_pick;
+  logic [   PAIR_W-1:0]              pick_pair;
+  logic                              pick_held;
   logic [NUM_SLOTS-1:0]              slot_expire;
   logic [NUM_SLOTS-1:0]              slot_new;
   logic [   SLOT_W-1:0]              new_slot;
@@ -233,10 +240,19 @@ module lgn_ingress_credit
   assign fire_pair = {port_gnt_idx[fire_cls], fire_cls};
   assign use_pair  = {req_port_i, req_cls_i};
 
+  // REQUEST OUTCOME PER PAIR
+  // The ingress decides the same outcome for its responses. Here each pair works out from
+  // its own state what a request of its own would do, and the request only selects it.
+  // A credited request uses a reservation whenever it has one, also when it gets ERROR.
   always_comb begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      rsv_any[pair] = rsv_q[pair] != '0;
+      retry_when[pair] = req_credited_i ? (rsv_any[pair] && !free_any_i) :
+          (!free_any_i || owed_any_o[pair%NUM_CLASSES] || !admit_ok_o[pair%NUM_CLASSES]);
       req_hit[pair] = req_valid_i && (PAIR_W'(pair) == use_pair);
-      consume[pair] = req_hit[pair] && req_consume_i;
+      consume[pair] = req_hit[pair] && req_credited_i && rsv_any[pair];
+      cancel[pair] = req_hit[pair] && req_credited_i && !rsv_any[pair];
+      retry[pair] = req_hit[pair] && req_legal_i && retry_when[pair];
     end
   end
 
@@ -273,34 +289,33 @@ module lgn_ingress_credit
     slot_oldest = '0;
     slot_due = '0;
     slot_use = '0;
-    slot_expire = '0;
+    slot_pick = '0;
+    pick_pair = '0;
     if (slot_valid_q != '0) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         slot_oldest[slot] = slot_valid_q[slot] &&
             (slot_order_q[slot] == ended_q[slot_pair_q[slot]]);
         slot_due[slot] = slot_valid_q[slot] && (slot_due_q[slot] || (slot_stamp_q[slot] == now_q));
-        slot_use[slot] = slot_oldest[slot] && req_valid_i && req_consume_i &&
-            (slot_pair_q[slot] == use_pair);
+        slot_use[slot] = slot_oldest[slot] && consume[slot_pair_q[slot]];
       end
-      if (!req_err_i) begin
-        for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
-          if (slot_due[slot] && slot_oldest[slot] &&
-              !(req_valid_i && req_consume_i && (slot_pair_q[slot] == use_pair))) begin
-            slot_expire = '0;
-            slot_expire[slot] = 1'b1;
-          end
+      for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+        if (slot_due[slot] && slot_oldest[slot]) begin
+          slot_pick = '0;
+          slot_pick[slot] = 1'b1;
         end
+      end
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (slot_pick[slot]) pick_pair |= slot_pair_q[slot];
       end
     end
   end
 
+  assign pick_held   = req_err_i || consume[pick_pair];
+  assign slot_expire = pick_held ? '0 : slot_pick;
+
   always_comb begin
     expire = '0;
-    if (slot_expire != '0) begin
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (slot_expire[slot]) expire[slot_pair_q[slot]] = 1'b1;
-      end
-    end
+    expire[pick_pair] = (slot_pick != '0) && !pick_held;
   end
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
@@ -347,17 +362,9 @@ module lgn_ingress_credit
     end
   end
 
-  logic [PAIR_W-1:0] expire_idx;
-  always_comb begin
-    expire_idx = '0;
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      if (expire[pair]) expire_idx = PAIR_W'(pair);
-    end
-  end
-
-  assign timeout_valid_o = |expire;
-  assign timeout_port_o  = expire_idx[PAIR_W-1:1];
-  assign timeout_cls_o   = expire_idx[0];
+  assign timeout_valid_o = (slot_pick != '0) && !pick_held;
+  assign timeout_port_o  = pick_pair[PAIR_W-1:1];
+  assign timeout_cls_o   = pick_pair[0];
 
   // COUNTS
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
@@ -366,8 +373,8 @@ module lgn_ingress_credit
     logic [OWED_W-1:0] owed_next;
     logic [RSV_W-1:0] rsv_next;
 
-    assign owed_inc = req_hit[pair] && req_retry_i && (owed_q[pair] != OWED_LIMIT);
-    assign owed_cancel = req_hit[pair] && req_cancel_i && (owed_q[pair] > OWED_W'(fire_gnt[pair]));
+    assign owed_inc = retry[pair] && (owed_q[pair] != OWED_LIMIT);
+    assign owed_cancel = cancel[pair] && (owed_q[pair] > OWED_W'(fire_gnt[pair]));
 
     always_comb begin
       owed_next = owed_q[pair] + OWED_W'(owed_inc) - OWED_W'(fire_gnt[pair]) - OWED_W'(owed_cancel);
@@ -392,7 +399,7 @@ module lgn_ingress_credit
     end
 
     assign owed_sat_o[pair/NUM_CLASSES][pair%NUM_CLASSES]  = owed_q[pair] == OWED_LIMIT;
-    assign rsv_avail_o[pair/NUM_CLASSES][pair%NUM_CLASSES] = rsv_q[pair] != '0;
+    assign rsv_avail_o[pair/NUM_CLASSES][pair%NUM_CLASSES] = rsv_any[pair];
   end
 
   // The use and the timeout of a reservation depend on the request of this cycle, which
@@ -414,7 +421,12 @@ module lgn_ingress_credit
       end
     end
 
-    assign used = req_valid_i && req_consume_i && (req_cls_i == cls[0]);
+    always_comb begin
+      used = 1'b0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        used |= consume[port*NUM_CLASSES+cls];
+      end
+    end
     assign total_add = rsv_total_q[cls] + RSV_W'(add);
     assign total_less_one = total_add - RSV_W'(1);
     assign total_less_two = total_add - RSV_W'(2);

@@ -191,7 +191,7 @@ package lgn_pkg;
   } lgn_cnt_req_t;
 
   // ERROR EVENTS
-  // Bits [4:3] of a code select the record: 0 request, 1 correctable, 2 uncorrectable.
+  // Bits [4:3] of a code select the record: 0 and 3 request, 1 correctable, 2 uncorrectable.
   typedef enum logic [4:0] {
     ERR_NONE             = 5'd0,
     ERR_REQ_OPCODE       = 5'd1,
@@ -212,7 +212,8 @@ package lgn_pkg;
     ERR_AXI_BRESP        = 5'd20,
     ERR_AXI_STRAY_R      = 5'd21,
     ERR_AXI_STRAY_B      = 5'd22,
-    ERR_DRAIN_OVER_QUOTA = 5'd23
+    ERR_DRAIN_OVER_QUOTA = 5'd23,
+    ERR_REQ_FRAME        = 5'd24
   } lgn_err_code_e;
 
   localparam int unsigned ERR_INFO_W = ADDR_W;
@@ -239,8 +240,19 @@ package lgn_pkg;
   localparam int unsigned NUM_ERR_SRC = 8;
 
   // SLICE REQUEST AND RESPONSE
+  // Header fields that the distributor decodes before its slice register
+  typedef struct packed {
+    lgn_class_e cls;
+    logic opcode_ok;
+    logic crosses;
+    logic part_ok;
+    logic two_beats;  // a write or stash whose range touches both line beats
+    logic [OFFSET_W:0] end_byte;  // offset plus len
+  } lgn_req_decode_t;
+
   typedef struct packed {
     logic [PORT_W-1:0] port;
+    lgn_req_decode_t decode;  // header only
     lgn_req_t req;
   } lgn_slice_req_t;
 
@@ -494,6 +506,20 @@ package lgn_pkg;
     return (opcode == OPC_READ) ? CLS_READ : CLS_WRITE;
   endfunction
 
+  function automatic lgn_req_decode_t decode_of_header(
+      input logic [OFFSET_W-1:0] offset, input logic [LEN_W-1:0] len,
+      input logic [OPC_W-1:0] opcode, input logic [PART_ID_W-1:0] part);
+    lgn_req_decode_t decode;
+    decode.cls = class_of_opcode(opcode);
+    decode.opcode_ok = opcode inside {OPC_READ, OPC_WRITE, OPC_STASH};
+    decode.end_byte = {1'b0, offset} + {1'b0, len};
+    decode.crosses = decode.end_byte[OFFSET_W];
+    decode.part_ok = part < PART_ID_W'(NUM_PARTS);
+    decode.two_beats = (opcode != OPC_READ) && !offset[OFFSET_W-1] &&
+        (decode.end_byte[OFFSET_W:OFFSET_W-1] != '0);
+    return decode;
+  endfunction
+
   // Lowest set way of a way vector, 0 when none is set
   function automatic logic [WAY_W-1:0] lowest_way(input logic [NUM_WAYS-1:0] ways);
     logic [WAY_W-1:0] way;
@@ -507,7 +533,7 @@ package lgn_pkg;
   endfunction
 
   function automatic logic err_is_request(input lgn_err_code_e code);
-    return code < ERR_TAG_CE;
+    return (code < ERR_TAG_CE) || (code >= ERR_REQ_FRAME);
   endfunction
 
   function automatic logic err_is_correctable(input lgn_err_code_e code);
@@ -515,7 +541,7 @@ package lgn_pkg;
   endfunction
 
   function automatic logic err_is_uncorrectable(input lgn_err_code_e code);
-    return code >= ERR_TAG_UE;
+    return (code >= ERR_TAG_UE) && (code < ERR_REQ_FRAME);
   endfunction
 
 endpackage

@@ -51,8 +51,9 @@ module lgn_dist_chk
       port_pop_slice_q <= '0;
     end else begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        // A slice request ends at last or at its second transfer.
         if (slice_fire[slice]) begin
-          slice_open_q[slice] <= !dist_slice_req_o[slice].req.last;
+          slice_open_q[slice] <= !slice_open_q[slice] && !dist_slice_req_o[slice].req.last;
           slice_open_port_q[slice] <= dist_slice_req_o[slice].port;
         end
       end
@@ -98,6 +99,16 @@ module lgn_dist_chk
         slice_of_addr(
         dist_slice_req_o[slice].req.addr
     ) == SLICE_W'(slice));
+
+    a_slice_decode :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dist_slice_req_valid_o[slice] && !slice_open_q[slice] |->
+        dist_slice_req_o[slice].decode == decode_of_header(
+        dist_slice_req_o[slice].req.addr[OFFSET_W-1:0],
+        dist_slice_req_o[slice].req.len,
+        dist_slice_req_o[slice].req.opcode,
+        dist_slice_req_o[slice].req.part
+    ));
 
     // RESPONSE POPS
     a_pop_valid :

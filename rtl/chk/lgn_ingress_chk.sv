@@ -31,6 +31,9 @@ module lgn_ingress_chk
 
     // INTERNAL STATE
     input logic                                                   complete,
+    input logic                                                   count_ok,
+    input logic                                                   retried,
+    input logic           [NUM_PORTS*NUM_CLASSES-1:0]             pair_retry,
     input logic                                                   alloc_req,
     input logic                                                   rsp_push,
     input logic                                                   rsp_fifo_ready,
@@ -68,9 +71,29 @@ module lgn_ingress_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hdr_valid_q && dist_ing_req_valid_i |-> dist_ing_req_i.port == hdr_q.port);
 
+  // The slice relies on the header decode made by the distributor.
+  a_header_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dist_ing_req_valid_i && !hdr_valid_q |->
+      dist_ing_req_i.decode == decode_of_header(
+      dist_ing_req_i.req.addr[OFFSET_W-1:0],
+      dist_ing_req_i.req.len,
+      dist_ing_req_i.req.opcode,
+      dist_ing_req_i.req.part
+  ));
+
   // One outcome for every request: a tracker or exactly one response.
   a_one_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) complete |-> alloc_req != rsp_push);
+
+  // A request with the wrong number of transfers gets ERROR.
+  a_count_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      complete && !count_ok |-> rsp_push && !alloc_req);
+
+  // The credit block's own view of a retry agrees with the response.
+  a_retry_same :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retried == (pair_retry != '0));
 
   // QUEUES NEVER REFUSE
   a_rsp_room :
@@ -192,6 +215,9 @@ bind lgn_ingress lgn_ingress_chk u_lgn_ingress_chk (
     .tp_ing_head_pop_i    (tp_ing_head_pop_i),
     .ing_tp_head_trk_o    (ing_tp_head_trk_o),
     .complete             (complete),
+    .count_ok             (count_ok),
+    .retried              (complete && (outcome == OUT_RETRY)),
+    .pair_retry           (u_credit.retry),
     .alloc_req            (alloc_req),
     .rsp_push             (rsp_push),
     .rsp_fifo_ready       (rsp_fifo_ready),
