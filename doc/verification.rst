@@ -878,3 +878,9 @@ Known weaknesses of the bench
   use disjoint bytes.
 - A memory error makes every ERROR on that line acceptable for the lifetime of the
   requests it overlaps, including requests that did not use the failed fill.
+- The data array event tests compare the cycles of a burst on clean lines with a later
+  burst on flipped lines. Beside evictions and partial writes the two bursts use other
+  victim sets and partial-write lines and start from another state, so their cycles can
+  differ for other reasons than the errors. ``data_ue_beside`` took 431 and 430 cycles
+  in one run, and an earlier form of it that ran after a burst of hits alone took 413
+  and 432.
