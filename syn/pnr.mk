@@ -32,9 +32,31 @@ pnr-report:
 NETLIST_UNITS ?= lgn_maint lgn_axi_master
 NETLIST_BUILD := $(abspath $(BUILD))/netlist
 
-.PHONY: netlist-test netlist-xcheck-slice $(addprefix netlist-xcheck-,$(NETLIST_UNITS))
+NETLIST_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_TOP_UNIT ?= lgn_maint
+NETLIST_TOP_TEST ?= smoke_read_miss
 
-netlist-test: $(addprefix netlist-xcheck-,$(NETLIST_UNITS))
+.PHONY: netlist-test netlist-top netlist-xcheck-slice $(addprefix netlist-xcheck-,$(NETLIST_UNITS))
+
+netlist-test: $(addprefix netlist-xcheck-,$(NETLIST_UNITS)) netlist-top
+
+# One top-level test on the 512-set bench, with the unit's netlist in place of its RTL in all
+# eight slices. Its bound checker looks inside the RTL, so it is left out. The netlist module
+# has no SETS parameter and the cell models carry specify blocks and a timescale, which
+# Verilator reports and ignores.
+netlist-top:
+	$(PNR_ORFS) LGN_UNIT=$(NETLIST_TOP_UNIT) synth
+	mkdir -p $(NETLIST_BUILD)/top
+	{ echo -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-TIMESCALEMOD -Wno-DECLFILENAME; \
+	  grep -v 'rtl/$(NETLIST_TOP_UNIT)\.sv' rtl/lgn_slice.f; \
+	  echo $(PNR_BUILD)/results/asap7/$(NETLIST_TOP_UNIT)/base/1_2_yosys.v; \
+	  ls $(NETLIST_CELLS)/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_RVT_TT_201020.v \
+	    $(NETLIST_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v; \
+	  grep -v '^-f' rtl/lgn_llc.f; \
+	  grep -v 'rtl/chk/$(NETLIST_TOP_UNIT)_chk\.sv' rtl/lgn_sim.f; } > $(NETLIST_BUILD)/top/design.f
+	LGN_DESIGN_F=$(NETLIST_BUILD)/top/design.f bash dv/run_tests.sh $(NETLIST_BUILD)/top/test \
+	  '^$(NETLIST_TOP_TEST)$$' | tee $(NETLIST_BUILD)/top/result.log
+	grep -q '^1 passed, 0 failed$$' $(NETLIST_BUILD)/top/result.log
 
 $(addprefix netlist-xcheck-,$(NETLIST_UNITS)): netlist-xcheck-%:
 	$(PNR_ORFS) LGN_UNIT=$* synth
