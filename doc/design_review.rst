@@ -297,7 +297,7 @@ pairwise compare and the pick.
        be freed. A checker assertion requires every reader select to name a tracker
        with a live victim entry.
      - ``tracker_vic_reader_b`` (reads of a victim line at T4 from two cycles before
-       to two after the B), the tracker checker
+       to two after the B), ``race_writeback_b``, the tracker checker
    * - OR-2
      - A chain head that holds its line entry reissues while a joiner sits behind it.
        If any tail other than itself counted as a chain ahead, it would reissue
@@ -317,7 +317,7 @@ pairwise compare and the pick.
      - data corruption
      - Every lookup whose hit or miss rests on a row written at c+3 is replayed and is
        never turned into another result at T4.
-     - top-level race tests (hit on the way allocated one operation ahead), the tag
+     - ``race_stale_hit`` (hit on the way allocated one operation ahead), the tag
        pipeline checker
    * - OR-4
      - A chain member is woken by its link's fill before the link's install op. Its
@@ -325,7 +325,7 @@ pairwise compare and the pick.
      - data corruption
      - A tag match on a busy way is a set wait, woken by the end of that allocation
        (or a replay when an end of the set was forwarded).
-     - top-level race tests (member woken by the fill ahead of the install op)
+     - ``race_busy_tag`` (member woken by the fill ahead of the install op)
    * - OR-5
      - A lookup with no eligible way (or only busy ones) is decided from keys formed
        before an interval boundary of the operation one ahead, against the rule that
