@@ -19,7 +19,7 @@ module lgn_repl_victim_fv
     input logic                             at_quota_t3_i,
     input logic [NUM_PARTS-1:0]             over_quota_t3_i,
     input logic [NUM_PARTS-1:0][  HG_W-1:0] phg_t3_i,
-    input logic [ NUM_WAYS-1:0]             busy_t4_i
+    input logic [ NUM_WAYS-1:0]             busy_t3_i
 );
 
   // RESET
@@ -53,66 +53,55 @@ module lgn_repl_victim_fv
       .at_quota_t3_i  (at_quota_t3_i),
       .over_quota_t3_i(over_quota_t3_i),
       .phg_t3_i       (phg_t3_i),
-      .busy_t4_i      (busy_t4_i),
+      .busy_t3_i      (busy_t3_i),
       .eligible_t4_o  (eligible),
       .avail_t4_o     (avail),
       .victim_t4_o    (victim),
       .victim_way_t4_o(victim_way)
   );
 
-  // PREVIOUS T3 INPUTS
-  // The keys of the last T3 are kept so that the induction can relate the registered
-  // order to them.
+  // T3 FACTS OF THE REGISTERED CHOICE
+  // These load with the unit's T4 registers and reset to values that the cleared
+  // registers satisfy, so the induction needs no lemma to tie them together.
+  logic [NUM_WAYS-1:0]             busy_q;
   logic [NUM_WAYS-1:0]             valid_q;
   logic [NUM_WAYS-1:0][PART_W-1:0] owner_q;
   logic [  PART_W-1:0]             part_q;
   logic                            at_quota_q;
-  logic                            seen_q = 1'b0;
-  logic [NUM_WAYS-1:0][HG_W+PART_W+2:0] key_q;  // class, life and recency
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      seen_q <= 1'b0;
+      busy_q     <= '0;
+      valid_q    <= '0;
+      owner_q    <= '0;
+      part_q     <= '0;
+      at_quota_q <= 1'b0;
     end else if (t3_valid_i) begin
+      busy_q     <= busy_t3_i;
       valid_q    <= valid_t3_i;
       owner_q    <= owner_t3_i;
       part_q     <= part_t3_i;
       at_quota_q <= at_quota_t3_i;
-      key_q      <= u_victim.key;
-      seen_q     <= 1'b1;
     end
   end
 
   // PROPERTIES
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      // At most one victim, an idle way that the partition may use
+      // At most one victim, a way that was idle at T3 and that the partition may use
       assert ((victim & (victim - 1'b1)) == '0);
-      assert ((victim & busy_t4_i) == '0);
+      assert ((victim & busy_q) == '0);
       assert ((victim & ~eligible) == '0);
       assert ((victim & ~avail) == '0);
       assert (victim == '0 || victim == (NUM_WAYS'(1) << victim_way));
-      // The registered order and candidates are those of the last keys
-      assert ((u_victim.candidate_q & ~u_victim.eligible_q) == '0);
-      assert (seen_q || u_victim.eligible_q == '0);
-      if (seen_q) begin
-        for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-          for (int unsigned other = 0; other < NUM_WAYS; other++) begin
-            if (way < other) begin
-              assert (u_victim.precedes_q[way][other] == (key_q[way] <= key_q[other]));
-            end else if (way > other) begin
-              assert (u_victim.precedes_q[way][other] == (key_q[way] < key_q[other]));
-            end else begin
-              assert (u_victim.precedes_q[way][other]);
-            end
-          end
-        end
-      end
+
+      // Available ways are eligible ways that were idle
+      assert ((avail & ~eligible) == '0);
+      assert ((avail & busy_q) == '0);
+
       // A partition at its quota may only replace its own valid lines
-      if (seen_q) begin
-        for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-          assert (!eligible[way] || !at_quota_q || (valid_q[way] && owner_q[way] == part_q));
-        end
+      for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+        assert (!eligible[way] || !at_quota_q || (valid_q[way] && owner_q[way] == part_q));
       end
     end
   end

@@ -5,7 +5,7 @@ victim
 [options]
 mode prove
 part: depth 2
-victim: depth 2
+victim: depth 4
 
 [engines]
 smtbmc bitwuzla
