@@ -12,10 +12,10 @@ module lgn_ingress_credit_fv
     input logic              req_valid_i,
     input logic [PORT_W-1:0] req_port_i,
     input logic              req_cls_i,
-    input logic              req_retry_i,
-    input logic              req_consume_i,
-    input logic              req_cancel_i,
-    input logic              req_err_i
+    input logic              req_credited_i,
+    input logic              req_legal_i,
+    input logic              req_err_i,
+    input logic              free_any_i
 );
 
   localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
@@ -52,10 +52,10 @@ module lgn_ingress_credit_fv
       .req_valid_i         (req_valid_i),
       .req_port_i          (req_port_i),
       .req_cls_i           (req_cls_i),
-      .req_retry_i         (req_retry_i),
-      .req_consume_i       (req_consume_i),
-      .req_cancel_i        (req_cancel_i),
+      .req_credited_i      (req_credited_i),
+      .req_legal_i         (req_legal_i),
       .req_err_i           (req_err_i),
+      .free_any_i          (free_any_i),
       .owed_sat_o          (owed_sat),
       .rsv_avail_o         (rsv_avail),
       .owed_any_o          (owed_any),
@@ -68,13 +68,8 @@ module lgn_ingress_credit_fv
   );
 
   // LEGAL INPUTS
-  // A credited request uses a reservation only when its port and class hold one, and
-  // otherwise drops one owed credit. A request that uses a reservation is admitted.
-  always_comb begin
-    assume (!req_consume_i || rsv_avail[req_port_i][req_cls_i]);
-    assume (!(req_consume_i && req_cancel_i));
-    assume (!(req_consume_i && req_retry_i));
-  end
+  // The unit works out the use of a reservation, the cancel and the retry from the
+  // request and its own state, so every input is free.
 
   // PAST VALUES
   logic [NUM_PAIRS-1:0][OWED_W-1:0] past_owed_q;
@@ -87,7 +82,7 @@ module lgn_ingress_credit_fv
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       past_owed_q[pair]   <= u_credit.owed_q[pair];
       past_grant_q[pair]  <= u_credit.fire_gnt[pair];
-      past_cancel_q[pair] <= req_valid_i && req_cancel_i
+      past_cancel_q[pair] <= req_valid_i && req_credited_i && !rsv_avail[req_port_i][req_cls_i]
                              && {req_port_i, req_cls_i} == PAIR_W'(pair);
     end
   end

@@ -9,7 +9,7 @@ module lgn_ingress_credit_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [NUM_PAIRS-1:0] req_hit,  // a request of the pair completes
+    input logic [NUM_PAIRS-1:0] cancel,  // credited request without a reservation
 
     input logic [NUM_PAIRS-1:0][OWED_W-1:0] owed_q,
     input logic [NUM_PAIRS-1:0]             fire_gnt,
@@ -19,13 +19,12 @@ module lgn_ingress_credit_chk
 );
 
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
-    // An owed credit leaves only by its grant or by a request of its pair that cancels
-    // it, one each
+    // An owed credit leaves only by its grant or by a cancel, one each
     a_owed_kept :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         owed_q[pair] >= $past(owed_q[pair]) ||
         $past(owed_q[pair]) - owed_q[pair] <= OWED_W'($past(fire_gnt[pair])) +
-        OWED_W'($past(req_hit[pair])));
+        OWED_W'($past(cancel[pair])));
 
     // Reservations held are the grants made less those used or timed out
     a_rsv_counted :
@@ -38,7 +37,7 @@ endmodule
 bind lgn_ingress_credit lgn_ingress_credit_chk u_lgn_ingress_credit_chk (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .req_hit  (req_hit),
+    .cancel   (cancel),
     .owed_q   (owed_q),
     .fire_gnt (fire_gnt),
     .rsv_q    (rsv_q),
