@@ -1290,11 +1290,11 @@ same version at a load average of 16 took 47 s, each task between 9 s and 38 s.
      - proved, k-induction depth 2, 22 s
    * - ``repl_victim``
      - ``lgn_repl_victim``, 16 ways, 2048 sets
-     - At most one victim, never a busy way, always eligible and available, and the victim
-       number matches the victim bit. A partition at its quota may only replace its own
-       valid lines. Lemmas: candidates are eligible, and the registered order is the
-       order of the last keys.
-     - proved, k-induction depth 2, 65 s
+     - On the T4 registers: at most one victim, never a way that was busy at T3, always
+       eligible and available, and the victim number matches the victim bit. Available
+       ways are eligible and were idle at T3. A partition at its quota may only replace
+       its own valid lines.
+     - proved, k-induction depth 4, @VICTIM@
    * - ``credit_owed``
      - ``lgn_ingress_credit``, 8 ports, 2 classes, 64 trackers
      - Owed credits never pass 256. A grant goes only to a port and class that is owed a
@@ -1318,15 +1318,21 @@ with a miss and a victim removal only with an allocation, a partition at its quo
 allocates only over its own line (the victim choice's side, proved in ``repl_victim``),
 an operation after a change of the quota flags or a boundary is replayed (as
 ``lgn_repl`` does), and interval lengths of 4 to 24 (the registers refuse others). The
-credit harness uses a reservation only when the port and class hold one, and never
-together with a cancel or a RETRY (the request path's rules). Everything else is free.
+credit harness has no assumptions. The credit block works out the use of a reservation,
+the cancel and the retry from the request's credited and legal bits and its own state,
+so a credited request that uses a reservation and is retried because no tracker is free
+is among the cases proved. The victim harness has none either. Everything else is free.
 Other units of the slice are not modelled, so a proof holds for any behaviour of them
 within these assumptions.
 
 What is not proved:
 
-- that a victim exists whenever a way is available. The induction did not finish in
-  eight minutes, so ``a_miss_has_victim`` checks it in simulation only;
+- that a victim exists whenever a way is available. On the choice at T3 the induction
+  did not finish in six minutes (stopped, at a load average near 38), so ``a_miss_has_victim`` checks it in simulation only;
+- that a credited request with a reservation is always admitted (the interface rule).
+  The ingress retries such a request when no tracker is free, so the rule rests on a
+  reserved tracker staying free. That relation between the credit counts and the tracker
+  pool spans the credit block, the ingress and the trackers, and no harness states it;
 - the two properties of ``credit_bounded`` beyond 10 cycles. Their induction needs the
   agreement between the reservation slots and the counts, which no harness states yet.
   A reservation times out only after 4,096 cycles, so the bounded run never sees a
@@ -1336,10 +1342,21 @@ What is not proved:
   that reads any row closed its induction at depth 8, but its base case took five to ten
   minutes for each step from the sixth on, and was stopped.
 
-At depth 2 the base case ends before the first T4 of the victim choice, so a fault there
-shows as an induction that does not close rather than as a trace. Both fail the target.
-A fault planted in a copy of ``lgn_repl_victim`` (a partition at its quota allowed any
-valid line) failed ``repl_victim`` in this way.
+The victim task runs to depth 4. Yosys samples an immediate assertion in a clocked block
+one cycle late, and the first choice reaches the T4 registers two cycles after the reset
+cycle, so at depth 4 the base case sees it and a fault shows as a trace. We planted five
+faults in copies of ``lgn_repl_victim``, and each failed ``repl_victim`` with a base-case
+trace:
+
+- a partition at its quota allowed any valid line;
+- busy ways left in the available set;
+- a tie won by both ways;
+- candidates taken from the way mask alone, without the quota rule;
+- a wrong victim number beside a correct victim bit.
+
+Two faults planted in copies of ``lgn_ingress_credit`` failed their tasks: a credited
+request that uses a reservation without holding one (``credit_reserve``), and an owed
+credit cancelled by any request of its pair (``credit_owed``).
 
 The SECDED proofs use z3, whose rewriting cancels the two parity trees of the encoder and
 decoder. In a one-step bounded run, bitwuzla proved the 64-bit and 32-bit sizes in 35 s
@@ -1351,15 +1368,17 @@ Verilator test that builds the unit: ``lgn_repl_part_chk`` (``a_alloc_below_quot
 ``a_at_quota_exact``, ``a_over_quota_exact``, ``a_thrashing_alternates``,
 ``a_count_in_range``), ``lgn_repl_chk`` (``a_victim_onehot``, ``a_victim_not_busy``,
 ``a_victim_eligible``, ``a_victim_available``), ``lgn_repl_victim_chk``
-(``a_at_quota_own_lines``), ``lgn_ingress_chk`` (``a_owed_max``, ``a_fire_owed``,
-``a_consume_rsv``, ``a_grant_rsv``, ``a_rsv_total``) and ``lgn_ingress_credit_chk``
-(``a_owed_kept``, ``a_rsv_counted``). ``a_owed_kept`` allows a credit to leave with any
-request of its pair, where the proof names the cancel, because it binds to the credit
-block's counts and request match and not to its request inputs. The last two checkers are new
-in this version.
-``lgn_repl_victim_chk`` ran in five replacement unit tests without a failure, and
-``lgn_ingress_credit_chk`` has passed the lint only, because the top-level bench was not
-built again with it. The SECDED decoder is combinational, so
+(``a_victim_idle_at_t3``, ``a_at_quota_own_lines``), ``lgn_ingress_chk`` (``a_owed_max``,
+``a_fire_owed``, ``a_consume_rsv``, ``a_grant_rsv``, ``a_rsv_total``) and
+``lgn_ingress_credit_chk`` (``a_owed_kept``, ``a_rsv_counted``). ``a_owed_kept`` binds to
+the credit block's own cancel, as the proof does. ``a_victim_not_busy`` in
+``lgn_repl_chk`` checks the busy ways at T4, where an allocation one ahead can take the
+chosen way, and ``a_victim_idle_at_t3`` checks the busy ways that the choice saw.
+Both assertions of ``lgn_repl_victim_chk`` ran in the 18 replacement unit tests, at 2048
+and 512 sets, without a failure. ``lgn_ingress_credit_chk`` has passed the Verilator lint
+of its unit and the slang elaboration of the simulation build only, because the top-level
+bench was not built again with it.
+The SECDED decoder is combinational, so
 ``lgn_secded_dec_chk`` checks it with immediate assertions: every decoded word is a
 code word, its poisoned form, or one flip from the code word of the corrected data.
 It is bound only in the SECDED unit bench, because an encoder beside every decoder of the

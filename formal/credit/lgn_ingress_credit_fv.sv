@@ -67,10 +67,6 @@ module lgn_ingress_credit_fv
       .timeout_cls_o       (timeout_cls)
   );
 
-  // LEGAL INPUTS
-  // The unit works out the use of a reservation, the cancel and the retry from the
-  // request and its own state, so every input is free.
-
   // PAST VALUES
   logic [NUM_PAIRS-1:0][OWED_W-1:0] past_owed_q;
   logic [NUM_PAIRS-1:0]             past_grant_q;
