@@ -1260,8 +1260,7 @@ case and induction step are both run to the depth given. A few properties are le
 the induction needs, and they are marked so below.
 
 The figures below are from one run of ``make formal`` on the 8-core build machine at a
-load average of about 18, 152 s of wall time for the whole target. A second run of the
-same version at a load average of 16 took 47 s, each task between 9 s and 38 s.
+load average of about 30, 59 s of wall time for the whole target.
 
 .. list-table::
    :header-rows: 1
@@ -1279,7 +1278,7 @@ same version at a load average of 16 took 47 s, each task between 9 s and 38 s.
        flagged uncorrectable only. One flip on a poisoned word never reads as
        correctable.
      - proved for every data value and flip position (combinational, so one step covers
-       every input), 15 s to 49 s each
+       every input), 11 s to 36 s each
    * - ``repl_part``
      - ``lgn_repl_part``, 16 partitions
      - Allocation never raises a partition's occupancy above its quota. The registered
@@ -1287,30 +1286,30 @@ same version at a load average of 16 took 47 s, each task between 9 s and 38 s.
        partition's PHG is 0 or 1. The interval counter stays within the active interval.
        Lemmas: thrashing only after an interval of misses alone, and a zero count at the
        first configuration load.
-     - proved, k-induction depth 2, 22 s
+     - proved, k-induction depth 2, 23 s
    * - ``repl_victim``
      - ``lgn_repl_victim``, 16 ways, 2048 sets
      - On the T4 registers: at most one victim, never a way that was busy at T3, always
        eligible and available, and the victim number matches the victim bit. Available
        ways are eligible and were idle at T3. A partition at its quota may only replace
        its own valid lines.
-     - proved, k-induction depth 4, @VICTIM@
+     - proved, k-induction depth 4, 18 s
    * - ``credit_owed``
      - ``lgn_ingress_credit``, 8 ports, 2 classes, 64 trackers
      - Owed credits never pass 256. A grant goes only to a port and class that is owed a
        credit. An owed credit leaves only by its grant or by a cancel, one of each at
        most.
-     - proved, k-induction depth 2, 63 s
+     - proved, k-induction depth 2, 44 s
    * - ``credit_reserve``
      - the same
      - A reservation is used only when one is held. The reservations held equal the
        grants made less those used or timed out (at the counters' width).
-     - proved, k-induction depth 2, 78 s
+     - proved, k-induction depth 2, 44 s
    * - ``credit_bounded``
      - the same
      - A grant holds a reservation, and each class total equals the sum of its ports'
        reservations.
-     - bounded, 10 cycles from reset, 136 s
+     - bounded, 10 cycles from reset, 48 s
 
 The assumptions are these. The SECDED harness flips zero, one or two distinct bits of
 the code word. The partition harness gets one operation a cycle at T4, an allocation only
