@@ -1316,18 +1316,19 @@ the code word. The partition harness gets one operation a cycle at T4, an alloca
 with a miss and a victim removal only with an allocation, a partition at its quota
 allocates only over its own line (the victim choice's side, proved in ``repl_victim``),
 an operation after a change of the quota flags or a boundary is replayed (as
-``lgn_repl`` does), and interval lengths of 4 to 24 (the registers refuse others). The
-credit harness has no assumptions. The credit block works out the use of a reservation,
-the cancel and the retry from the request's credited and legal bits and its own state,
-so a credited request that uses a reservation and is retried because no tracker is free
-is among the cases proved. The victim harness has none either. Everything else is free.
+``lgn_repl`` does), and interval lengths of 4 to 24 (the registers refuse others).
+Everything else is free. The victim and credit harnesses have no assumptions. The credit
+block works out the use of a reservation, the cancel and the retry from the request's
+credited and legal bits and its own state, so a credited request that uses a reservation
+and is retried because no tracker is free is among the cases proved.
 Other units of the slice are not modelled, so a proof holds for any behaviour of them
 within these assumptions.
 
 What is not proved:
 
-- that a victim exists whenever a way is available. On the choice at T3 the induction
-  did not finish in six minutes (stopped, at a load average near 38), so ``a_miss_has_victim`` checks it in simulation only;
+- that a victim exists whenever a way is available. With the choice at T3, the
+  induction step at depth 3 did not finish in six minutes at a load average near 38 and
+  was stopped, so ``a_miss_has_victim`` checks it in simulation only;
 - that a credited request with a reservation is always admitted (the interface rule).
   The ingress retries such a request when no tracker is free, so the rule rests on a
   reserved tracker staying free. That relation between the credit counts and the tracker
@@ -1376,8 +1377,7 @@ chosen way, and ``a_victim_idle_at_t3`` checks the busy ways that the choice saw
 Both assertions of ``lgn_repl_victim_chk`` ran in the 18 replacement unit tests, at 2048
 and 512 sets, without a failure. ``lgn_ingress_credit_chk`` has passed the Verilator lint
 of its unit and the slang elaboration of the simulation build only, because the top-level
-bench was not built again with it.
-The SECDED decoder is combinational, so
+bench was not built again with it. The SECDED decoder is combinational, so
 ``lgn_secded_dec_chk`` checks it with immediate assertions: every decoded word is a
 code word, its poisoned form, or one flip from the code word of the corrected data.
 It is bound only in the SECDED unit bench, because an encoder beside every decoder of the
