@@ -35,6 +35,7 @@ tasks=(
   "formal/secded/secded.sby tag_small proved"
   "formal/repl/repl.sby part proved"
   "formal/repl/repl.sby victim proved"
+  "formal/repl/repl.sby least proved"
   "formal/credit/credit.sby owed proved"
   "formal/credit/credit.sby reserve proved"
   "formal/credit/credit.sby bounded bounded"

@@ -85,6 +85,42 @@ module lgn_repl_victim_fv
     end
   end
 
+`ifdef LGN_FV_LEAST
+  // LEAST KEY BY A LINEAR SCAN
+  // The unit's keys are taken as given. The scan keeps the first way of the least key.
+  logic [NUM_WAYS-1:0] least;
+  logic [NUM_WAYS-1:0] least_q;
+
+  always_comb begin
+    logic             found;
+    logic [WAY_W-1:0] best;
+
+    found = 1'b0;
+    best  = '0;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      if (u_victim.avail[way] && (!found || u_victim.key[way] < u_victim.key[best])) begin
+        found = 1'b1;
+        best  = WAY_W'(way);
+      end
+    end
+    least = found ? (NUM_WAYS'(1) << best) : '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      least_q <= '0;
+    end else if (t3_valid_i) begin
+      least_q <= least;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (victim == least_q);
+    end
+  end
+`endif
+
   // PROPERTIES
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
