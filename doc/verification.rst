@@ -1260,7 +1260,8 @@ case and induction step are both run to the depth given. A few properties are le
 the induction needs, and they are marked so below.
 
 The figures below are from one run of ``make formal`` on the 8-core build machine at a
-load average of about 30, 59 s of wall time for the whole target.
+load average falling from 39 to 12, 322 s of wall time for the whole target, all but
+a minute of it in ``repl_least``.
 
 .. list-table::
    :header-rows: 1
@@ -1278,7 +1279,7 @@ load average of about 30, 59 s of wall time for the whole target.
        flagged uncorrectable only. One flip on a poisoned word never reads as
        correctable.
      - proved for every data value and flip position (combinational, so one step covers
-       every input), 11 s to 36 s each
+       every input), 10 s to 40 s each
    * - ``repl_part``
      - ``lgn_repl_part``, 16 partitions
      - Allocation never raises a partition's occupancy above its quota. The registered
@@ -1286,30 +1287,36 @@ load average of about 30, 59 s of wall time for the whole target.
        partition's PHG is 0 or 1. The interval counter stays within the active interval.
        Lemmas: thrashing only after an interval of misses alone, and a zero count at the
        first configuration load.
-     - proved, k-induction depth 2, 23 s
+     - proved, k-induction depth 2, 24 s
    * - ``repl_victim``
      - ``lgn_repl_victim``, 16 ways, 2048 sets
      - On the T4 registers: at most one victim, never a way that was busy at T3, always
        eligible and available, and the victim number matches the victim bit. Available
        ways are eligible and were idle at T3. A partition at its quota may only replace
        its own valid lines.
-     - proved, k-induction depth 4, 18 s
+     - proved, k-induction depth 4, 16 s
+   * - ``repl_least``
+     - the same
+     - The victim is the available way of the least key, the lowest such way on a tie, as
+       a linear scan over the unit's keys finds it. The properties of ``repl_victim``
+       are checked with it. The key of each way is taken as given.
+     - proved, k-induction depth 4, 322 s
    * - ``credit_owed``
      - ``lgn_ingress_credit``, 8 ports, 2 classes, 64 trackers
      - Owed credits never pass 256. A grant goes only to a port and class that is owed a
        credit. An owed credit leaves only by its grant or by a cancel, one of each at
        most.
-     - proved, k-induction depth 2, 44 s
+     - proved, k-induction depth 2, 52 s
    * - ``credit_reserve``
      - the same
      - A reservation is used only when one is held. The reservations held equal the
        grants made less those used or timed out (at the counters' width).
-     - proved, k-induction depth 2, 44 s
+     - proved, k-induction depth 2, 45 s
    * - ``credit_bounded``
      - the same
      - A grant holds a reservation, and each class total equals the sum of its ports'
        reservations.
-     - bounded, 10 cycles from reset, 48 s
+     - bounded, 10 cycles from reset, 58 s
 
 The assumptions are these. The SECDED harness flips zero, one or two distinct bits of
 the code word. The partition harness gets one operation a cycle at T4, an allocation only
@@ -1326,9 +1333,8 @@ within these assumptions.
 
 What is not proved:
 
-- that a victim exists whenever a way is available. With the choice at T3, the
-  induction step at depth 3 did not finish in six minutes at a load average near 38 and
-  was stopped, so ``a_miss_has_victim`` checks it in simulation only;
+- that the key of each way follows the replacement rules. ``repl_least`` proves the
+  choice among the keys, and the replacement unit tests check the keys;
 - that a credited request with a reservation is always admitted (the interface rule).
   The ingress retries such a request when no tracker is free, so the rule rests on a
   reserved tracker staying free. That relation between the credit counts and the tracker
@@ -1342,7 +1348,7 @@ What is not proved:
   that reads any row closed its induction at depth 8, but its base case took five to ten
   minutes for each step from the sixth on, and was stopped.
 
-The victim task runs to depth 4. Yosys samples an immediate assertion in a clocked block
+The victim tasks run to depth 4. Yosys samples an immediate assertion in a clocked block
 one cycle late, and the first choice reaches the T4 registers two cycles after the reset
 cycle, so at depth 4 the base case sees it and a fault shows as a trace. We planted five
 faults in copies of ``lgn_repl_victim``, and each failed ``repl_victim`` with a base-case
@@ -1353,6 +1359,12 @@ trace:
 - a tie won by both ways;
 - candidates taken from the way mask alone, without the quota rule;
 - a wrong victim number beside a correct victim bit.
+
+A victim whenever a way is available follows from ``repl_least``. Stated alone
+(an available way implies a victim), its induction did not finish in six minutes, while the
+comparison with the scan closes. ``repl_least`` is the slowest task, at 4 to 5.5 minutes
+on the loaded build machine, so on a smaller machine it comes closer to the limit of
+600 s. The planted faults above were not run against it.
 
 Two faults planted in copies of ``lgn_ingress_credit`` failed their tasks: a credited
 request that uses a reservation without holding one (``credit_reserve``), and an owed
