@@ -1360,9 +1360,9 @@ trace:
 - candidates taken from the way mask alone, without the quota rule;
 - a wrong victim number beside a correct victim bit.
 
-A victim whenever a way is available follows from ``repl_least``. Stated alone
-(an available way implies a victim), its induction did not finish in six minutes, while the
-comparison with the scan closes. ``repl_least`` is the slowest task, at 4 to 5.5 minutes
+A victim whenever a way is available follows from ``repl_least``. Stated alone (an
+available way implies a victim), its induction did not finish in six minutes, while
+the comparison with the scan closes. ``repl_least`` is the slowest task, at 4 to 5.5 minutes
 on the loaded build machine, so on a smaller machine it comes closer to the limit of
 600 s. The planted faults above were not run against it.
 
