@@ -170,12 +170,12 @@ make_copy() {
 # changed line touches. Verilator would otherwise join a unit bench's C++ files into one
 # per build job, and a one-job build would then compile the whole bench again.
 run_tests_in() {
-  local copy=$1 pattern=$2 jobs=$3
+  local copy=$1 pattern=$2 jobs=$3 log=${4:-run.log}
   (cd "$copy" && MAKEFLAGS="OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     LGN_UNIT_FLAGS="--output-groups 0" LGN_OPT_FAST=-O0 \
     CCACHE_DIR="$WORK/ccache" CCACHE_BASEDIR="$WORK" LGN_JOBS=$jobs \
     LGN_TEST_TIMEOUT=${LGN_TEST_TIMEOUT:-900} \
-    bash dv/run_tests.sh "$copy/build" "$pattern" >"$copy/run.log" 2>&1) || true
+    bash dv/run_tests.sh "$copy/build" "$pattern" >"$copy/$log" 2>&1) || true
 }
 
 # TOP-LEVEL ROUTE
@@ -440,17 +440,16 @@ run() {
 
   # UNIT ROWS
   if [ -n "$unit_names" ]; then
-    [ "$unit_missing" -eq 0 ] || bash "$SCRIPT" build "$WORK/reference" "^(${unit_names#|})\$" "$jobs"
-    LGN_SKIP_BUILD=1 run_tests_in "$WORK/reference" "^(${unit_names#|})\$" "$jobs"
-    mv "$WORK/reference/run.log" "$WORK/reference/run_unit.log"
+    [ "$unit_missing" -eq 0 ] ||
+      bash "$SCRIPT" build "$WORK/reference" "^(${unit_names#|})\$" "$jobs" build_unit.log
+    LGN_SKIP_BUILD=1 run_tests_in "$WORK/reference" "^(${unit_names#|})\$" "$jobs" run_unit.log
   fi
   local running=0 pass
   for pass in unit top; do
     if [ "$pass" = top ]; then
       [ -z "$top_pid" ] || ! kill -0 "$top_pid" 2>/dev/null || wait "$top_pid" || true
       if [ -n "$top_names" ]; then
-        LGN_SKIP_BUILD=1 run_tests_in "$WORK/reference" "^(${top_names#|})\$" "$jobs"
-        mv "$WORK/reference/run.log" "$WORK/reference/run_top.log"
+        LGN_SKIP_BUILD=1 run_tests_in "$WORK/reference" "^(${top_names#|})\$" "$jobs" run_top.log
       fi
     fi
     for test in "${!needed[@]}"; do
@@ -573,8 +572,7 @@ case "${1:-}" in
   run) run "${2:-build/mutants}" "${3:-.*}" ;;
   # Steps that MUTANT_BUILD_WRAPPER runs
   build)
-    LGN_BUILD_ONLY=1 run_tests_in "$2" "$3" "$4"
-    mv "$2/run.log" "$2/build.log"
+    LGN_BUILD_ONLY=1 run_tests_in "$2" "$3" "$4" "${5:-build.log}"
     ;;
   build-tops) build_tops "$2" ;;
   build-one) build_one "$2" "$3" "$4" ;;
