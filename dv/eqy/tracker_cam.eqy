@@ -25,7 +25,6 @@ gate-nomatch env_*
 [partition lgn_tracker_cam_env]
 merge busy_*_o
 merge order_*
-merge out_tail_*
 merge vic_order_*
 
 [strategy sat]
