@@ -785,19 +785,15 @@ M31 to M33 were drawn in place of M4, M5 and M8, whose lines left the data bank,
 M34 and M35 in place of M22 and M25, whose lines left the tracker entry. M36, M37 and
 M38 were drawn in place of M21, M26 and M28, whose lines left the tracker entry, the age
 matrix and the tag pipeline, and M39 in place of M37, whose mutant does not elaborate
-(a replication count of -1). With M26 gone, M23 is the only waiver.
+(a replication count of -1). M40 and M41 were drawn in place of M6 and M31, whose lines
+left the ingress credit unit and the data bank. The line of M15 was reformatted and is
+still found. With M26 gone, M23 is the only waiver.
 
-The unit rows' results come from ``make mutants`` inside ``.ci/run`` on an idle
-eight-core machine, where the run of 16 rows took 567 s beside the tests
-(``MUTANT_JOBS`` of 4), and from ``scripts/mutants.sh run`` of single rows. The
-top-level rows and M3 come from ``scripts/mutants.sh run`` of rows M2 to M34 on the
-loaded build machine, with the top-level builds one at a time. There every slice block
-took 79 s to 312 s of wall time with three compiler jobs, and the proof of M3 158 s of
-CPU time. That run named ``smoke_write_hit`` for M13 and ``retry_credit`` for M14, which
-both survived, and its kept benches then failed ``smoke_partial_write`` (M13, a bound
-assertion in the tag pipeline) and ``req_owed_saturation`` (M14, the request record's
-count), which the table now names. M16 hangs the slice, and ``writeback_hit`` ends at
-its own cycle limit of 40,000 cycles, which takes several minutes at ``-O0``.
+Several rows have old text that occurs more than once in their file (M19, M34, M35 and
+M36). The runner takes the copy nearest to the drawn line number, and for each of these
+rows we checked that this is the line that was drawn.
+
+@RUN@
 
 .. list-table::
    :header-rows: 1
@@ -808,156 +804,7 @@ its own cycle limit of 40,000 cycles, which takes several minutes at ``-O0``.
      - Kind
      - Test
      - Result
-   * - M1
-     - ``lgn_data_array.sv``
-     - control
-     - ``data_array_random_1``
-     - killed (verdict)
-   * - M2
-     - ``lgn_ingress.sv``
-     - control
-     - ``retry_credit``
-     - killed (verdict)
-   * - M3
-     - ``lgn_tracker_cam.sv``
-     - control
-     - ``eqy:tracker_cam``
-     - proved equivalent
-   * - M6
-     - ``lgn_ingress_credit.sv``
-     - control
-     - ``credit_other_class``
-     - killed (bound assertion)
-   * - M7
-     - ``lgn_axi_master.sv``
-     - control
-     - ``smoke_write_miss``
-     - killed (bound assertion)
-   * - M9
-     - ``lgn_tracker_slot.sv``
-     - control
-     - ``tracker_writeback``
-     - killed (verdict)
-   * - M10
-     - ``lgn_data_array.sv``
-     - control
-     - ``data_array_random_1``
-     - killed (cycle watchdog)
-   * - M11
-     - ``lgn_tracker_cam.sv``
-     - control
-     - ``tracker_set_wait``
-     - killed (cycle watchdog)
-   * - M12
-     - ``lgn_line_buffer.sv``
-     - control
-     - ``line_buffer_reset_fill``
-     - killed (verdict)
-   * - M13
-     - ``lgn_ingress.sv``
-     - control
-     - ``smoke_partial_write``
-     - killed (bound assertion), see below
-   * - M14
-     - ``lgn_ingress_credit.sv``
-     - control
-     - ``req_owed_saturation``
-     - killed (verdict), see below
-   * - M15
-     - ``lgn_data_bank.sv``
-     - control
-     - ``data_array_random_1``
-     - killed (verdict)
-   * - M16
-     - ``lgn_axi_master.sv``
-     - data
-     - ``writeback_hit``
-     - killed (verdict, its cycle limit)
-   * - M17
-     - ``lgn_ingress.sv``
-     - data
-     - ``smoke_write_hit``
-     - killed (verdict)
-   * - M18
-     - ``lgn_data_bank.sv``
-     - data
-     - ``data_array_random_1``
-     - killed (verdict)
-   * - M19
-     - ``lgn_line_buffer.sv``
-     - data
-     - ``line_buffer_random_1``
-     - killed (verdict)
-   * - M20
-     - ``lgn_line_buffer.sv``
-     - data
-     - ``line_buffer_random_1``
-     - killed (verdict)
-   * - M23
-     - ``lgn_data_bank.sv``
-     - data
-     - waived
-     - waived, equivalent by reasoning
-   * - M24
-     - ``lgn_line_buffer.sv``
-     - data
-     - ``line_buffer_unwritten_beat``
-     - killed (verdict)
-   * - M27
-     - ``lgn_data_bank.sv``
-     - data
-     - ``data_array_random_1``
-     - killed (bound assertion)
-   * - M29
-     - ``lgn_data_array.sv``
-     - data
-     - ``data_array_random_1``
-     - killed (verdict)
-   * - M30
-     - ``lgn_data_bank.sv``
-     - data
-     - ``data_array_random_1``
-     - killed (verdict)
-   * - M31
-     - ``lgn_data_bank.sv``
-     - control
-     - none (``data_array_random_1`` survived)
-     - no test
-   * - M32
-     - ``lgn_data_bank.sv``
-     - control
-     - ``data_array_random_1``
-     - killed (verdict)
-   * - M33
-     - ``lgn_data_bank.sv``
-     - control
-     - ``data_array_random_1``
-     - killed (bound assertion)
-   * - M34
-     - ``lgn_tracker_entry.sv``
-     - data
-     - ``set_wait_line_burst``
-     - not run yet (``tracker_chain_heads``, ``tracker_random_1``, ``chains`` and ``one_way_wait`` survived)
-   * - M35
-     - ``lgn_tracker_entry.sv``
-     - data
-     - ``tracker_wakes``
-     - killed (cycle watchdog)
-   * - M36
-     - ``lgn_tracker_entry.sv``
-     - data
-     - ``tracker_random_1``
-     - not run yet
-   * - M38
-     - ``lgn_tag_pipe.sv``
-     - data
-     - ``ecc_tag_double_busy_alone``
-     - not run yet
-   * - M39
-     - ``lgn_tracker_age.sv``
-     - data
-     - ``tracker_random_1``
-     - not run yet
+@ROWS@
 
 Cover points
 ------------
