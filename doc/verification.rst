@@ -793,7 +793,32 @@ Several rows have old text that occurs more than once in their file (M19, M34, M
 M36). The runner takes the copy nearest to the drawn line number, and for each of these
 rows we checked that this is the line that was drawn.
 
-@RUN@
+The results below come from one ``make mutants`` run of all 30 rows on this tree with
+``MUTANT_JOBS`` of 4, on the shared build machine beside other builds. It
+took 1,479 s of wall time, the slice blocks 249 s to 510 s each with four building at
+once. The run killed 24 rows, 5 survived and M23 was waived, and no row was gone or
+without a test. ``make mutants`` therefore fails on this tree. The survivors were:
+
+- M3. The proof did not start, because the environment of the CAM still named outcome
+  ports that the CAM no longer has. With the environment brought up to date, a
+  ``scripts/mutants.sh run`` of M3 alone proved it equivalent (178 s).
+- M11. ``tracker_set_wait`` no longer reaches the victim ordering. On a copy of the
+  mutant, ``tracker_random_1``, ``tracker_random_2``, ``tracker_random_3`` and
+  ``tracker_backpressure`` end at their no-progress watchdog, and the table now names
+  ``tracker_random_1``. A ``scripts/mutants.sh run`` of M11 alone confirmed the kill
+  (cycle watchdog, 312 s).
+- M34. ``set_wait_line_burst`` passes on the mutant. No test kills it yet.
+- M36. ``tracker_random_1`` and every other tracker unit test pass on the mutant. No
+  top-level test was tried. The tail bit that the mutant sets is masked in the CAM while
+  the entry is not a line entry, so the row may be equivalent, which is not proved.
+- M38. ``ecc_tag_double_busy_alone`` passes on the mutant. On the run's own slice block,
+  relinked, ``ecc_tag_busy_dirty`` fails by a bound assertion in the tracker
+  (``a_no_write_behind_write_back``) and passes on the design, and the table now names
+  it. ``ecc_tag_double_busy``, ``ecc_tag_busy_long`` and ``ecc_tag_busy_waiters`` pass
+  on the mutant.
+
+The follow-up results for M3, M11 and M38 come from single rows and benches, not from a
+second run of the whole table.
 
 .. list-table::
    :header-rows: 1
@@ -804,7 +829,156 @@ rows we checked that this is the line that was drawn.
      - Kind
      - Test
      - Result
-@ROWS@
+   * - M1
+     - ``lgn_data_array.sv``
+     - control
+     - ``data_array_random_1``
+     - killed (verdict)
+   * - M2
+     - ``lgn_ingress.sv``
+     - control
+     - ``retry_credit``
+     - killed (verdict)
+   * - M3
+     - ``lgn_tracker_cam.sv``
+     - control
+     - ``eqy:tracker_cam``
+     - not proved in the run (environment out of date), proved equivalent alone
+   * - M7
+     - ``lgn_axi_master.sv``
+     - control
+     - ``smoke_write_miss``
+     - killed (bound assertion)
+   * - M9
+     - ``lgn_tracker_slot.sv``
+     - control
+     - ``tracker_writeback``
+     - killed (verdict)
+   * - M10
+     - ``lgn_data_array.sv``
+     - control
+     - ``data_array_random_1``
+     - killed (cycle watchdog)
+   * - M11
+     - ``lgn_tracker_cam.sv``
+     - control
+     - ``tracker_random_1``
+     - survived ``tracker_set_wait`` in the run, killed alone (cycle watchdog)
+   * - M12
+     - ``lgn_line_buffer.sv``
+     - control
+     - ``line_buffer_reset_fill``
+     - killed (verdict)
+   * - M13
+     - ``lgn_ingress.sv``
+     - control
+     - ``smoke_partial_write``
+     - killed (bound assertion)
+   * - M14
+     - ``lgn_ingress_credit.sv``
+     - control
+     - ``req_owed_saturation``
+     - killed (verdict)
+   * - M15
+     - ``lgn_data_bank.sv``
+     - control
+     - ``data_array_random_1``
+     - killed (verdict)
+   * - M16
+     - ``lgn_axi_master.sv``
+     - data
+     - ``writeback_hit``
+     - killed (verdict, its cycle limit)
+   * - M17
+     - ``lgn_ingress.sv``
+     - data
+     - ``smoke_write_hit``
+     - killed (verdict)
+   * - M18
+     - ``lgn_data_bank.sv``
+     - data
+     - ``data_array_random_1``
+     - killed (verdict)
+   * - M19
+     - ``lgn_line_buffer.sv``
+     - data
+     - ``line_buffer_random_1``
+     - killed (verdict)
+   * - M20
+     - ``lgn_line_buffer.sv``
+     - data
+     - ``line_buffer_random_1``
+     - killed (verdict)
+   * - M23
+     - ``lgn_data_bank.sv``
+     - data
+     - waived
+     - waived, equivalent by reasoning
+   * - M24
+     - ``lgn_line_buffer.sv``
+     - data
+     - ``line_buffer_unwritten_beat``
+     - killed (verdict)
+   * - M27
+     - ``lgn_data_bank.sv``
+     - data
+     - ``data_array_random_1``
+     - killed (bound assertion)
+   * - M29
+     - ``lgn_data_array.sv``
+     - data
+     - ``data_array_random_1``
+     - killed (verdict)
+   * - M30
+     - ``lgn_data_bank.sv``
+     - data
+     - ``data_array_random_1``
+     - killed (verdict)
+   * - M32
+     - ``lgn_data_bank.sv``
+     - control
+     - ``data_array_random_1``
+     - killed (verdict)
+   * - M33
+     - ``lgn_data_bank.sv``
+     - control
+     - ``data_array_random_1``
+     - killed (bound assertion)
+   * - M34
+     - ``lgn_tracker_entry.sv``
+     - data
+     - ``set_wait_line_burst``
+     - survived
+   * - M35
+     - ``lgn_tracker_entry.sv``
+     - data
+     - ``tracker_wakes``
+     - killed (cycle watchdog)
+   * - M36
+     - ``lgn_tracker_entry.sv``
+     - data
+     - ``tracker_random_1``
+     - survived
+   * - M38
+     - ``lgn_tag_pipe.sv``
+     - data
+     - ``ecc_tag_busy_dirty``
+     - survived ``ecc_tag_double_busy_alone`` in the run, killed on its block (bound assertion)
+   * - M39
+     - ``lgn_tracker_age.sv``
+     - data
+     - ``tracker_random_1``
+     - killed (verdict)
+   * - M40
+     - ``lgn_ingress_credit.sv``
+     - control
+     - ``credit_balance``
+     - killed (bound assertion)
+   * - M41
+     - ``lgn_data_bank.sv``
+     - control
+     - ``data_array_random_1``
+     - killed (bound assertion)
 
 Cover points
 ------------
