@@ -807,7 +807,8 @@ without a test. ``make mutants`` therefore fails on this tree. The survivors wer
   ``tracker_backpressure`` end at their no-progress watchdog, and the table now names
   ``tracker_random_1``. A ``scripts/mutants.sh run`` of M11 alone confirmed the kill
   (cycle watchdog, 312 s).
-- M34. ``set_wait_line_burst`` passes on the mutant. No test kills it yet.
+- M34. ``set_wait_line_burst`` passes on the mutant, and so does every tracker unit
+  test on a copy of it. No test kills it yet.
 - M36. ``tracker_random_1`` and every other tracker unit test pass on the mutant. No
   top-level test was tried. The tail bit that the mutant sets is masked in the CAM while
   the entry is not a line entry, so the row may be equivalent, which is not proved.
