@@ -785,19 +785,41 @@ M31 to M33 were drawn in place of M4, M5 and M8, whose lines left the data bank,
 M34 and M35 in place of M22 and M25, whose lines left the tracker entry. M36, M37 and
 M38 were drawn in place of M21, M26 and M28, whose lines left the tracker entry, the age
 matrix and the tag pipeline, and M39 in place of M37, whose mutant does not elaborate
-(a replication count of -1). With M26 gone, M23 is the only waiver.
+(a replication count of -1). M40 and M41 were drawn in place of M6 and M31, whose lines
+left the ingress credit unit and the data bank. The line of M15 was reformatted and is
+still found. With M26 gone, M23 is the only waiver.
 
-The unit rows' results come from ``make mutants`` inside ``.ci/run`` on an idle
-eight-core machine, where the run of 16 rows took 567 s beside the tests
-(``MUTANT_JOBS`` of 4), and from ``scripts/mutants.sh run`` of single rows. The
-top-level rows and M3 come from ``scripts/mutants.sh run`` of rows M2 to M34 on the
-loaded build machine, with the top-level builds one at a time. There every slice block
-took 79 s to 312 s of wall time with three compiler jobs, and the proof of M3 158 s of
-CPU time. That run named ``smoke_write_hit`` for M13 and ``retry_credit`` for M14, which
-both survived, and its kept benches then failed ``smoke_partial_write`` (M13, a bound
-assertion in the tag pipeline) and ``req_owed_saturation`` (M14, the request record's
-count), which the table now names. M16 hangs the slice, and ``writeback_hit`` ends at
-its own cycle limit of 40,000 cycles, which takes several minutes at ``-O0``.
+Several rows have old text that occurs more than once in their file (M19, M34, M35 and
+M36). The runner takes the copy nearest to the drawn line number, and for each of these
+rows we checked that this is the line that was drawn.
+
+The results below come from one ``make mutants`` run of all 30 rows on this tree with
+``MUTANT_JOBS`` of 4, on the shared build machine beside other builds. It
+took 1,479 s of wall time, the slice blocks 249 s to 510 s each with four building at
+once. The run killed 24 rows, 5 survived and M23 was waived, and no row was gone or
+without a test. ``make mutants`` therefore fails on this tree. The survivors were:
+
+- M3. The proof did not start, because the environment of the CAM still named outcome
+  ports that the CAM no longer has. With the environment brought up to date, a
+  ``scripts/mutants.sh run`` of M3 alone proved it equivalent (178 s).
+- M11. ``tracker_set_wait`` no longer reaches the victim ordering. On a copy of the
+  mutant, ``tracker_random_1``, ``tracker_random_2``, ``tracker_random_3`` and
+  ``tracker_backpressure`` end at their no-progress watchdog, and the table now names
+  ``tracker_random_1``. A ``scripts/mutants.sh run`` of M11 alone confirmed the kill
+  (cycle watchdog, 312 s).
+- M34. ``set_wait_line_burst`` passes on the mutant, and so does every tracker unit
+  test on a copy of it. No test kills it yet.
+- M36. ``tracker_random_1`` and every other tracker unit test pass on the mutant. No
+  top-level test was tried. The tail bit that the mutant sets is masked in the CAM while
+  the entry is not a line entry, so the row may be equivalent, which is not proved.
+- M38. ``ecc_tag_double_busy_alone`` passes on the mutant. On the run's own slice block,
+  relinked, ``ecc_tag_busy_dirty`` fails by a bound assertion in the tracker
+  (``a_no_write_behind_write_back``) and passes on the design, and the table now names
+  it. ``ecc_tag_double_busy``, ``ecc_tag_busy_long`` and ``ecc_tag_busy_waiters`` pass
+  on the mutant.
+
+The follow-up results for M3, M11 and M38 come from single rows and benches, not from a
+second run of the whole table.
 
 .. list-table::
    :header-rows: 1
@@ -822,12 +844,7 @@ its own cycle limit of 40,000 cycles, which takes several minutes at ``-O0``.
      - ``lgn_tracker_cam.sv``
      - control
      - ``eqy:tracker_cam``
-     - proved equivalent
-   * - M6
-     - ``lgn_ingress_credit.sv``
-     - control
-     - ``credit_other_class``
-     - killed (bound assertion)
+     - not proved in the run (environment out of date), proved equivalent alone
    * - M7
      - ``lgn_axi_master.sv``
      - control
@@ -846,8 +863,8 @@ its own cycle limit of 40,000 cycles, which takes several minutes at ``-O0``.
    * - M11
      - ``lgn_tracker_cam.sv``
      - control
-     - ``tracker_set_wait``
-     - killed (cycle watchdog)
+     - ``tracker_random_1``
+     - survived ``tracker_set_wait`` in the run, killed alone (cycle watchdog)
    * - M12
      - ``lgn_line_buffer.sv``
      - control
@@ -857,12 +874,12 @@ its own cycle limit of 40,000 cycles, which takes several minutes at ``-O0``.
      - ``lgn_ingress.sv``
      - control
      - ``smoke_partial_write``
-     - killed (bound assertion), see below
+     - killed (bound assertion)
    * - M14
      - ``lgn_ingress_credit.sv``
      - control
      - ``req_owed_saturation``
-     - killed (verdict), see below
+     - killed (verdict)
    * - M15
      - ``lgn_data_bank.sv``
      - control
@@ -918,11 +935,6 @@ its own cycle limit of 40,000 cycles, which takes several minutes at ``-O0``.
      - data
      - ``data_array_random_1``
      - killed (verdict)
-   * - M31
-     - ``lgn_data_bank.sv``
-     - control
-     - none (``data_array_random_1`` survived)
-     - no test
    * - M32
      - ``lgn_data_bank.sv``
      - control
@@ -937,7 +949,7 @@ its own cycle limit of 40,000 cycles, which takes several minutes at ``-O0``.
      - ``lgn_tracker_entry.sv``
      - data
      - ``set_wait_line_burst``
-     - not run yet (``tracker_chain_heads``, ``tracker_random_1``, ``chains`` and ``one_way_wait`` survived)
+     - survived
    * - M35
      - ``lgn_tracker_entry.sv``
      - data
@@ -947,17 +959,27 @@ its own cycle limit of 40,000 cycles, which takes several minutes at ``-O0``.
      - ``lgn_tracker_entry.sv``
      - data
      - ``tracker_random_1``
-     - not run yet
+     - survived
    * - M38
      - ``lgn_tag_pipe.sv``
      - data
-     - ``ecc_tag_double_busy_alone``
-     - not run yet
+     - ``ecc_tag_busy_dirty``
+     - survived ``ecc_tag_double_busy_alone`` in the run, killed on its block (bound assertion)
    * - M39
      - ``lgn_tracker_age.sv``
      - data
      - ``tracker_random_1``
-     - not run yet
+     - killed (verdict)
+   * - M40
+     - ``lgn_ingress_credit.sv``
+     - control
+     - ``credit_balance``
+     - killed (bound assertion)
+   * - M41
+     - ``lgn_data_bank.sv``
+     - control
+     - ``data_array_random_1``
+     - killed (bound assertion)
 
 Cover points
 ------------
