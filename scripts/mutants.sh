@@ -19,6 +19,8 @@
 #   eqy:NAME  an equivalence proof by dv/eqy/NAME.eqy between the design and the mutant
 #   waived    not run, with the reason in the notes (at most two rows)
 #   -         no test yet, with the reason in the notes
+# A row whose notes begin with "known:" is a survivor that no test kills yet. It is still
+# run and reported, and does not fail the run, like a test marked known in a list.
 # MUTANT_JOBS rows run at once (one per core by default). MUTANT_TOP_JOBS limits the
 # top-level rows that build at once (MUTANT_JOBS by default), each with MUTANT_BUILD_JOBS
 # compiler jobs (one by default), and MUTANT_BUILD_WRAPPER, when set, is a command that
@@ -478,8 +480,18 @@ run() {
   done
   wait || true
 
+  # A survivor of a known row is counted apart and does not fail the run
+  count_survivor() {
+    if [[ "${notes[$1]}" == known:* ]]; then
+      echo "${ids[$1]} is a known survivor: ${notes[$1]#known: }"
+      known=$((known + 1))
+    else
+      survived=$((survived + 1))
+    fi
+  }
+
   # REPORT
-  local killed=0 proved=0 survived=0 waived=0 gone=0 untested=0
+  local killed=0 proved=0 survived=0 known=0 waived=0 gone=0 untested=0
   for ((index = 0; index < ${#ids[@]}; index++)); do
     local id=${ids[index]} test=${tests[index]} where="${files[index]}:${numbers[index]:-}"
     case "${states[index]}" in
@@ -500,7 +512,7 @@ run() {
         ;;
       unlisted)
         echo "$id NOT-RUN $test is in no test list (not a kill)"
-        survived=$((survived + 1))
+        count_survivor "$index"
         continue
         ;;
     esac
@@ -510,13 +522,13 @@ run() {
         proved=$((proved + 1))
       else
         echo "$id NOT-PROVED $where, see $WORK/$id/run.log (not a proof)"
-        survived=$((survived + 1))
+        count_survivor "$index"
       fi
       continue
     fi
     if [ "${reference[$test]:-}" != pass ]; then
       echo "$id NOT-RUN $where, $test fails on the design itself, see $WORK/reference/run_*.log (not a kill)"
-      survived=$((survived + 1))
+      count_survivor "$index"
       continue
     fi
     local verdict
@@ -524,15 +536,15 @@ run() {
     case "$verdict" in
       "PASS $test")
         echo "$id SURVIVED $where ($test)"
-        survived=$((survived + 1))
+        count_survivor "$index"
         ;;
       *"build failed"*)
         echo "$id BUILD-ERROR $where (not a kill)"
-        survived=$((survived + 1))
+        count_survivor "$index"
         ;;
       *"wall-clock limit"*)
         echo "$id TIMEOUT $where, the wall-clock limit ended $test (not a kill)"
-        survived=$((survived + 1))
+        count_survivor "$index"
         ;;
       *"cycle watchdog"* | *"cycle budget"* | *"no progress for"*)
         echo "$id KILLED $where ($test, cycle watchdog)"
@@ -548,7 +560,7 @@ run() {
         ;;
       *)
         echo "$id NO-VERDICT $where, see $WORK/$id/run.log (not a kill)"
-        survived=$((survived + 1))
+        count_survivor "$index"
         ;;
     esac
   done
@@ -562,7 +574,7 @@ run() {
   [ "$gone" -eq 0 ] || status=1
   [ "$untested" -eq 0 ] || status=1
   [ "$survived" -eq 0 ] || status=1
-  echo "$killed killed, $proved proved equivalent, $survived survived"
+  echo "$killed killed, $proved proved equivalent, $survived survived, $known known survivors"
   return $status
 }
 
