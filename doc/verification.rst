@@ -1273,7 +1273,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys tasks in ``formal`` side by side
 (``formal/run_formal.sh``). A task passes only when SymbiYosys reports PASS, and a
-counterexample, an undecided proof, an error or the limit of 1,800 s per task fails the
+counterexample, an undecided proof, an error or the limit of 2,700 s per task fails the
 target. The harnesses instance one unit with its inputs free and constrain them only by
 assumptions, each with its reason in the harness. Yosys takes immediate assertions only,
 so each property is one expression checked on every clock edge after a reset at the
@@ -1386,7 +1386,7 @@ A victim whenever a way is available follows from ``repl_least``. Stated alone (
 available way implies a victim), its induction did not finish in six minutes, while
 the comparison with the scan closes. ``repl_least`` is the slowest task, at 4 to 5.5 minutes
 on the loaded build machine. Beside the other checks of ``.ci/run`` it ran past the
-former limit of 600 s, so the limit is 1,800 s. The planted faults above were not run against it.
+former limit of 600 s, and took 1,099 s beside the mutant run, so the limit is 2,700 s. The planted faults above were not run against it.
 
 Two faults planted in copies of ``lgn_ingress_credit`` failed their tasks: a credited
 request that uses a reservation without holding one (``credit_reserve``), and an owed

@@ -15,7 +15,7 @@ fi
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$(realpath -m "$1")
 jobs=${LGN_FORMAL_JOBS:-$(nproc)}
-limit=${LGN_FORMAL_TIMEOUT:-1800}
+limit=${LGN_FORMAL_TIMEOUT:-2700}
 cd "$root" || exit 2
 
 for tool in sby yosys z3 bitwuzla; do
