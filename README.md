@@ -289,7 +289,7 @@ its reason. Tests named here are marked `known` in their list.
   removal of one coverage exclusion whose line had left the design), and `make formal`
   and `make mutants` were run on a fresh clone of the landed tree. `repl_least` ran past
   the former 600 s limit of `make formal` beside the other checks and took 1,099 s beside
-  the mutant run, so the limit is now 2,700 s, which that run did not use.
+  the mutant run under a limit of 1,800 s, so the limit is now 2,700 s.
 - CI time: `.ci/run` with coverage and the top-level mutant rows takes an estimated 45 to 60 minutes on this
   eight-core machine, against the aim of 30 minutes, so a two-core machine may not finish
   inside CI's two-hour limit. The coverage build of the benches and the mutants' slice
