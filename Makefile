@@ -11,7 +11,7 @@ TOP_F := rtl/lgn_llc.f
 SIM_F := rtl/lgn_sim.f
 LINT_VLT := rtl/lint/verilator.vlt
 
-.PHONY: all ci lint lint-llc lint-sim lint-slang lint-slang-llc lint-slang-sim test elab model synth pnr mutants coverage formal clean
+.PHONY: all ci lint lint-llc lint-sim lint-small lint-small-sim lint-slang lint-slang-llc lint-slang-sim lint-slang-small test elab model synth pnr mutants coverage formal clean
 
 all: ci
 
@@ -20,14 +20,19 @@ ci: lint test elab mutants
 # LINT
 # The shipped top (lgn_llc at 2048 sets) and the simulation build (lgn_llc at 512 sets with
 # the bound checkers) are each linted once by Verilator and once by slang, side by side.
-# lgn_llc hands lgn_slice nothing but SETS, so the simulation build lints the shipped
-# 512-set slice as well, and no run of its own repeats that work. A signal that only a
-# checker reads is still reported as unused by the 2048-set run, which has no checkers.
-# Verilator's lint runs its whole optimizer; -fno-dfg leaves out the data-flow optimizer,
-# which reports nothing and takes a third of the time. Without the other optimizations,
-# false combinational loops would be reported, so they stay on.
+# lgn_llc hands lgn_slice its own SETS, WAYS and TRACKERS, so the simulation build lints
+# the shipped 512-set slice as well, and no run of its own repeats that work. A signal
+# that only a checker reads is still reported as unused by the 2048-set run, which has no
+# checkers. Verilator's lint runs its whole optimizer; -fno-dfg leaves out the data-flow
+# optimizer, which reports nothing and takes a third of the time. Without the other
+# optimizations, false combinational loops would be reported, so they stay on.
+# The formal proofs build one lgn_slice at the smallest size (4 sets, 4 ways, 9 trackers),
+# which Verilator lints without and with the checkers and slang with them.
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -fno-dfg $(LINT_VLT)
-LINT_RUNS := lint-llc lint-sim lint-slang-llc lint-slang-sim
+SMALL_SLICE := -GSETS=4 -GWAYS=4 -GTRACKERS=9
+SMALL_SLICE_SLANG := -G SETS=4 -G WAYS=4 -G TRACKERS=9
+LINT_RUNS := lint-llc lint-sim lint-slang-llc lint-slang-sim lint-small lint-small-sim \
+	lint-slang-small
 
 lint:
 	$(MAKE) --no-print-directory -j$(words $(LINT_RUNS)) -O $(LINT_RUNS)
@@ -38,13 +43,22 @@ lint-llc:
 lint-sim:
 	$(VERILATOR_LINT) -f $(TOP_F) -f $(SIM_F) --top-module lgn_llc -GSETS=512
 
-lint-slang: lint-slang-llc lint-slang-sim
+lint-small:
+	$(VERILATOR_LINT) -f $(TOP_F) --top-module lgn_slice $(SMALL_SLICE)
+
+lint-small-sim:
+	$(VERILATOR_LINT) -f $(TOP_F) -f $(SIM_F) --top-module lgn_slice $(SMALL_SLICE)
+
+lint-slang: lint-slang-llc lint-slang-sim lint-slang-small
 
 lint-slang-llc:
 	$(SLANG) -q -f $(TOP_F) --top lgn_llc -G SETS=2048
 
 lint-slang-sim:
 	$(SLANG) -q -f $(TOP_F) -f $(SIM_F) --top lgn_llc -G SETS=512
+
+lint-slang-small:
+	$(SLANG) -q -f $(TOP_F) -f $(SIM_F) --top lgn_slice $(SMALL_SLICE_SLANG)
 
 # TESTS
 # COVERAGE=1 builds the benches with coverage points, in a folder of their own

@@ -10,9 +10,27 @@ identifiers are those of ``lgn_pkg``.
 Ports
 -----
 
-The top level is ``lgn_llc`` with one parameter, ``SETS`` (sets per slice, a power of two,
-512 or more, default ``DEFAULT_SETS`` = 2048). Port p is index p of every requester
-array and slice s is index s of every AXI array.
+The top level is ``lgn_llc``. Its parameters size every slice, and the shipped design
+uses the defaults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``SETS``
+     - ``DEFAULT_SETS`` = 2048
+     - sets per slice, a power of two, 4 or more
+   * - ``WAYS``
+     - ``NUM_WAYS`` = 16
+     - ways per set
+   * - ``TRACKERS``
+     - ``NUM_TRK`` = 64
+     - trackers per slice, 9 to 64 (see Retry and credit)
+
+Port p is index p of every requester array and slice s is index s of every AXI array.
 
 .. list-table::
    :header-rows: 1
@@ -308,8 +326,9 @@ The same holds for the data returned by a read.
 Retry and credit
 ----------------
 
-Each slice has 64 trackers. A legal request is admitted when a tracker is available for
-its class, and an admitted request holds its tracker until its response has been
+Each slice has ``TRACKERS`` trackers (64 by default). A legal request is admitted when
+a tracker is available for its class, and an admitted request holds its tracker until
+its response has been
 handed over and any memory write that it caused has completed. Each class keeps 4
 trackers (``CLASS_RESERVE``) that the other class cannot take, and maintenance keeps 2
 (``MAINT_RESERVE``). An uncredited READ-class request is admitted only when
@@ -319,7 +338,12 @@ trackers (``CLASS_RESERVE``) that the other class cannot take, and maintenance k
 where F is the number of trackers neither in use nor reserved, W the number of
 WRITE-class trackers in use or reserved and M the number of maintenance trackers in
 use. The WRITE class follows the same rule with the READ-class count in place of W.
-A credited request with a reservation is always admitted.
+A credited request with a reservation is always admitted. A maintenance step is
+admitted only when F > max(0, 4 - R) + max(0, 4 - W), with R the READ-class count
+taken like W. That never holds with fewer than 2 * 4 + 1 trackers, so ``TRACKERS`` must
+be 9 to 64, and at 9 every class and a memory read below the read limit stay reachable.
+At most ``TRACKERS`` * 3 / 4 trackers of a slice (48 by default) have a memory read
+issued and not yet filled.
 
 A tracker's last duty is the latest of these events: its response handed to the slice
 response unit, the outcome of its install or fill-fail op, the last read of its victim
@@ -860,13 +884,14 @@ Response time
 
 Every request that completes its handshake at a port gets its response within
 
-   T = 64 * (2 * L + 128) + S cycles
+   T = N * (2 * L + 128) + S cycles
 
-of that handshake. L is the largest number of cycles the memory takes from an AR or
+of that handshake. N is the number of trackers of a slice (``TRACKERS``, 64 by
+default). L is the largest number of cycles the memory takes from an AR or
 AW becoming valid to its last R beat or its B, ready stalls included. S is the number of
 cycles in that time in which any port of the block held its response ready low while a
-response was offered to it. With L = 160 and no response backpressure, T is 28,672
-cycles. The bound covers the worst case in which all 64 trackers of a slice queue on
+response was offered to it. With 64 trackers, L = 160 and no response backpressure, T is 28,672
+cycles. The bound covers the worst case in which all N trackers of a slice queue on
 one line or one set and each in turn waits for a write-back and a fill. It is a design
 bound that the testbench watchdog checks, not a proved one. RETRY and ERROR responses
 to illegal requests need no tracker and come back within 64 + S cycles.

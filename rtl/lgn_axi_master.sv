@@ -1,7 +1,9 @@
 // AXI4 master of one slice: line reads and writes by tracker ID, stray response filter.
 module lgn_axi_master
   import lgn_pkg::*;
-(
+#(
+    parameter int unsigned TRACKERS = NUM_TRK
+) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni, // the bound checker also samples it in disable iff
@@ -49,7 +51,6 @@ module lgn_axi_master
     output lgn_err_evt_t axi_err_o
 );
 
-  localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
   localparam int unsigned AX_W = $bits(lgn_axi_ax_t);
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned JOB_DEPTH = 4;
@@ -80,11 +81,14 @@ module lgn_axi_master
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
 
   // PER ID STATE
-  logic           [     NUM_IDS-1:0] rd_live_q;  // AR handshaken, beats to come
-  logic           [     NUM_IDS-1:0] rd_beat_q;  // index of the next R beat
-  logic           [     NUM_IDS-1:0] wr_live_q;  // write accepted
-  logic           [     NUM_IDS-1:0] wr_aw_q;  // AW handshaken
-  logic           [     NUM_IDS-1:0] wr_w_q;  // last W beat handshaken
+  // IDs are tracker indices. An R or B with an ID at or above TRACKERS matches no entry.
+  logic           [    TRACKERS-1:0] rd_live_q;  // AR handshaken, beats to come
+  logic           [    TRACKERS-1:0] rd_beat_q;  // index of the next R beat
+  logic           [    TRACKERS-1:0] wr_live_q;  // write accepted
+  logic           [    TRACKERS-1:0] wr_aw_q;  // AW handshaken
+  logic           [    TRACKERS-1:0] wr_w_q;  // last W beat handshaken
+  logic           [    TRACKERS-1:0] r_id_hit;
+  logic           [    TRACKERS-1:0] b_id_hit;
 
   // READ ADDRESS
   lgn_axi_ax_t                       ar_in;
@@ -298,7 +302,7 @@ module lgn_axi_master
   // A beat matches only after its AR handshake and within the burst length.
   assign axi_mem_r_ready_o = r_in_ready;
   assign r_fire = mem_axi_r_valid_i && axi_mem_r_ready_o;
-  assign r_match = rd_live_q[mem_axi_r_i.id];
+  assign r_match = (rd_live_q & r_id_hit) != '0;
   assign r_stray = r_fire && !r_match;
 
   // RLAST is not used, the beat count decides
@@ -307,7 +311,7 @@ module lgn_axi_master
 
   always_comb begin
     fill_in.trk = mem_axi_r_i.id;
-    fill_in.beat = rd_beat_q[mem_axi_r_i.id];
+    fill_in.beat = (rd_beat_q & r_id_hit) != '0;
     fill_in.data = mem_axi_r_i.data;
     fill_in.poison = mem_axi_r_i.user;
     fill_in.err = mem_axi_r_i.resp[1];
@@ -332,7 +336,7 @@ module lgn_axi_master
   // A B matches only after the AW handshake and the last W beat of its ID.
   assign axi_mem_b_ready_o = 1'b1;
   assign b_fire = mem_axi_b_valid_i && axi_mem_b_ready_o;
-  assign b_match = wr_live_q[mem_axi_b_i.id] && wr_aw_q[mem_axi_b_i.id] && wr_w_q[mem_axi_b_i.id];
+  assign b_match = (wr_live_q & wr_aw_q & wr_w_q & b_id_hit) != '0;
   assign b_stray = b_fire && !b_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -356,7 +360,7 @@ module lgn_axi_master
   assign axi_trk_bdone_o = bdone_q;
 
   // PER ID STATE
-  for (genvar id = 0; id < NUM_IDS; id++) begin : g_id
+  for (genvar id = 0; id < TRACKERS; id++) begin : g_id
     logic rd_set;
     logic rd_beat;
     logic wr_set;
@@ -364,12 +368,14 @@ module lgn_axi_master
     logic w_set;
     logic wr_clear;
 
+    assign r_id_hit[id] = mem_axi_r_i.id == AXI_ID_W'(id);
+    assign b_id_hit[id] = mem_axi_b_i.id == AXI_ID_W'(id);
     assign rd_set = ar_fire && (axi_mem_ar_o.id == AXI_ID_W'(id));
-    assign rd_beat = r_fire && r_match && (mem_axi_r_i.id == AXI_ID_W'(id));
+    assign rd_beat = r_fire && r_match && r_id_hit[id];
     assign wr_set = wr_accept && (trk_axi_wr_i.trk == TRK_W'(id));
     assign aw_set = aw_fire && (axi_mem_aw_o.id == AXI_ID_W'(id));
     assign w_set = w_fire && wbeat_out.w.last && (wbeat_out.trk == TRK_W'(id));
-    assign wr_clear = b_fire && b_match && (mem_axi_b_i.id == AXI_ID_W'(id));
+    assign wr_clear = b_fire && b_match && b_id_hit[id];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

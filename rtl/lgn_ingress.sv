@@ -1,7 +1,9 @@
 // Slice ingress: legality checks, tracker admission, retry and credit, class queues.
 module lgn_ingress
   import lgn_pkg::*;
-(
+#(
+    parameter int unsigned TRACKERS = NUM_TRK
+) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni, // the bound checker also samples it in disable iff
@@ -15,13 +17,13 @@ module lgn_ingress
     input  logic                                            mt_ing_sweep_done_i,
 
     // TRACKERS
-    input  logic          [NUM_TRK-1:0] trk_ing_free_i,
-    input  logic          [    TRK_W:0] trk_ing_busy_read_i,
-    input  logic          [    TRK_W:0] trk_ing_busy_write_i,
-    input  logic          [    TRK_W:0] trk_ing_busy_maint_i,
-    output logic                        ing_trk_alloc_valid_o,
-    output logic          [  TRK_W-1:0] ing_trk_alloc_trk_o,
-    output lgn_trk_attr_t               ing_trk_alloc_attr_o,
+    input  logic          [TRACKERS-1:0] trk_ing_free_i,
+    input  logic          [     TRK_W:0] trk_ing_busy_read_i,
+    input  logic          [     TRK_W:0] trk_ing_busy_write_i,
+    input  logic          [     TRK_W:0] trk_ing_busy_maint_i,
+    output logic                         ing_trk_alloc_valid_o,
+    output logic          [   TRK_W-1:0] ing_trk_alloc_trk_o,
+    output lgn_trk_attr_t                ing_trk_alloc_attr_o,
 
     // MAINTENANCE
     input  logic                      mt_ing_alloc_req_i,
@@ -51,7 +53,7 @@ module lgn_ingress
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned LINE_BYTES = 1 << OFFSET_W;
   localparam int unsigned BEAT_BYTES = STRB_W;
-  localparam int unsigned QUEUE_COUNT_W = $clog2(NUM_TRK + 1);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(TRACKERS + 1);
 
   typedef enum logic [1:0] {
     OUT_ADMIT = 2'd0,
@@ -99,7 +101,7 @@ module lgn_ingress
   // TRACKER CHOICE
   logic prev_alloc_q;
   logic [TRK_W-1:0] prev_trk_q;
-  logic [NUM_TRK-1:0] free_mask;
+  logic [TRACKERS-1:0] free_mask;
   logic free_any;
   logic [TRK_W-1:0] free_idx;
   logic alloc_req;
@@ -277,13 +279,10 @@ module lgn_ingress
   // The free vector lags the allocation by one cycle, so the tracker taken in the previous
   // cycle is masked here.
   always_comb begin
-    free_mask = trk_ing_free_i;
-    if (prev_alloc_q) begin
-      free_mask[prev_trk_q] = 1'b0;
-    end
-    free_any = |free_mask;
-    free_idx = '0;
-    for (int trk = NUM_TRK - 1; trk >= 0; trk--) begin
+    free_mask = trk_ing_free_i & ~(prev_alloc_q ? (TRACKERS'(1) << prev_trk_q) : '0);
+    free_any  = |free_mask;
+    free_idx  = '0;
+    for (int trk = TRACKERS - 1; trk >= 0; trk--) begin
       if (free_mask[trk]) free_idx = TRK_W'(trk);
     end
   end
@@ -324,7 +323,9 @@ module lgn_ingress
   // RETRY AND CREDIT
   assign req_err = complete && ((outcome == OUT_ERROR) || ((outcome == OUT_RETRY) && sat_here));
 
-  lgn_ingress_credit u_credit (
+  lgn_ingress_credit #(
+      .TRACKERS(TRACKERS)
+  ) u_credit (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .trk_ing_busy_read_i (trk_ing_busy_read_i),
@@ -467,7 +468,7 @@ module lgn_ingress
   for (genvar queue = 0; queue < NUM_CLASSES; queue++) begin : g_queue
     lgn_fifo #(
         .WIDTH(TRK_W),
-        .DEPTH(NUM_TRK)
+        .DEPTH(TRACKERS)
     ) u_class_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

@@ -1,7 +1,9 @@
 // Tracker pool accounting, owed credits, reservations and grants of one slice.
 module lgn_ingress_credit
   import lgn_pkg::*;
-(
+#(
+    parameter int unsigned TRACKERS = NUM_TRK
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -50,7 +52,7 @@ module lgn_ingress_credit
   } pool_e;
 
   localparam int unsigned NUM_POOLS = 3;
-  localparam int unsigned NUM_SLOTS = NUM_TRK;  // a reservation always holds a tracker
+  localparam int unsigned NUM_SLOTS = TRACKERS;  // a reservation always holds a tracker
   localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
 
   // CREDIT STATE
@@ -111,7 +113,7 @@ module lgn_ingress_credit
     used_read = SPARE_W'(trk_ing_busy_read_i);
     used_write = SPARE_W'(trk_ing_busy_write_i);
     used_maint = SPARE_W'(trk_ing_busy_maint_i);
-    pool_free = SPARE_W'(NUM_TRK) - used_read - used_write - used_maint -
+    pool_free = SPARE_W'(TRACKERS) - used_read - used_write - used_maint -
         SPARE_W'(rsv_total_q[CLS_READ]) - SPARE_W'(rsv_total_q[CLS_WRITE]);
     need_read = SPARE_W'(CLASS_RESERVE) - used_read - SPARE_W'(rsv_total_q[CLS_READ]);
     need_write = SPARE_W'(CLASS_RESERVE) - used_write - SPARE_W'(rsv_total_q[CLS_WRITE]);

@@ -1,7 +1,9 @@
 // Line buffer: request and victim lines per tracker in banked one-read-one-write RAMs.
 module lgn_line_buffer
   import lgn_pkg::*;
-(
+#(
+    parameter int unsigned TRACKERS = NUM_TRK
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -51,6 +53,7 @@ module lgn_line_buffer
     output lgn_err_evt_t                  lbuf_err_o,                 // uncorrectable events
     output lgn_err_evt_t                  lbuf_ce_err_o               // correctable events
 );
+  localparam int unsigned IDX_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam int unsigned NUM_LB_BANKS = 4;  // request beat 0 and 1, victim beat 0 and 1
   localparam int unsigned LB_BANK_W = 2;
   localparam int unsigned ROW_CODE_W = BEAT_CODE_W + STRB_CODE_W;
@@ -69,11 +72,11 @@ module lgn_line_buffer
   } rsp_entry_t;
 
   // LINE STATE
-  logic [NUM_TRK-1:0][NUM_BEATS-1:0] written_q;  // beat written by ingress
-  logic [NUM_TRK-1:0][NUM_BEATS-1:0] filled_q;  // beat merged from memory
-  logic [NUM_TRK-1:0][NUM_BEATS-1:0] victim_q;  // victim beat captured
-  logic [NUM_TRK-1:0][NUM_BEATS-1:0] fill_seen_q;  // fill beats since the last fill done
-  logic [NUM_TRK-1:0] fill_err_q;
+  logic [TRACKERS-1:0][NUM_BEATS-1:0] written_q;  // beat written by ingress
+  logic [TRACKERS-1:0][NUM_BEATS-1:0] filled_q;  // beat merged from memory
+  logic [TRACKERS-1:0][NUM_BEATS-1:0] victim_q;  // victim beat captured
+  logic [TRACKERS-1:0][NUM_BEATS-1:0] fill_seen_q;  // fill beats since the last fill done
+  logic [TRACKERS-1:0] fill_err_q;
 
   // RAM PORTS
   logic [NUM_LB_BANKS-1:0] ram_re;
@@ -258,16 +261,16 @@ module lgn_line_buffer
   // RAMS AND DECODE
   for (genvar bank = 0; bank < NUM_LB_BANKS; bank++) begin : g_bank
     lgn_ram_1r1w #(
-        .DEPTH (NUM_TRK),
+        .DEPTH (TRACKERS),
         .WIDTH (ROW_CODE_W),
         .RAM_ID(3 * 16 + bank)  // fault-injection numbering
     ) u_ram (
         .clk_i  (clk_i),
         .re_i   (ram_re[bank]),
-        .raddr_i(ram_raddr[bank]),
+        .raddr_i(IDX_W'(ram_raddr[bank])),
         .rdata_o(ram_rdata[bank]),
         .we_i   (ram_we[bank]),
-        .waddr_i(ram_waddr[bank]),
+        .waddr_i(IDX_W'(ram_waddr[bank])),
         .wdata_i(ram_wdata[bank])
     );
 
@@ -358,9 +361,9 @@ module lgn_line_buffer
   // A row not written since its tracker was allocated reads as zero without a check,
   // because the RAM still holds stale or random contents there.
   function automatic logic row_valid(input logic [LB_BANK_W-1:0] bank, input logic [TRK_W-1:0] row,
-                                     input logic [NUM_TRK-1:0][NUM_BEATS-1:0] written,
-                                     input logic [NUM_TRK-1:0][NUM_BEATS-1:0] filled,
-                                     input logic [NUM_TRK-1:0][NUM_BEATS-1:0] victim);
+                                     input logic [TRACKERS-1:0][NUM_BEATS-1:0] written,
+                                     input logic [TRACKERS-1:0][NUM_BEATS-1:0] filled,
+                                     input logic [TRACKERS-1:0][NUM_BEATS-1:0] victim);
     if (bank[1]) return victim[row][bank[0]];
     return written[row][bank[0]] || filled[row][bank[0]];
   endfunction
@@ -646,7 +649,7 @@ module lgn_line_buffer
         filled_q[ing_lbuf_alloc_trk_i]    <= '0;
         victim_q[ing_lbuf_alloc_trk_i]    <= '0;
         fill_seen_q[ing_lbuf_alloc_trk_i] <= '0;
-        fill_err_q[ing_lbuf_alloc_trk_i]  <= 1'b0;
+        fill_err_q[ing_lbuf_alloc_trk_i[IDX_W-1:0]] <= 1'b0;
       end
       if (ing_lbuf_wr_valid_i) begin
         written_q[ing_lbuf_wr_i.trk][ing_lbuf_wr_i.beat] <= 1'b1;
@@ -655,10 +658,12 @@ module lgn_line_buffer
         filled_q[fill_wr_trk][fill_wr_beat] <= 1'b1;
         if (fill_done) begin
           fill_seen_q[fill_wr_trk] <= '0;
-          fill_err_q[fill_wr_trk]  <= 1'b0;
+          fill_err_q[fill_wr_trk[IDX_W-1:0]] <= 1'b0;
         end else begin
           fill_seen_q[fill_wr_trk][fill_wr_beat] <= 1'b1;
-          fill_err_q[fill_wr_trk] <= fill_err_q[fill_wr_trk] || fill_wr_err;
+          fill_err_q[fill_wr_trk[IDX_W-1:0]] <= trk_bit(
+              NUM_TRK'(fill_err_q), fill_wr_trk
+          ) || fill_wr_err;
         end
       end
       if (da_lbuf_vic_valid_i) begin
@@ -682,7 +687,7 @@ module lgn_line_buffer
   always_ff @(posedge clk_i) begin
     if (fill_done) begin
       fill_done_q.trk <= fill_wr_trk;
-      fill_done_q.err <= fill_err_q[fill_wr_trk] || fill_wr_err;
+      fill_done_q.err <= trk_bit(NUM_TRK'(fill_err_q), fill_wr_trk) || fill_wr_err;
     end
     if (vic_done) begin
       vic_done_trk_q <= da_lbuf_vic_i.trk;

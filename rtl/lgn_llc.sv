@@ -2,7 +2,9 @@
 module lgn_llc
   import lgn_pkg::*;
 #(
-    parameter int unsigned SETS = DEFAULT_SETS
+    parameter int unsigned SETS = DEFAULT_SETS,
+    parameter int unsigned WAYS = NUM_WAYS,
+    parameter int unsigned TRACKERS = NUM_TRK
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -106,7 +108,8 @@ module lgn_llc
 
   // REGISTERS
   lgn_regs #(
-      .SETS(SETS)
+      .SETS(SETS),
+      .WAYS(WAYS)
   ) u_regs (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_sync_n),
@@ -148,7 +151,9 @@ module lgn_llc
     end
 
     lgn_slice #(
-        .SETS(SETS)
+        .SETS    (SETS),
+        .WAYS    (WAYS),
+        .TRACKERS(TRACKERS)
     ) u_slice (
         .clk_i                    (clk_i),
         .rst_ni                   (rst_sync_n),

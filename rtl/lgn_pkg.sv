@@ -34,7 +34,7 @@ package lgn_pkg;
   // TRACKERS
   localparam int unsigned NUM_TRK = 64;
   localparam int unsigned TRK_W = 6;
-  localparam int unsigned MAX_MEM_READS = 48;
+  localparam int unsigned MAX_MEM_READS = NUM_TRK * 3 / 4;  // TRACKERS * 3 / 4 in a smaller slice
   localparam int unsigned CLASS_RESERVE = 4;
   localparam int unsigned MAINT_RESERVE = 2;
   localparam int unsigned NUM_CLASSES = 2;
@@ -521,6 +521,12 @@ package lgn_pkg;
     decode.two_beats = (opcode != OPC_READ) && !offset[OFFSET_W-1] &&
         (decode.end_byte[OFFSET_W:OFFSET_W-1] != '0);
     return decode;
+  endfunction
+
+  // Bit of a tracker vector. A slice built with fewer trackers passes its vector
+  // zero-extended, so an index at TRACKERS or above reads zero.
+  function automatic logic trk_bit(input logic [NUM_TRK-1:0] vec, input logic [TRK_W-1:0] trk);
+    return vec[trk];
   endfunction
 
   // Lowest set way of a way vector, 0 when none is set

@@ -2,7 +2,8 @@
 module lgn_regs
   import lgn_pkg::*;
 #(
-    parameter int unsigned SETS = DEFAULT_SETS
+    parameter int unsigned SETS = DEFAULT_SETS,
+    parameter int unsigned WAYS = NUM_WAYS  // reported in GEOMETRY, way masks stay NUM_WAYS bits
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -51,9 +52,7 @@ module lgn_regs
   localparam int unsigned CNT_TIMEOUT = 56;  // the specification allows 64 cycles
   localparam int unsigned CNT_TIMER_W = $clog2(CNT_TIMEOUT + 1);
   localparam logic [QUOTA_W-1:0] QUOTA_LIMIT = '1;
-  localparam logic [31:0] GEOMETRY_VALUE = {
-    8'(NUM_PORTS), 8'(NUM_SLICES), 8'(NUM_WAYS), 8'(SETS_LOG2)
-  };
+  localparam logic [31:0] GEOMETRY_VALUE = {8'(NUM_PORTS), 8'(NUM_SLICES), 8'(WAYS), 8'(SETS_LOG2)};
 
   typedef enum logic [1:0] {
     CNT_IDLE = 2'd0,

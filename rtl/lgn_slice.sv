@@ -2,7 +2,9 @@
 module lgn_slice
   import lgn_pkg::*;
 #(
-    parameter int unsigned SETS = DEFAULT_SETS
+    parameter int unsigned SETS = DEFAULT_SETS,
+    parameter int unsigned WAYS = NUM_WAYS,
+    parameter int unsigned TRACKERS = NUM_TRK
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -66,7 +68,7 @@ module lgn_slice
   logic              [      TRK_W-1:0]            ing_mt_alloc_trk;
 
   // TRACKERS
-  logic              [    NUM_TRK-1:0]            trk_ing_free;
+  logic              [   TRACKERS-1:0]            trk_ing_free;
   logic              [        TRK_W:0]            trk_ing_busy_read;
   logic              [        TRK_W:0]            trk_ing_busy_write;
   logic              [        TRK_W:0]            trk_ing_busy_maint;
@@ -98,10 +100,10 @@ module lgn_slice
   logic                                           trk_rsp_valid;
   logic                                           rsp_trk_ready;
   lgn_slice_rsp_t                                 trk_rsp;
-  logic              [    NUM_TRK-1:0]            trk_mt_wr_pending;
+  logic              [   TRACKERS-1:0]            trk_mt_wr_pending;
   logic                                           trk_mt_out_valid;
   lgn_tp_out_t                                    trk_mt_out;
-  logic              [    NUM_TRK-1:0]            trk_mt_alloc_busy;
+  logic              [   TRACKERS-1:0]            trk_mt_alloc_busy;
 
   // TAG PIPELINE
   logic                                           tp_out_valid;
@@ -168,9 +170,18 @@ module lgn_slice
   lgn_da_req_t                                    mt_da_req;
   logic              [  NUM_PARTS-1:0]            tp_mt_over_quota;
 
+  // TRACKER COUNT
+  // Below 2 * CLASS_RESERVE + 1 trackers a maintenance step could never be admitted, and
+  // tracker indices are TRK_W bits.
+  if ((TRACKERS < 2 * CLASS_RESERVE + 1) || (TRACKERS > NUM_TRK)) begin : g_trackers_illegal
+    $error("lgn_slice: TRACKERS must be from %0d to %0d", 2 * CLASS_RESERVE + 1, NUM_TRK);
+  end
+
   assign slice_regs_sweep_done_o = mt_sweep_done;
 
-  lgn_ingress u_ingress (
+  lgn_ingress #(
+      .TRACKERS(TRACKERS)
+  ) u_ingress (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .dist_ing_req_valid_i  (dist_slice_req_valid_i),
@@ -203,7 +214,8 @@ module lgn_slice
   );
 
   lgn_tag_pipe #(
-      .SETS(SETS)
+      .SETS(SETS),
+      .WAYS(WAYS)
   ) u_tag_pipe (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -248,7 +260,8 @@ module lgn_slice
   );
 
   lgn_tracker #(
-      .SETS(SETS)
+      .SETS    (SETS),
+      .TRACKERS(TRACKERS)
   ) u_tracker (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
@@ -307,7 +320,8 @@ module lgn_slice
   );
 
   lgn_data_array #(
-      .SETS(SETS)
+      .SETS(SETS),
+      .WAYS(WAYS)
   ) u_data_array (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -336,7 +350,9 @@ module lgn_slice
       .da_ce_err_o        (slice_regs_err_o[ERR_SRC_DA_CE])
   );
 
-  lgn_line_buffer u_line_buffer (
+  lgn_line_buffer #(
+      .TRACKERS(TRACKERS)
+  ) u_line_buffer (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .ing_lbuf_alloc_valid_i    (ing_lbuf_alloc_valid),
@@ -375,7 +391,9 @@ module lgn_slice
       .lbuf_ce_err_o             (slice_regs_err_o[ERR_SRC_LBUF_CE])
   );
 
-  lgn_axi_master u_axi_master (
+  lgn_axi_master #(
+      .TRACKERS(TRACKERS)
+  ) u_axi_master (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .trk_axi_rd_valid_i   (trk_axi_rd_valid),
@@ -439,7 +457,9 @@ module lgn_slice
   );
 
   lgn_maint #(
-      .SETS(SETS)
+      .SETS    (SETS),
+      .WAYS    (WAYS),
+      .TRACKERS(TRACKERS)
   ) u_maint (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),

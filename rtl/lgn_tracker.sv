@@ -3,6 +3,7 @@ module lgn_tracker
   import lgn_pkg::*;
 #(
     parameter int unsigned SETS = DEFAULT_SETS,
+    parameter int unsigned TRACKERS = NUM_TRK,
     localparam int unsigned SET_BITS = $clog2(SETS)
 ) (
     input logic clk_i,
@@ -11,13 +12,13 @@ module lgn_tracker
     // verilator lint_on SYNCASYNCNET
 
     // INGRESS
-    output logic          [NUM_TRK-1:0] trk_ing_free_o,
-    output logic          [    TRK_W:0] trk_ing_busy_read_o,
-    output logic          [    TRK_W:0] trk_ing_busy_write_o,
-    output logic          [    TRK_W:0] trk_ing_busy_maint_o,
-    input  logic                        ing_trk_alloc_valid_i,
-    input  logic          [  TRK_W-1:0] ing_trk_alloc_trk_i,
-    input  lgn_trk_attr_t               ing_trk_alloc_attr_i,
+    output logic          [TRACKERS-1:0] trk_ing_free_o,
+    output logic          [     TRK_W:0] trk_ing_busy_read_o,
+    output logic          [     TRK_W:0] trk_ing_busy_write_o,
+    output logic          [     TRK_W:0] trk_ing_busy_maint_o,
+    input  logic                         ing_trk_alloc_valid_i,
+    input  logic          [   TRK_W-1:0] ing_trk_alloc_trk_i,
+    input  lgn_trk_attr_t                ing_trk_alloc_attr_i,
 
     // TAG PIPELINE
     output logic                                       trk_tp_wake_valid_o,
@@ -70,15 +71,16 @@ module lgn_tracker
     output lgn_slice_rsp_t trk_rsp_o,
 
     // MAINTENANCE AND ERRORS
-    output logic                       trk_mt_out_valid_o,
-    output lgn_tp_out_t                trk_mt_out_o,
-    output logic         [NUM_TRK-1:0] trk_mt_wr_pending_o,
-    output logic         [NUM_TRK-1:0] trk_mt_alloc_busy_o,
-    output lgn_err_evt_t               trk_err_o
+    output logic                        trk_mt_out_valid_o,
+    output lgn_tp_out_t                 trk_mt_out_o,
+    output logic         [TRACKERS-1:0] trk_mt_wr_pending_o,
+    output logic         [TRACKERS-1:0] trk_mt_alloc_busy_o,
+    output lgn_err_evt_t                trk_err_o
 );
 
   localparam int unsigned NUM_ENDS = 1;  // installs and failed fills, both at their outcome
   localparam int unsigned COUNT_W = TRK_W + 1;
+  localparam int unsigned IDX_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam int unsigned NUM_OUT_KINDS = 1 << $bits(lgn_tp_out_e);
 
   // Outcome register at the tracker boundary, with the searches made for it at T4
@@ -94,47 +96,47 @@ module lgn_tracker
   } out_stage_t;
 
   // EVENTS PER TRACKER
-  logic          [      NUM_TRK-1:0]                  alloc_vec;
-  logic          [      NUM_TRK-1:0]                  fill_vec;
-  logic          [      NUM_TRK-1:0]                  vic_done_vec;
-  logic          [      NUM_TRK-1:0]                  bdone_vec_d;
-  logic          [      NUM_TRK-1:0]                  bdone_vec_q;
+  logic          [     TRACKERS-1:0]                  alloc_vec;
+  logic          [     TRACKERS-1:0]                  fill_vec;
+  logic          [     TRACKERS-1:0]                  vic_done_vec;
+  logic          [     TRACKERS-1:0]                  bdone_vec_d;
+  logic          [     TRACKERS-1:0]                  bdone_vec_q;
   logic                                               bdone_err_q;
-  logic          [      NUM_TRK-1:0]                  rsp_done_vec;
-  logic          [      NUM_TRK-1:0]                  reader_dec_vec;
+  logic          [     TRACKERS-1:0]                  rsp_done_vec;
+  logic          [     TRACKERS-1:0]                  reader_dec_vec;
 
   // TRACKER STATE
-  logic          [      NUM_TRK-1:0]                  free;
-  logic          [      NUM_TRK-1:0]                  busy_stay;
-  lgn_trk_attr_t [      NUM_TRK-1:0]                  attr;
-  logic          [      NUM_TRK-1:0][LINE_ADDR_W-1:0] line;
-  logic          [      NUM_TRK-1:0][      WAY_W-1:0] way;
-  logic          [      NUM_TRK-1:0][      TRK_W-1:0] link;
-  logic          [      NUM_TRK-1:0]                  alloc_busy;
-  logic          [      NUM_TRK-1:0]                  alloc_end;
+  logic          [     TRACKERS-1:0]                  free;
+  logic          [     TRACKERS-1:0]                  busy_stay;
+  lgn_trk_attr_t [     TRACKERS-1:0]                  attr;
+  logic          [     TRACKERS-1:0][LINE_ADDR_W-1:0] line;
+  logic          [     TRACKERS-1:0][      WAY_W-1:0] way;
+  logic          [     TRACKERS-1:0][      TRK_W-1:0] link;
+  logic          [     TRACKERS-1:0]                  alloc_busy;
+  logic          [     TRACKERS-1:0]                  alloc_end;
   // The allocation ends at the install outcome, so the bank that wrote the fill is not used
   // verilator lint_off UNUSEDSIGNAL
-  logic          [      NUM_TRK-1:0][  NUM_BANKS-1:0] end_bank;
+  logic          [     TRACKERS-1:0][  NUM_BANKS-1:0] end_bank;
   // verilator lint_on UNUSEDSIGNAL
-  logic          [      NUM_TRK-1:0]                  lentry;
-  logic          [      NUM_TRK-1:0]                  tail;
-  logic          [      NUM_TRK-1:0]                  vic_valid;
-  logic          [      NUM_TRK-1:0]                  vic_cap;
-  logic          [      NUM_TRK-1:0]                  vic_end;
-  logic          [      NUM_TRK-1:0][LINE_ADDR_W-1:0] vic_line;
-  logic          [      NUM_TRK-1:0]                  wr_pending;
-  logic          [      NUM_TRK-1:0]                  rd_out;
-  logic          [      NUM_TRK-1:0]                  aw_out;
-  logic          [      NUM_TRK-1:0]                  wake_rdy;
-  logic          [      NUM_TRK-1:0]                  wake_fail;
-  logic          [      NUM_TRK-1:0]                  da_rdy;
-  logic          [      NUM_TRK-1:0]                  rsp_rdy;
-  logic          [      NUM_TRK-1:0]                  rsp_err;
-  logic          [      NUM_TRK-1:0]                  lb_rdy;
-  logic          [      NUM_TRK-1:0]                  lb_vic;
-  logic          [      NUM_TRK-1:0]                  ar_rdy;
-  logic          [      NUM_TRK-1:0]                  aw_rdy;
-  logic          [      NUM_TRK-1:0]                  aw_vic;
+  logic          [     TRACKERS-1:0]                  lentry;
+  logic          [     TRACKERS-1:0]                  tail;
+  logic          [     TRACKERS-1:0]                  vic_valid;
+  logic          [     TRACKERS-1:0]                  vic_cap;
+  logic          [     TRACKERS-1:0]                  vic_end;
+  logic          [     TRACKERS-1:0][LINE_ADDR_W-1:0] vic_line;
+  logic          [     TRACKERS-1:0]                  wr_pending;
+  logic          [     TRACKERS-1:0]                  rd_out;
+  logic          [     TRACKERS-1:0]                  aw_out;
+  logic          [     TRACKERS-1:0]                  wake_rdy;
+  logic          [     TRACKERS-1:0]                  wake_fail;
+  logic          [     TRACKERS-1:0]                  da_rdy;
+  logic          [     TRACKERS-1:0]                  rsp_rdy;
+  logic          [     TRACKERS-1:0]                  rsp_err;
+  logic          [     TRACKERS-1:0]                  lb_rdy;
+  logic          [     TRACKERS-1:0]                  lb_vic;
+  logic          [     TRACKERS-1:0]                  ar_rdy;
+  logic          [     TRACKERS-1:0]                  aw_rdy;
+  logic          [     TRACKERS-1:0]                  aw_vic;
 
   // OUTCOME AT T4
   logic                                               link_vic_ok;
@@ -142,26 +144,26 @@ module lgn_tracker
   logic          [        TRK_W-1:0]                  order_trk;
   logic                                               vic_order_hit;
   logic          [        TRK_W-1:0]                  vic_order_trk;
-  logic          [      NUM_TRK-1:0]                  vic_wait;
+  logic          [     TRACKERS-1:0]                  vic_wait;
   out_stage_t                                         out_d;
-  logic          [      NUM_TRK-1:0]                  out_sel_d;
-  logic          [      NUM_TRK-1:0]                  lose_tail_d;
-  logic          [      NUM_TRK-1:0]                  reader_inc_d;
+  logic          [     TRACKERS-1:0]                  out_sel_d;
+  logic          [     TRACKERS-1:0]                  lose_tail_d;
+  logic          [     TRACKERS-1:0]                  reader_inc_d;
 
   // OUTCOME AT T5
   out_stage_t                                         out_q;
-  logic          [      NUM_TRK-1:0]                  out_sel_q;
-  logic          [      NUM_TRK-1:0]                  lose_tail_q;
-  logic          [      NUM_TRK-1:0]                  reader_inc_q;
+  logic          [     TRACKERS-1:0]                  out_sel_q;
+  logic          [     TRACKERS-1:0]                  lose_tail_q;
+  logic          [     TRACKERS-1:0]                  reader_inc_q;
   logic          [NUM_OUT_KINDS-1:0]                  out_kind;
 
   // DATA ARRAY BEATS
-  logic          [    NUM_BANKS-1:0][    NUM_TRK-1:0] da_done_vec;
+  logic          [    NUM_BANKS-1:0][   TRACKERS-1:0] da_done_vec;
   logic          [    NUM_BANKS-1:0]                  da_done_hit;
   logic          [    NUM_BANKS-1:0]                  da_done_fill;
-  logic          [      NUM_TRK-1:0][  NUM_BEATS-1:0] hit_beats;
-  logic          [      NUM_TRK-1:0][  NUM_BEATS-1:0] fill_beats;
-  logic          [      NUM_TRK-1:0][  NUM_BANKS-1:0] fill_banks;
+  logic          [     TRACKERS-1:0][  NUM_BEATS-1:0] hit_beats;
+  logic          [     TRACKERS-1:0][  NUM_BEATS-1:0] fill_beats;
+  logic          [     TRACKERS-1:0][  NUM_BANKS-1:0] fill_banks;
 
   // ENDS OF ALLOCATIONS
   logic          [     NUM_ENDS-1:0]                  end_valid_d;
@@ -170,27 +172,27 @@ module lgn_tracker
   logic          [     NUM_ENDS-1:0][   SET_BITS-1:0] end_set_q;
 
   // ISSUE CHANNELS
-  logic          [      NUM_TRK-1:0]                  wake_load;
-  logic          [      NUM_TRK-1:0]                  wake_fire;
-  logic          [      NUM_TRK-1:0]                  da_load;
-  logic          [      NUM_TRK-1:0]                  da_fire;
-  logic          [      NUM_TRK-1:0]                  rsp_load;
-  logic          [      NUM_TRK-1:0]                  rsp_fire;
-  logic          [      NUM_TRK-1:0]                  lb_load;
-  logic          [      NUM_TRK-1:0]                  lb_fire;
-  logic          [      NUM_TRK-1:0]                  ar_load;
-  logic          [      NUM_TRK-1:0]                  ar_fire;
-  logic          [      NUM_TRK-1:0]                  aw_load;
-  logic          [      NUM_TRK-1:0]                  aw_fire;
+  logic          [     TRACKERS-1:0]                  wake_load;
+  logic          [     TRACKERS-1:0]                  wake_fire;
+  logic          [     TRACKERS-1:0]                  da_load;
+  logic          [     TRACKERS-1:0]                  da_fire;
+  logic          [     TRACKERS-1:0]                  rsp_load;
+  logic          [     TRACKERS-1:0]                  rsp_fire;
+  logic          [     TRACKERS-1:0]                  lb_load;
+  logic          [     TRACKERS-1:0]                  lb_fire;
+  logic          [     TRACKERS-1:0]                  ar_load;
+  logic          [     TRACKERS-1:0]                  ar_fire;
+  logic          [     TRACKERS-1:0]                  aw_load;
+  logic          [     TRACKERS-1:0]                  aw_fire;
 
   // COUNTS
   // verilator lint_off UNUSEDSIGNAL
   logic          [      COUNT_W-1:0]                  rd_count;  // read by the bound checker
   // verilator lint_on UNUSEDSIGNAL
   logic                                               rd_done;
-  logic          [      NUM_TRK-1:0]                  busy_read_vec;
-  logic          [      NUM_TRK-1:0]                  busy_write_vec;
-  logic          [      NUM_TRK-1:0]                  busy_maint_vec;
+  logic          [     TRACKERS-1:0]                  busy_read_vec;
+  logic          [     TRACKERS-1:0]                  busy_write_vec;
+  logic          [     TRACKERS-1:0]                  busy_maint_vec;
   logic          [      COUNT_W-1:0]                  busy_read_base;
   logic          [      COUNT_W-1:0]                  busy_write_base;
   logic          [      COUNT_W-1:0]                  busy_maint_base;
@@ -208,16 +210,17 @@ module lgn_tracker
   logic          [      COUNT_W-1:0]                  busy_maint_q;
 
   // INSTALLS
-  logic          [      NUM_TRK-1:0]                  install_pend_q;  // fill written, install due
-  logic          [      NUM_TRK-1:0]                  install_sent_q;
-  logic          [      NUM_TRK-1:0]                  install_rdy;
-  logic          [      NUM_TRK-1:0]                  install_out_vec;
+  logic          [     TRACKERS-1:0]                  install_pend_q;  // fill written, install due
+  logic          [     TRACKERS-1:0]                  install_sent_q;
+  logic          [     TRACKERS-1:0]                  install_rdy;
+  logic          [     TRACKERS-1:0]                  install_out_vec;
   logic                                               install_cand_valid;
   logic          [        TRK_W-1:0]                  install_cand_trk;
+  logic          [        IDX_W-1:0]                  install_cand_idx;
   logic                                               install_load;
   // The slot index and handover are enough, the one-hot grant and fire are not read
   // verilator lint_off UNUSEDSIGNAL
-  logic          [      NUM_TRK-1:0]                  install_gnt;
+  logic          [     TRACKERS-1:0]                  install_gnt;
   logic                                               install_fire;
   // verilator lint_on UNUSEDSIGNAL
   logic                                               install_valid;
@@ -226,17 +229,18 @@ module lgn_tracker
   logic                                               install_sel;
   logic                                               keep_install_q;
   logic                                               keep_wake_q;
-  logic          [      NUM_TRK-1:0]                  way_busy;
+  logic          [     TRACKERS-1:0]                  way_busy;
   logic                                               wake_valid;
   logic          [        TRK_W-1:0]                  wake_trk;
   lgn_tp_op_e                                         wake_op;
   logic                                               wake_pop;
 
   // ERROR EVENTS
-  logic          [      NUM_TRK-1:0]                  err_hold;
-  logic          [      NUM_TRK-1:0]                  free_hold;
+  logic          [     TRACKERS-1:0]                  err_hold;
+  logic          [     TRACKERS-1:0]                  free_hold;
 
-  // Adder tree, so the count does not become a chain of 64 increments.
+  // Adder tree, so the count does not become a chain of 64 increments. It always has 64
+  // inputs, and those at TRACKERS and above are tied to zero.
   function automatic logic [COUNT_W-1:0] popcount(input logic [NUM_TRK-1:0] vec);
     logic [ NUM_TRK/2-1:0][1:0] level1;
     logic [ NUM_TRK/4-1:0][2:0] level2;
@@ -253,19 +257,20 @@ module lgn_tracker
 
   // EVENT DECODE
   always_comb begin
-    for (int trk = 0; trk < NUM_TRK; trk++) begin
+    for (int trk = 0; trk < TRACKERS; trk++) begin
       alloc_vec[trk] = ing_trk_alloc_valid_i && (ing_trk_alloc_trk_i == TRK_W'(trk));
       fill_vec[trk] = lbuf_trk_fill_done_valid_i && (lbuf_trk_fill_done_i.trk == TRK_W'(trk));
       vic_done_vec[trk] = lbuf_trk_vic_done_valid_i && (lbuf_trk_vic_done_trk_i == TRK_W'(trk));
       bdone_vec_d[trk] = axi_trk_bdone_valid_i && (axi_trk_bdone_i.trk == TRK_W'(trk));
       rsp_done_vec[trk] = lbuf_trk_rsp_done_valid_i && (lbuf_trk_rsp_done_trk_i == TRK_W'(trk));
-      reader_dec_vec[trk] = lbuf_trk_rsp_done_valid_i && lb_vic[lbuf_trk_rsp_done_trk_i] &&
+      reader_dec_vec[trk] = lbuf_trk_rsp_done_valid_i &&
+          trk_bit(NUM_TRK'(lb_vic), lbuf_trk_rsp_done_trk_i) &&
           (link[lbuf_trk_rsp_done_trk_i] == TRK_W'(trk));
     end
   end
 
   // B COMPLETIONS
-  // The completion is registered as a one-hot vector, so the 64 entries are driven from
+  // The completion is registered as a one-hot vector, so the entries are driven from
   // flops. The write-back stays valid for that cycle, which only holds back readers and
   // waiters of its line for one more cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -285,7 +290,7 @@ module lgn_tracker
   end
 
   // OUTCOME AT T4
-  // Everything that the 64 entries need from the outcome is decoded here and registered,
+  // Everything that the entries need from the outcome is decoded here and registered,
   // so an entry's next state reads flops only: the outcome's one-hot select, the old
   // tail's and the victim holder's selects, the kind bits and the search results. The
   // tag pipeline has already decided the join and named the link.
@@ -301,10 +306,10 @@ module lgn_tracker
     out_d.vic_order_trk = vic_order_trk;
   end
 
-  assign out_sel_d = tp_out_valid_i ? (NUM_TRK'(1) << tp_out_i.trk) : '0;
-  assign lose_tail_d = (tp_out_valid_i && tp_out_i.joins) ? (NUM_TRK'(1) << tp_out_i.link) : '0;
+  assign out_sel_d = tp_out_valid_i ? (TRACKERS'(1) << tp_out_i.trk) : '0;
+  assign lose_tail_d = (tp_out_valid_i && tp_out_i.joins) ? (TRACKERS'(1) << tp_out_i.link) : '0;
   assign reader_inc_d = (tp_out_valid_i && (tp_out_i.kind == TP_OUT_VIC_HIT) && link_vic_ok) ?
-      (NUM_TRK'(1) << tp_out_i.link) : '0;
+      (TRACKERS'(1) << tp_out_i.link) : '0;
 
   // OUTCOME REGISTER (T5)
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -326,12 +331,13 @@ module lgn_tracker
   // DATA ARRAY BEATS
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      da_done_vec[bank] = da_trk_done_valid_i[bank] ? (NUM_TRK'(1) << da_trk_done_i[bank].trk) : '0;
+      da_done_vec[bank] = da_trk_done_valid_i[bank] ? (TRACKERS'(1) << da_trk_done_i[bank].trk) :
+          '0;
       da_done_hit[bank] = (da_trk_done_i[bank].op == DA_RD_HIT) ||
           (da_trk_done_i[bank].op == DA_WR_HIT);
       da_done_fill[bank] = da_trk_done_i[bank].op == DA_WR_FILL;
     end
-    for (int trk = 0; trk < NUM_TRK; trk++) begin
+    for (int trk = 0; trk < TRACKERS; trk++) begin
       hit_beats[trk]  = '0;
       fill_beats[trk] = '0;
       fill_banks[trk] = '0;
@@ -348,9 +354,10 @@ module lgn_tracker
   end
 
   // TRACKERS
-  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_trk
+  for (genvar trk = 0; trk < TRACKERS; trk++) begin : g_trk
     lgn_tracker_entry #(
         .SETS    (SETS),
+        .TRACKERS(TRACKERS),
         .NUM_ENDS(NUM_ENDS)
     ) u_entry (
         .clk_i              (clk_i),
@@ -435,7 +442,8 @@ module lgn_tracker
 
   // ADDRESS CAM AND BUSY WAYS
   lgn_tracker_cam #(
-      .SETS(SETS)
+      .SETS    (SETS),
+      .TRACKERS(TRACKERS)
   ) u_cam (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -499,22 +507,24 @@ module lgn_tracker
     if (!rst_ni) begin
       install_sent_q <= '0;
     end else if (install_load || (install_out_vec != '0)) begin
-      install_sent_q <= (install_sent_q | (install_load ? (NUM_TRK'(1) << install_cand_trk) : '0))
+      install_sent_q <= (install_sent_q | (install_load ? (TRACKERS'(1) << install_cand_trk) : '0))
           & ~install_out_vec;
     end
   end
 
   lgn_rr_arb #(
-      .NUM(NUM_TRK)
+      .NUM(TRACKERS)
   ) u_install_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (install_rdy),
       .advance_i  (install_load),
       .gnt_o      (install_gnt),
-      .gnt_idx_o  (install_cand_trk),
+      .gnt_idx_o  (install_cand_idx),
       .gnt_valid_o(install_cand_valid)
   );
+
+  assign install_cand_trk = TRK_W'(install_cand_idx);
 
   lgn_tracker_slot u_install_slot (
       .clk_i       (clk_i),
@@ -569,7 +579,9 @@ module lgn_tracker
   end
 
   // ISSUE CHANNELS
-  lgn_tracker_issue u_issue (
+  lgn_tracker_issue #(
+      .TRACKERS(TRACKERS)
+  ) u_issue (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .attr_i              (attr),
@@ -624,13 +636,14 @@ module lgn_tracker
   );
 
   // The count covers reads from the issue slot until their fill is in the line buffer.
-  assign rd_done = lbuf_trk_fill_done_valid_i && rd_out[lbuf_trk_fill_done_i.trk];
+  assign rd_done = lbuf_trk_fill_done_valid_i &&
+      trk_bit(NUM_TRK'(rd_out), lbuf_trk_fill_done_i.trk);
 
   // BUSY COUNTS
   // The allocation of the cycle arrives late from the ingress, so it only chooses between
   // the count and the count plus one after the popcount.
   always_comb begin
-    for (int trk = 0; trk < NUM_TRK; trk++) begin
+    for (int trk = 0; trk < TRACKERS; trk++) begin
       busy_read_vec[trk] = busy_stay[trk] && (attr[trk].kind == KIND_READ);
       busy_write_vec[trk] = busy_stay[trk] &&
           ((attr[trk].kind == KIND_WRITE) || (attr[trk].kind == KIND_STASH));
@@ -638,9 +651,9 @@ module lgn_tracker
     end
   end
 
-  assign busy_read_base  = popcount(busy_read_vec);
-  assign busy_write_base = popcount(busy_write_vec);
-  assign busy_maint_base = popcount(busy_maint_vec);
+  assign busy_read_base  = popcount(NUM_TRK'(busy_read_vec));
+  assign busy_write_base = popcount(NUM_TRK'(busy_write_vec));
+  assign busy_maint_base = popcount(NUM_TRK'(busy_maint_vec));
   assign busy_read_inc   = busy_read_base + COUNT_W'(1);
   assign busy_write_inc  = busy_write_base + COUNT_W'(1);
   assign busy_maint_inc  = busy_maint_base + COUNT_W'(1);
@@ -667,7 +680,9 @@ module lgn_tracker
   end
 
   // ERROR EVENTS
-  lgn_tracker_err u_err (
+  lgn_tracker_err #(
+      .TRACKERS(TRACKERS)
+  ) u_err (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .bdone_i    (bdone_vec_q),

@@ -3,21 +3,22 @@ module lgn_tracker_cam
   import lgn_pkg::*;
 #(
     parameter int unsigned SETS = DEFAULT_SETS,
+    parameter int unsigned TRACKERS = NUM_TRK,
     localparam int unsigned SET_BITS = $clog2(SETS)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // TRACKER ENTRIES
-    input logic [NUM_TRK-1:0]                  lentry_i,
-    input logic [NUM_TRK-1:0]                  tail_i,
-    input logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] line_i,
-    input logic [NUM_TRK-1:0]                  vic_valid_i,
-    input logic [NUM_TRK-1:0]                  vic_cap_i,
-    input logic [NUM_TRK-1:0]                  vic_end_i,
-    input logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] vic_line_i,
-    input logic [NUM_TRK-1:0]                  alloc_busy_i,
-    input logic [NUM_TRK-1:0][      WAY_W-1:0] way_i,
+    input logic [TRACKERS-1:0]                  lentry_i,
+    input logic [TRACKERS-1:0]                  tail_i,
+    input logic [TRACKERS-1:0][LINE_ADDR_W-1:0] line_i,
+    input logic [TRACKERS-1:0]                  vic_valid_i,
+    input logic [TRACKERS-1:0]                  vic_cap_i,
+    input logic [TRACKERS-1:0]                  vic_end_i,
+    input logic [TRACKERS-1:0][LINE_ADDR_W-1:0] vic_line_i,
+    input logic [TRACKERS-1:0]                  alloc_busy_i,
+    input logic [TRACKERS-1:0][      WAY_W-1:0] way_i,
 
     // LOOKUP FROM THE TAG PIPELINE
     input  logic                           lookup_valid_i,
@@ -45,32 +46,32 @@ module lgn_tracker_cam
     output logic [      TRK_W-1:0] order_trk_o,
     output logic                   vic_order_hit_o,
     output logic [      TRK_W-1:0] vic_order_trk_o,
-    input  logic [    NUM_TRK-1:0] vic_wait_i
+    input  logic [   TRACKERS-1:0] vic_wait_i
 );
 
-  logic                                        lookup_valid_q;
-  logic         [LINE_ADDR_W-1:0]              lookup_line_q;
-  logic         [      TRK_W-1:0]              lookup_trk_q;
-  logic         [    NUM_TRK-1:0]              line_match;
-  logic         [    NUM_TRK-1:0]              tail_match;
-  logic         [    NUM_TRK-1:0]              vic_match;
-  logic         [    NUM_TRK-1:0]              order_match;
-  logic         [    NUM_TRK-1:0]              order_newest;
-  logic         [    NUM_TRK-1:0]              vic_order_match;
-  logic         [    NUM_TRK-1:0]              vic_order_newest;
-  logic         [    NUM_TRK-1:0]              vic_newest;
-  logic                                        pend_order;
-  logic                                        pend_vic_order;
-  logic         [    NUM_TRK-1:0]              busy_hit;
-  logic         [   NUM_WAYS-1:0][NUM_TRK-1:0] way_holders;
-  lgn_cam_rsp_t                                rsp_d;
-  lgn_cam_rsp_t                                rsp_q;
+  logic                                         lookup_valid_q;
+  logic         [LINE_ADDR_W-1:0]               lookup_line_q;
+  logic         [      TRK_W-1:0]               lookup_trk_q;
+  logic         [   TRACKERS-1:0]               line_match;
+  logic         [   TRACKERS-1:0]               tail_match;
+  logic         [   TRACKERS-1:0]               vic_match;
+  logic         [   TRACKERS-1:0]               order_match;
+  logic         [   TRACKERS-1:0]               order_newest;
+  logic         [   TRACKERS-1:0]               vic_order_match;
+  logic         [   TRACKERS-1:0]               vic_order_newest;
+  logic         [   TRACKERS-1:0]               vic_newest;
+  logic                                         pend_order;
+  logic                                         pend_vic_order;
+  logic         [   TRACKERS-1:0]               busy_hit;
+  logic         [   NUM_WAYS-1:0][TRACKERS-1:0] way_holders;
+  lgn_cam_rsp_t                                 rsp_d;
+  lgn_cam_rsp_t                                 rsp_q;
 
   // Index of a one-hot vector as an OR of the set positions, which stays a shallow tree.
-  function automatic logic [TRK_W-1:0] onehot_index(input logic [NUM_TRK-1:0] vec);
+  function automatic logic [TRK_W-1:0] onehot_index(input logic [TRACKERS-1:0] vec);
     logic [TRK_W-1:0] index;
     index = '0;
-    for (int trk = 0; trk < NUM_TRK; trk++) begin
+    for (int trk = 0; trk < TRACKERS; trk++) begin
       index |= vec[trk] ? TRK_W'(trk) : '0;
     end
     return index;
@@ -97,7 +98,7 @@ module lgn_tracker_cam
 
   // T1 COMPARE
   always_comb begin
-    for (int trk = 0; trk < NUM_TRK; trk++) begin
+    for (int trk = 0; trk < TRACKERS; trk++) begin
       line_match[trk] = lentry_i[trk] && (line_i[trk] == lookup_line_q);
       tail_match[trk] = line_match[trk] && tail_i[trk];
       vic_match[trk] = vic_valid_i[trk] && (vic_line_i[trk] == lookup_line_q) &&
@@ -113,12 +114,12 @@ module lgn_tracker_cam
   // must not park behind the trackers queued after it.
   always_comb begin
     rsp_d = '0;
-    rsp_d.line_hit = (tail_match != '0) && !line_match[lookup_trk_q];
+    rsp_d.line_hit = (tail_match != '0) && !trk_bit(NUM_TRK'(line_match), lookup_trk_q);
     rsp_d.line_tail = onehot_index(tail_match);
     rsp_d.victim_hit = vic_match != '0;
     rsp_d.victim_trk = onehot_index(vic_newest);
     rsp_d.victim_captured = (vic_newest & vic_cap_i) != '0;
-    rsp_d.own_entry = line_match[lookup_trk_q];
+    rsp_d.own_entry = trk_bit(NUM_TRK'(line_match), lookup_trk_q);
   end
 
   // T2 REGISTER
@@ -134,7 +135,7 @@ module lgn_tracker_cam
 
   // BUSY WAYS
   always_comb begin
-    for (int trk = 0; trk < NUM_TRK; trk++) begin
+    for (int trk = 0; trk < TRACKERS; trk++) begin
       busy_hit[trk] = alloc_busy_i[trk] && (line_i[trk][SET_BITS-1:0] == busy_line_i[SET_BITS-1:0]);
       for (int way = 0; way < NUM_WAYS; way++) begin
         way_holders[way][trk] = busy_hit[trk] && (way_i[trk] == WAY_W'(way));
@@ -150,7 +151,7 @@ module lgn_tracker_cam
   // Victim entries that the registered B reaches in this cycle are left out, and the
   // victim of the outcome in T5, which is not in the entries yet, is added as the newest.
   always_comb begin
-    for (int trk = 0; trk < NUM_TRK; trk++) begin
+    for (int trk = 0; trk < TRACKERS; trk++) begin
       order_match[trk] = vic_valid_i[trk] && !vic_end_i[trk] && (vic_line_i[trk] == out_line_i);
       vic_order_match[trk] = vic_valid_i[trk] && !vic_end_i[trk] &&
           (vic_line_i[trk] == out_victim_line_i) && (TRK_W'(trk) != out_trk_i);
@@ -167,7 +168,9 @@ module lgn_tracker_cam
   assign vic_order_newest = ((vic_order_match & vic_wait_i) != '0) ?
       (vic_order_match & vic_wait_i) : vic_order_match;
 
-  assign link_vic_ok_o = order_match[out_link_i] || (pend_order && (pend_trk_i == out_link_i));
+  assign link_vic_ok_o = trk_bit(
+      NUM_TRK'(order_match), out_link_i
+  ) || (pend_order && (pend_trk_i == out_link_i));
   assign order_hit_o = pend_order || (order_match != '0);
   assign order_trk_o = pend_order ? pend_trk_i : onehot_index(order_newest);
   assign vic_order_hit_o = pend_vic_order || (vic_order_match != '0);

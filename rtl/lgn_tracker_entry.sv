@@ -3,6 +3,7 @@ module lgn_tracker_entry
   import lgn_pkg::*;
 #(
     parameter int unsigned SETS = DEFAULT_SETS,
+    parameter int unsigned TRACKERS = NUM_TRK,
     parameter int unsigned NUM_ENDS = NUM_BANKS + 1,
     localparam int unsigned SET_BITS = $clog2(SETS),
     localparam int unsigned READERS_W = TRK_W + 1,
@@ -51,9 +52,9 @@ module lgn_tracker_entry
     input logic [ NUM_ENDS-1:0][SET_BITS-1:0] end_set_i,
 
     // STATE OF OTHER TRACKERS
-    input logic [NUM_TRK-1:0] lentry_i,
-    input logic [NUM_TRK-1:0] vic_valid_i,
-    input logic [NUM_TRK-1:0] vic_cap_i,
+    input logic [TRACKERS-1:0] lentry_i,
+    input logic [TRACKERS-1:0] vic_valid_i,
+    input logic [TRACKERS-1:0] vic_cap_i,
 
     // ISSUE SLOTS
     input logic wake_load_i,
@@ -186,10 +187,10 @@ module lgn_tracker_entry
 
   // Waits on another tracker read its flags every cycle, so a wait that begins after the
   // entry it waits on has gone ends one cycle later instead of missing an end pulse.
-  assign link_gone = !lentry_i[entry_q.link];
-  assign link_vic_gone = !vic_valid_i[entry_q.link];
-  assign vic_link_gone = !vic_valid_i[entry_q.vic_link];
-  assign link_vic_cap = vic_cap_i[entry_q.link];
+  assign link_gone = !trk_bit(NUM_TRK'(lentry_i), entry_q.link);
+  assign link_vic_gone = !trk_bit(NUM_TRK'(vic_valid_i), entry_q.link);
+  assign vic_link_gone = !trk_bit(NUM_TRK'(vic_valid_i), entry_q.vic_link);
+  assign link_vic_cap = trk_bit(NUM_TRK'(vic_cap_i), entry_q.link);
 
   // DATA ARRAY BEATS
   assign hit_left = entry_q.beats & ~hit_beats_i;

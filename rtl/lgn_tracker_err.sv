@@ -1,32 +1,34 @@
 // Memory response error events of the trackers, one per failed read or write.
 module lgn_tracker_err
   import lgn_pkg::*;
-(
+#(
+    parameter int unsigned TRACKERS = NUM_TRK
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // COMPLETIONS
-    input logic [NUM_TRK-1:0] bdone_i,      // registered B, one-hot
-    input logic               bdone_err_i,
-    input logic [NUM_TRK-1:0] aw_out_i,
-    input logic [NUM_TRK-1:0] aw_vic_i,
-    input logic [NUM_TRK-1:0] fill_i,       // fill done, one-hot
-    input logic               fill_err_i,
-    input logic [NUM_TRK-1:0] rd_out_i,
+    input logic [TRACKERS-1:0] bdone_i,      // registered B, one-hot
+    input logic                bdone_err_i,
+    input logic [TRACKERS-1:0] aw_out_i,
+    input logic [TRACKERS-1:0] aw_vic_i,
+    input logic [TRACKERS-1:0] fill_i,       // fill done, one-hot
+    input logic                fill_err_i,
+    input logic [TRACKERS-1:0] rd_out_i,
 
     // TRACKER LINES
-    input logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] line_i,
-    input logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] vic_line_i,
+    input logic [TRACKERS-1:0][LINE_ADDR_W-1:0] line_i,
+    input logic [TRACKERS-1:0][LINE_ADDR_W-1:0] vic_line_i,
 
     // EVENTS
-    output logic         [NUM_TRK-1:0] err_hold_o,
-    output lgn_err_evt_t               trk_err_o
+    output logic         [TRACKERS-1:0] err_hold_o,
+    output lgn_err_evt_t                trk_err_o
 );
 
-  logic         [    NUM_TRK-1:0] bresp_new;
-  logic         [    NUM_TRK-1:0] rresp_new;
-  logic         [    NUM_TRK-1:0] bresp_pend_q;  // one-hot, line read in the next cycle
-  logic         [    NUM_TRK-1:0] rresp_pend_q;
+  logic         [   TRACKERS-1:0] bresp_new;
+  logic         [   TRACKERS-1:0] rresp_new;
+  logic         [   TRACKERS-1:0] bresp_pend_q;  // one-hot, line read in the next cycle
+  logic         [   TRACKERS-1:0] rresp_pend_q;
   logic                           bresp_vic_q;  // the failed write was a write-back
   logic                           bresp_any;
   logic                           rresp_any;
@@ -60,7 +62,7 @@ module lgn_tracker_err
   always_comb begin
     bresp_line = '0;
     rresp_line = '0;
-    for (int trk = 0; trk < NUM_TRK; trk++) begin
+    for (int trk = 0; trk < TRACKERS; trk++) begin
       bresp_line |= {LINE_ADDR_W{bresp_pend_q[trk]}} &
           (bresp_vic_q ? vic_line_i[trk] : line_i[trk]);
       rresp_line |= {LINE_ADDR_W{rresp_pend_q[trk]}} & line_i[trk];

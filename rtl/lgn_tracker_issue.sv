@@ -2,46 +2,48 @@
 module lgn_tracker_issue
   import lgn_pkg::*;
 #(
-    localparam int unsigned COUNT_W = TRK_W + 1
+    parameter int unsigned TRACKERS = NUM_TRK,
+    localparam int unsigned COUNT_W = TRK_W + 1,
+    localparam int unsigned IDX_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // TRACKER STATE
-    input lgn_trk_attr_t [NUM_TRK-1:0]                  attr_i,
-    input logic          [NUM_TRK-1:0][      WAY_W-1:0] way_i,
-    input logic          [NUM_TRK-1:0][      TRK_W-1:0] link_i,
-    input logic          [NUM_TRK-1:0][LINE_ADDR_W-1:0] vic_line_i,
+    input lgn_trk_attr_t [TRACKERS-1:0]                  attr_i,
+    input logic          [TRACKERS-1:0][      WAY_W-1:0] way_i,
+    input logic          [TRACKERS-1:0][      TRK_W-1:0] link_i,
+    input logic          [TRACKERS-1:0][LINE_ADDR_W-1:0] vic_line_i,
 
     // REQUESTS
-    input logic               touch_valid_i,  // outcome, tracker becomes the youngest
-    input logic [  TRK_W-1:0] touch_trk_i,
-    input logic [NUM_TRK-1:0] wake_rdy_i,
-    input logic [NUM_TRK-1:0] wake_fail_i,
-    input logic [NUM_TRK-1:0] da_rdy_i,
-    input logic [NUM_TRK-1:0] rsp_rdy_i,
-    input logic [NUM_TRK-1:0] rsp_err_i,
-    input logic [NUM_TRK-1:0] lb_rdy_i,
-    input logic [NUM_TRK-1:0] lb_vic_i,
-    input logic [NUM_TRK-1:0] ar_rdy_i,
-    input logic [NUM_TRK-1:0] aw_rdy_i,
-    input logic [NUM_TRK-1:0] aw_vic_i,
-    input logic               rd_done_i,
+    input logic                touch_valid_i,  // outcome, tracker becomes the youngest
+    input logic [   TRK_W-1:0] touch_trk_i,
+    input logic [TRACKERS-1:0] wake_rdy_i,
+    input logic [TRACKERS-1:0] wake_fail_i,
+    input logic [TRACKERS-1:0] da_rdy_i,
+    input logic [TRACKERS-1:0] rsp_rdy_i,
+    input logic [TRACKERS-1:0] rsp_err_i,
+    input logic [TRACKERS-1:0] lb_rdy_i,
+    input logic [TRACKERS-1:0] lb_vic_i,
+    input logic [TRACKERS-1:0] ar_rdy_i,
+    input logic [TRACKERS-1:0] aw_rdy_i,
+    input logic [TRACKERS-1:0] aw_vic_i,
+    input logic                rd_done_i,
 
     // SELECTION AND HANDOVER, ONE-HOT
-    output logic [NUM_TRK-1:0] wake_load_o,
-    output logic [NUM_TRK-1:0] wake_fire_o,
-    output logic [NUM_TRK-1:0] da_load_o,
-    output logic [NUM_TRK-1:0] da_fire_o,
-    output logic [NUM_TRK-1:0] rsp_load_o,
-    output logic [NUM_TRK-1:0] rsp_fire_o,
-    output logic [NUM_TRK-1:0] lb_load_o,
-    output logic [NUM_TRK-1:0] lb_fire_o,
-    output logic [NUM_TRK-1:0] ar_load_o,
-    output logic [NUM_TRK-1:0] ar_fire_o,
-    output logic [NUM_TRK-1:0] aw_load_o,
-    output logic [NUM_TRK-1:0] aw_fire_o,
-    output logic [COUNT_W-1:0] rd_count_o,
+    output logic [TRACKERS-1:0] wake_load_o,
+    output logic [TRACKERS-1:0] wake_fire_o,
+    output logic [TRACKERS-1:0] da_load_o,
+    output logic [TRACKERS-1:0] da_fire_o,
+    output logic [TRACKERS-1:0] rsp_load_o,
+    output logic [TRACKERS-1:0] rsp_fire_o,
+    output logic [TRACKERS-1:0] lb_load_o,
+    output logic [TRACKERS-1:0] lb_fire_o,
+    output logic [TRACKERS-1:0] ar_load_o,
+    output logic [TRACKERS-1:0] ar_fire_o,
+    output logic [TRACKERS-1:0] aw_load_o,
+    output logic [TRACKERS-1:0] aw_fire_o,
+    output logic [ COUNT_W-1:0] rd_count_o,
 
     // TAG PIPELINE
     output logic                   trk_tp_wake_valid_o,
@@ -73,46 +75,55 @@ module lgn_tracker_issue
     output lgn_mem_wr_t trk_axi_wr_o
 );
 
-  logic               wake_cand_valid;
-  logic [  TRK_W-1:0] wake_cand_trk;
-  logic [NUM_TRK-1:0] wake_gnt;
-  logic               wake_load;
-  logic               wake_fire;
-  logic [  TRK_W-1:0] wake_trk;
-  logic               da_cand_valid;
-  logic [  TRK_W-1:0] da_cand_trk;
-  logic [NUM_TRK-1:0] da_gnt;
-  logic               da_load;
-  logic               da_fire;
-  logic [  TRK_W-1:0] da_trk;
-  logic               rsp_cand_valid;
-  logic [  TRK_W-1:0] rsp_cand_trk;
-  logic [NUM_TRK-1:0] rsp_gnt;
-  logic               rsp_load;
-  logic               rsp_fire;
-  logic [  TRK_W-1:0] rsp_trk;
-  logic               lb_cand_valid;
-  logic [  TRK_W-1:0] lb_cand_trk;
-  logic [NUM_TRK-1:0] lb_gnt;
-  logic               lb_load;
-  logic               lb_fire;
-  logic [  TRK_W-1:0] lb_trk;
-  logic               ar_cand_valid;
-  logic [  TRK_W-1:0] ar_cand_trk;
-  logic [NUM_TRK-1:0] ar_gnt;
-  logic               ar_load;
-  logic               ar_fire;
-  logic [  TRK_W-1:0] ar_trk;
-  logic               aw_cand_valid;
-  logic [  TRK_W-1:0] aw_cand_trk;
-  logic [NUM_TRK-1:0] aw_gnt;
-  logic               aw_load;
-  logic               aw_fire;
-  logic [  TRK_W-1:0] aw_trk;
-  logic [COUNT_W-1:0] rd_count_q;
+  localparam int unsigned MEM_READS = TRACKERS * 3 / 4;  // 48 at 64 trackers
+
+  logic                wake_cand_valid;
+  logic [   TRK_W-1:0] wake_cand_trk;
+  logic [TRACKERS-1:0] wake_gnt;
+  logic                wake_load;
+  logic                wake_fire;
+  logic [   TRK_W-1:0] wake_trk;
+  logic                da_cand_valid;
+  logic [   TRK_W-1:0] da_cand_trk;
+  logic [TRACKERS-1:0] da_gnt;
+  logic                da_load;
+  logic                da_fire;
+  logic [   TRK_W-1:0] da_trk;
+  logic                rsp_cand_valid;
+  logic [   TRK_W-1:0] rsp_cand_trk;
+  logic [TRACKERS-1:0] rsp_gnt;
+  logic                rsp_load;
+  logic                rsp_fire;
+  logic [   TRK_W-1:0] rsp_trk;
+  logic                lb_cand_valid;
+  logic [   TRK_W-1:0] lb_cand_trk;
+  logic [TRACKERS-1:0] lb_gnt;
+  logic                lb_load;
+  logic                lb_fire;
+  logic [   TRK_W-1:0] lb_trk;
+  logic                ar_cand_valid;
+  logic [   TRK_W-1:0] ar_cand_trk;
+  logic [TRACKERS-1:0] ar_gnt;
+  logic                ar_load;
+  logic                ar_fire;
+  logic [   TRK_W-1:0] ar_trk;
+  logic                aw_cand_valid;
+  logic [   TRK_W-1:0] aw_cand_trk;
+  logic [TRACKERS-1:0] aw_gnt;
+  logic                aw_load;
+  logic                aw_fire;
+  logic [   TRK_W-1:0] aw_trk;
+  logic [ COUNT_W-1:0] rd_count_q;
+  logic [   IDX_W-1:0] da_cand_idx;
+  logic [   IDX_W-1:0] rsp_cand_idx;
+  logic [   IDX_W-1:0] lb_cand_idx;
+  logic [   IDX_W-1:0] ar_cand_idx;
+  logic [   IDX_W-1:0] aw_cand_idx;
 
   // WAKE-UP, OLDEST FIRST
-  lgn_tracker_age u_age (
+  lgn_tracker_age #(
+      .TRACKERS(TRACKERS)
+  ) u_age (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .touch_valid_i(touch_valid_i),
@@ -137,20 +148,22 @@ module lgn_tracker_issue
   );
 
   assign trk_tp_wake_trk_o = wake_trk;
-  assign trk_tp_wake_op_o  = wake_fail_i[wake_trk] ? TP_OP_FILL_FAIL : TP_OP_REQ;
+  assign trk_tp_wake_op_o  = trk_bit(NUM_TRK'(wake_fail_i), wake_trk) ? TP_OP_FILL_FAIL : TP_OP_REQ;
 
   // FILL INSTALL
   lgn_rr_arb #(
-      .NUM(NUM_TRK)
+      .NUM(TRACKERS)
   ) u_da_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (da_rdy_i),
       .advance_i  (da_load),
       .gnt_o      (da_gnt),
-      .gnt_idx_o  (da_cand_trk),
+      .gnt_idx_o  (da_cand_idx),
       .gnt_valid_o(da_cand_valid)
   );
+
+  assign da_cand_trk = TRK_W'(da_cand_idx);
 
   lgn_tracker_slot u_da_slot (
       .clk_i       (clk_i),
@@ -178,16 +191,18 @@ module lgn_tracker_issue
 
   // ACK AND ERROR RESPONSES
   lgn_rr_arb #(
-      .NUM(NUM_TRK)
+      .NUM(TRACKERS)
   ) u_rsp_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (rsp_rdy_i),
       .advance_i  (rsp_load),
       .gnt_o      (rsp_gnt),
-      .gnt_idx_o  (rsp_cand_trk),
+      .gnt_idx_o  (rsp_cand_idx),
       .gnt_valid_o(rsp_cand_valid)
   );
+
+  assign rsp_cand_trk = TRK_W'(rsp_cand_idx);
 
   lgn_tracker_slot u_rsp_slot (
       .clk_i       (clk_i),
@@ -205,23 +220,25 @@ module lgn_tracker_issue
   always_comb begin
     trk_rsp_o = '0;
     trk_rsp_o.port = attr_i[rsp_trk].port;
-    trk_rsp_o.rsp.rtype = rsp_err_i[rsp_trk] ? RSP_ERROR : RSP_ACK;
+    trk_rsp_o.rsp.rtype = trk_bit(NUM_TRK'(rsp_err_i), rsp_trk) ? RSP_ERROR : RSP_ACK;
     trk_rsp_o.rsp.rid = attr_i[rsp_trk].rid;
     trk_rsp_o.rsp.last = 1'b1;
   end
 
   // LINE BUFFER RESPONSES
   lgn_rr_arb #(
-      .NUM(NUM_TRK)
+      .NUM(TRACKERS)
   ) u_lb_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (lb_rdy_i),
       .advance_i  (lb_load),
       .gnt_o      (lb_gnt),
-      .gnt_idx_o  (lb_cand_trk),
+      .gnt_idx_o  (lb_cand_idx),
       .gnt_valid_o(lb_cand_valid)
   );
+
+  assign lb_cand_trk = TRK_W'(lb_cand_idx);
 
   lgn_tracker_slot u_lb_slot (
       .clk_i       (clk_i),
@@ -238,8 +255,8 @@ module lgn_tracker_issue
 
   always_comb begin
     trk_lbuf_rsp_o = '0;
-    trk_lbuf_rsp_o.src = lb_vic_i[lb_trk] ? LB_VIC : LB_REQ;
-    trk_lbuf_rsp_o.holder = lb_vic_i[lb_trk] ? link_i[lb_trk] : lb_trk;
+    trk_lbuf_rsp_o.src = trk_bit(NUM_TRK'(lb_vic_i), lb_trk) ? LB_VIC : LB_REQ;
+    trk_lbuf_rsp_o.holder = trk_bit(NUM_TRK'(lb_vic_i), lb_trk) ? link_i[lb_trk] : lb_trk;
     trk_lbuf_rsp_o.trk = lb_trk;
     trk_lbuf_rsp_o.beats = attr_i[lb_trk].beats;
     trk_lbuf_rsp_o.port = attr_i[lb_trk].port;
@@ -248,23 +265,25 @@ module lgn_tracker_issue
 
   // MEMORY READS
   lgn_rr_arb #(
-      .NUM(NUM_TRK)
+      .NUM(TRACKERS)
   ) u_ar_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (ar_rdy_i),
       .advance_i  (ar_load),
       .gnt_o      (ar_gnt),
-      .gnt_idx_o  (ar_cand_trk),
+      .gnt_idx_o  (ar_cand_idx),
       .gnt_valid_o(ar_cand_valid)
   );
+
+  assign ar_cand_trk = TRK_W'(ar_cand_idx);
 
   lgn_tracker_slot u_ar_slot (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .cand_valid_i(ar_cand_valid),
       .cand_trk_i  (ar_cand_trk),
-      .allow_i     (rd_count_q < COUNT_W'(MAX_MEM_READS)),
+      .allow_i     (rd_count_q < COUNT_W'(MEM_READS)),
       .out_valid_o (trk_axi_rd_valid_o),
       .out_ready_i (axi_trk_rd_ready_i),
       .out_trk_o   (ar_trk),
@@ -286,16 +305,18 @@ module lgn_tracker_issue
 
   // MEMORY WRITES
   lgn_rr_arb #(
-      .NUM(NUM_TRK)
+      .NUM(TRACKERS)
   ) u_aw_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (aw_rdy_i),
       .advance_i  (aw_load),
       .gnt_o      (aw_gnt),
-      .gnt_idx_o  (aw_cand_trk),
+      .gnt_idx_o  (aw_cand_idx),
       .gnt_valid_o(aw_cand_valid)
   );
+
+  assign aw_cand_trk = TRK_W'(aw_cand_idx);
 
   lgn_tracker_slot u_aw_slot (
       .clk_i       (clk_i),
@@ -311,8 +332,10 @@ module lgn_tracker_issue
   );
 
   assign trk_axi_wr_o.trk = aw_trk;
-  assign trk_axi_wr_o.line = aw_vic_i[aw_trk] ? vic_line_i[aw_trk] : attr_i[aw_trk].line;
-  assign trk_axi_wr_o.src = aw_vic_i[aw_trk] ? LB_VIC : LB_REQ;
+  assign trk_axi_wr_o.line = trk_bit(
+      NUM_TRK'(aw_vic_i), aw_trk
+  ) ? vic_line_i[aw_trk] : attr_i[aw_trk].line;
+  assign trk_axi_wr_o.src = trk_bit(NUM_TRK'(aw_vic_i), aw_trk) ? LB_VIC : LB_REQ;
 
   // ONE-HOT HANDOVER
   // Loads take the arbiter's one-hot grant, so the index is not decoded again.
@@ -323,12 +346,12 @@ module lgn_tracker_issue
   assign ar_load_o = ar_load ? ar_gnt : '0;
   assign aw_load_o = aw_load ? aw_gnt : '0;
 
-  assign wake_fire_o = wake_fire ? (NUM_TRK'(1) << wake_trk) : '0;
-  assign da_fire_o = da_fire ? (NUM_TRK'(1) << da_trk) : '0;
-  assign rsp_fire_o = rsp_fire ? (NUM_TRK'(1) << rsp_trk) : '0;
-  assign lb_fire_o = lb_fire ? (NUM_TRK'(1) << lb_trk) : '0;
-  assign ar_fire_o = ar_fire ? (NUM_TRK'(1) << ar_trk) : '0;
-  assign aw_fire_o = aw_fire ? (NUM_TRK'(1) << aw_trk) : '0;
+  assign wake_fire_o = wake_fire ? (TRACKERS'(1) << wake_trk) : '0;
+  assign da_fire_o = da_fire ? (TRACKERS'(1) << da_trk) : '0;
+  assign rsp_fire_o = rsp_fire ? (TRACKERS'(1) << rsp_trk) : '0;
+  assign lb_fire_o = lb_fire ? (TRACKERS'(1) << lb_trk) : '0;
+  assign ar_fire_o = ar_fire ? (TRACKERS'(1) << ar_trk) : '0;
+  assign aw_fire_o = aw_fire ? (TRACKERS'(1) << aw_trk) : '0;
 
   assign rd_count_o = rd_count_q;
 

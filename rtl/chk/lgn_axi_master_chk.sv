@@ -3,7 +3,9 @@
 // A checker takes whole channel structures and reads only some of their fields.
 module lgn_axi_master_chk
   import lgn_pkg::*;
-(
+#(
+    parameter int unsigned TRACKERS = NUM_TRK
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -28,15 +30,15 @@ module lgn_axi_master_chk
     input lgn_mem_wr_t    trk_axi_wr_i,
 
     // INTERNAL STATE
-    input logic           [(1 << AXI_ID_W)-1:0] rd_live_q,
-    input logic           [(1 << AXI_ID_W)-1:0] wr_live_q,
-    input logic                                 lbuf_data_fire,
-    input logic                                 desc_valid,
-    input lgn_lbuf_beat_t                       lbuf_axi_rd_i,
-    input logic                                 w_fire,
-    input logic                                 r_stray,
-    input logic                                 b_stray,
-    input lgn_err_evt_t                         axi_err_o
+    input logic           [TRACKERS-1:0] rd_live_q,
+    input logic           [TRACKERS-1:0] wr_live_q,
+    input logic                          lbuf_data_fire,
+    input logic                          desc_valid,
+    input lgn_lbuf_beat_t                lbuf_axi_rd_i,
+    input logic                          w_fire,
+    input logic                          r_stray,
+    input logic                          b_stray,
+    input lgn_err_evt_t                  axi_err_o
 );
 
   // POISON
@@ -74,11 +76,18 @@ module lgn_axi_master_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       w_fire && w_count_q != '0 |-> axi_mem_w_o.user == w_poison_q[0]);
 
-  logic [AXI_ID_W:0] rd_live_count;
+  localparam int unsigned MEM_READS = TRACKERS * 3 / 4;
+
+  logic [ AXI_ID_W:0] rd_live_count;
+  logic [NUM_TRK-1:0] rd_live_all;  // indexed by a whole ID
+  logic [NUM_TRK-1:0] wr_live_all;
+
+  assign rd_live_all = NUM_TRK'(rd_live_q);
+  assign wr_live_all = NUM_TRK'(wr_live_q);
 
   always_comb begin
     rd_live_count = '0;
-    for (int id = 0; id < (1 << AXI_ID_W); id++) begin
+    for (int id = 0; id < TRACKERS; id++) begin
       if (rd_live_q[id]) begin
         rd_live_count = rd_live_count + 1'b1;
       end
@@ -124,15 +133,20 @@ module lgn_axi_master_chk
   // ID BOOKKEEPING
   a_read_id_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (axi_mem_ar_valid_o && mem_axi_ar_ready_i) |-> !rd_live_q[axi_mem_ar_o.id]);
+      (axi_mem_ar_valid_o && mem_axi_ar_ready_i) |-> !rd_live_all[axi_mem_ar_o.id]);
 
   a_write_id_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (trk_axi_wr_valid_i && axi_trk_wr_ready_o) |-> !wr_live_q[trk_axi_wr_i.trk]);
+      (trk_axi_wr_valid_i && axi_trk_wr_ready_o) |-> !wr_live_all[trk_axi_wr_i.trk]);
+
+  a_ids_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!axi_mem_ar_valid_o || ((AXI_ID_W + 1)'(axi_mem_ar_o.id) < (AXI_ID_W + 1)'(TRACKERS))) &&
+      (!axi_mem_aw_valid_o || ((AXI_ID_W + 1)'(axi_mem_aw_o.id) < (AXI_ID_W + 1)'(TRACKERS))));
 
   a_read_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_live_count <= (AXI_ID_W + 1)'(MAX_MEM_READS));
+      rd_live_count <= (AXI_ID_W + 1)'(MEM_READS));
 
   // LINE BUFFER
   a_lbuf_beat_has_descriptor :
@@ -169,7 +183,9 @@ module lgn_axi_master_chk
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
-bind lgn_axi_master lgn_axi_master_chk u_lgn_axi_master_chk (
+bind lgn_axi_master lgn_axi_master_chk #(
+    .TRACKERS(TRACKERS)
+) u_lgn_axi_master_chk (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .axi_mem_ar_valid_o   (axi_mem_ar_valid_o),

@@ -3,7 +3,9 @@
 // A checker takes whole channel structures and reads only some of their fields.
 module lgn_ingress_chk
   import lgn_pkg::*;
-(
+#(
+    parameter int unsigned TRACKERS = NUM_TRK
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -13,7 +15,7 @@ module lgn_ingress_chk
     input lgn_slice_req_t                                    dist_ing_req_i,
     input logic           [  NUM_PORTS-1:0][NUM_CLASSES-1:0] ing_dist_grant_o,
     input logic                                              mt_ing_sweep_done_i,
-    input logic           [    NUM_TRK-1:0]                  trk_ing_free_i,
+    input logic           [   TRACKERS-1:0]                  trk_ing_free_i,
     input logic           [        TRK_W:0]                  trk_ing_busy_read_i,
     input logic           [        TRK_W:0]                  trk_ing_busy_write_i,
     input logic           [        TRK_W:0]                  trk_ing_busy_maint_i,
@@ -114,8 +116,9 @@ module lgn_ingress_chk
 
   // TRACKER ALLOCATION
   a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ing_trk_alloc_valid_o |-> trk_ing_free_i[ing_trk_alloc_trk_o]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ing_trk_alloc_valid_o |-> trk_bit(
+      NUM_TRK'(trk_ing_free_i), ing_trk_alloc_trk_o
+  ));
 
   a_alloc_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ing_trk_alloc_valid_o && $past(
@@ -135,7 +138,7 @@ module lgn_ingress_chk
   a_reservations_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       SUM_W'(rsv_total_q[0]) + SUM_W'(rsv_total_q[1]) + SUM_W'(trk_ing_busy_read_i) +
-      SUM_W'(trk_ing_busy_write_i) + SUM_W'(trk_ing_busy_maint_i) <= SUM_W'(NUM_TRK));
+      SUM_W'(trk_ing_busy_write_i) + SUM_W'(trk_ing_busy_maint_i) <= SUM_W'(TRACKERS));
 
   // CREDITS
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
@@ -191,7 +194,9 @@ module lgn_ingress_chk
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
-bind lgn_ingress lgn_ingress_chk u_lgn_ingress_chk (
+bind lgn_ingress lgn_ingress_chk #(
+    .TRACKERS(TRACKERS)
+) u_lgn_ingress_chk (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .dist_ing_req_valid_i (dist_ing_req_valid_i),

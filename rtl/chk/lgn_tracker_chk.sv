@@ -5,6 +5,7 @@ module lgn_tracker_chk
   import lgn_pkg::*;
 #(
     parameter int unsigned SETS = DEFAULT_SETS,
+    parameter int unsigned TRACKERS = NUM_TRK,
     localparam int unsigned SET_BITS = $clog2(SETS)
 ) (
     input logic clk_i,
@@ -45,25 +46,25 @@ module lgn_tracker_chk
     input lgn_slice_rsp_t                trk_rsp_o,
 
     // INTERNAL STATE
-    input logic [NUM_TRK-1:0]                  free,
-    input logic [NUM_TRK-1:0]                  lentry,
-    input logic [NUM_TRK-1:0]                  tail,
-    input logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] line,
-    input logic [NUM_TRK-1:0]                  vic_valid,
-    input logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] vic_line,
-    input logic [NUM_TRK-1:0]                  vic_wait,
-    input logic [NUM_TRK-1:0]                  alloc_busy,
-    input logic [NUM_TRK-1:0][      WAY_W-1:0] way,
-    input logic [NUM_TRK-1:0][      TRK_W-1:0] link,
-    input logic [NUM_TRK-1:0]                  rd_out,
-    input logic [NUM_TRK-1:0]                  aw_out,
+    input logic [TRACKERS-1:0]                  free,
+    input logic [TRACKERS-1:0]                  lentry,
+    input logic [TRACKERS-1:0]                  tail,
+    input logic [TRACKERS-1:0][LINE_ADDR_W-1:0] line,
+    input logic [TRACKERS-1:0]                  vic_valid,
+    input logic [TRACKERS-1:0][LINE_ADDR_W-1:0] vic_line,
+    input logic [TRACKERS-1:0]                  vic_wait,
+    input logic [TRACKERS-1:0]                  alloc_busy,
+    input logic [TRACKERS-1:0][      WAY_W-1:0] way,
+    input logic [TRACKERS-1:0][      TRK_W-1:0] link,
+    input logic [TRACKERS-1:0]                  rd_out,
+    input logic [TRACKERS-1:0]                  aw_out,
     input logic [    TRK_W:0]                  rd_count_q,
-    input logic [NUM_TRK-1:0]                  err_hold,
-    input logic [NUM_TRK-1:0]                  install_pend,
-    input logic [NUM_TRK-1:0]                  out_sel_q,
+    input logic [TRACKERS-1:0]                  err_hold,
+    input logic [TRACKERS-1:0]                  install_pend,
+    input logic [TRACKERS-1:0]                  out_sel_q,
     input logic [(1 << $bits(lgn_tp_out_e))-1:0] out_kind_q,
-    input logic [NUM_TRK-1:0]                  reader_inc_q,
-    input logic [NUM_TRK-1:0]                  lose_tail_q
+    input logic [TRACKERS-1:0]                  reader_inc_q,
+    input logic [TRACKERS-1:0]                  lose_tail_q
 );
 
   typedef struct packed {
@@ -77,8 +78,8 @@ module lgn_tracker_chk
     logic [WAY_W-1:0]    way;
   } way_key_t;
 
-  tail_key_t tail_seen[NUM_TRK];  // keys as counted in tail_pairs
-  way_key_t way_seen[NUM_TRK];
+  tail_key_t tail_seen[TRACKERS];  // keys as counted in tail_pairs
+  way_key_t way_seen[TRACKERS];
   int unsigned tail_pairs;  // pairs of entries with one tail line
   int unsigned way_pairs;  // pairs of allocations on one set and way
   logic rd_order_conflict;
@@ -87,7 +88,7 @@ module lgn_tracker_chk
 
   // SCANS
   // Pair counts are updated from the entries that changed, each compared with the rest,
-  // so a cycle costs O(NUM_TRK). The update runs at the falling edge, when the entry flops
+  // so a cycle costs O(TRACKERS). The update runs at the falling edge, when the entry flops
   // are stable, so the assertions at the next rising edge see the counts of that cycle.
   // The loops are kept rolled, because unrolled they would add 16,000 statements to the
   // slice model.
@@ -95,7 +96,7 @@ module lgn_tracker_chk
   always @(negedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       /* verilator unroll_disable */
-      for (int trk = 0; trk < NUM_TRK; trk++) begin
+      for (int trk = 0; trk < TRACKERS; trk++) begin
         tail_seen[trk] = '0;
         way_seen[trk]  = '0;
       end
@@ -103,7 +104,7 @@ module lgn_tracker_chk
       way_pairs  = 0;
     end else begin
       /* verilator unroll_disable */
-      for (int trk = 0; trk < NUM_TRK; trk++) begin
+      for (int trk = 0; trk < TRACKERS; trk++) begin
         tail_key_t tail_now;
         way_key_t  way_now;
 
@@ -112,14 +113,14 @@ module lgn_tracker_chk
         if (tail_now != tail_seen[trk]) begin
           if (tail_seen[trk].valid) begin
             /* verilator unroll_disable */
-            for (int other = 0; other < NUM_TRK; other++) begin
+            for (int other = 0; other < TRACKERS; other++) begin
               if ((other != trk) && (tail_seen[other] == tail_seen[trk])) tail_pairs--;
             end
           end
           tail_seen[trk] = tail_now;
           if (tail_now.valid) begin
             /* verilator unroll_disable */
-            for (int other = 0; other < NUM_TRK; other++) begin
+            for (int other = 0; other < TRACKERS; other++) begin
               if ((other != trk) && (tail_seen[other] == tail_now)) tail_pairs++;
             end
           end
@@ -131,14 +132,14 @@ module lgn_tracker_chk
         if (way_now != way_seen[trk]) begin
           if (way_seen[trk].valid) begin
             /* verilator unroll_disable */
-            for (int other = 0; other < NUM_TRK; other++) begin
+            for (int other = 0; other < TRACKERS; other++) begin
               if ((other != trk) && (way_seen[other] == way_seen[trk])) way_pairs--;
             end
           end
           way_seen[trk] = way_now;
           if (way_now.valid) begin
             /* verilator unroll_disable */
-            for (int other = 0; other < NUM_TRK; other++) begin
+            for (int other = 0; other < TRACKERS; other++) begin
               if ((other != trk) && (way_seen[other] == way_now)) way_pairs++;
             end
           end
@@ -155,7 +156,7 @@ module lgn_tracker_chk
   always_comb begin
     rd_order_conflict = 1'b0;
     if (trk_axi_rd_valid_o && axi_trk_rd_ready_i) begin
-      for (int trk = 0; trk < NUM_TRK; trk++) begin
+      for (int trk = 0; trk < TRACKERS; trk++) begin
         if (vic_valid[trk] && (vic_line[trk] == trk_axi_rd_o.line)) begin
           rd_order_conflict = 1'b1;
         end
@@ -167,7 +168,7 @@ module lgn_tracker_chk
   always_comb begin
     wr_order_conflict = 1'b0;
     if (trk_axi_wr_valid_o && axi_trk_wr_ready_i) begin
-      for (int trk = 0; trk < NUM_TRK; trk++) begin
+      for (int trk = 0; trk < TRACKERS; trk++) begin
         if (vic_valid[trk] && (vic_line[trk] == trk_axi_wr_o.line) &&
             (TRK_W'(trk) != trk_axi_wr_o.trk) &&
             ((trk_axi_wr_o.src == LB_REQ) || !vic_wait[trk])) begin
@@ -180,7 +181,7 @@ module lgn_tracker_chk
   // ALLOCATION
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ing_trk_alloc_valid_i |-> free[ing_trk_alloc_trk_i]);
+      ing_trk_alloc_valid_i |-> trk_bit(NUM_TRK'(free), ing_trk_alloc_trk_i));
 
   a_free_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -201,17 +202,19 @@ module lgn_tracker_chk
 
   a_request_outcome_allocated :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (tp_out_valid_i && (tp_out_i.kind <= TP_OUT_FILL_FAIL)) |-> !free[tp_out_i.trk]);
+      (tp_out_valid_i && (tp_out_i.kind <= TP_OUT_FILL_FAIL)) |->
+      !trk_bit(NUM_TRK'(free), tp_out_i.trk));
 
   // INSTALLS
   a_install_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (tp_out_valid_i && (tp_out_i.kind == TP_OUT_INSTALL)) |-> install_pend[tp_out_i.trk]);
+      (tp_out_valid_i && (tp_out_i.kind == TP_OUT_INSTALL)) |->
+      trk_bit(NUM_TRK'(install_pend), tp_out_i.trk));
 
   a_install_sent_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (trk_tp_wake_valid_o && tp_trk_wake_pop_i && (trk_tp_wake_op_o == TP_OP_INSTALL)) |->
-      install_pend[trk_tp_wake_trk_o]);
+      trk_bit(NUM_TRK'(install_pend), trk_tp_wake_trk_o));
 
   a_install_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (free & install_pend) == '0);
@@ -242,7 +245,8 @@ module lgn_tracker_chk
 
   // MEMORY ORDER AND READ LIMIT
   a_read_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_count_q <= (TRK_W + 1)'(MAX_MEM_READS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_count_q <= (TRK_W + 1)'(TRACKERS * 3 / 4));
 
   a_no_read_behind_write_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -254,15 +258,15 @@ module lgn_tracker_chk
 
   a_fill_done_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lbuf_trk_fill_done_valid_i |-> rd_out[lbuf_trk_fill_done_i.trk]);
+      lbuf_trk_fill_done_valid_i |-> trk_bit(NUM_TRK'(rd_out), lbuf_trk_fill_done_i.trk));
 
   a_bdone_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_trk_bdone_valid_i |-> aw_out[axi_trk_bdone_i.trk]);
+      axi_trk_bdone_valid_i |-> trk_bit(NUM_TRK'(aw_out), axi_trk_bdone_i.trk));
 
   a_vic_done_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lbuf_trk_vic_done_valid_i |-> vic_valid[lbuf_trk_vic_done_trk_i]);
+      lbuf_trk_vic_done_valid_i |-> trk_bit(NUM_TRK'(vic_valid), lbuf_trk_vic_done_trk_i));
 
   // HANDSHAKES
   a_wake_stable :
@@ -314,9 +318,9 @@ module lgn_tracker_chk
   // into a slice that is verilated as its own block.
   import "DPI-C" function int lgn_dump_requested();
 
-  logic [NUM_TRK-1:0][3:0] entry_state;
+  logic [TRACKERS-1:0][3:0] entry_state;
 
-  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_state
+  for (genvar trk = 0; trk < TRACKERS; trk++) begin : g_state
     assign entry_state[trk] = 4'(g_trk[trk].u_entry.state_q);
   end
 
@@ -343,7 +347,7 @@ module lgn_tracker_chk
   always @(posedge clk_i) begin
     if (lgn_dump_requested() != 0) begin
       $display("DUMP %m: %0d trackers busy, %0d memory reads out", busy_total, rd_count_q);
-      for (int trk = 0; trk < NUM_TRK; trk++) begin
+      for (int trk = 0; trk < TRACKERS; trk++) begin
         if (!free[trk]) begin
           $display("DUMP %m: tracker %0d %s line %h way %0d link %0d%s%s%s%s%s", trk, state_name(
                    entry_state[trk]), line[trk], way[trk], link[trk],
@@ -360,7 +364,8 @@ endmodule
 // verilator lint_on UNUSEDSIGNAL
 
 bind lgn_tracker lgn_tracker_chk #(
-    .SETS(SETS)
+    .SETS    (SETS),
+    .TRACKERS(TRACKERS)
 ) u_lgn_tracker_chk (
     .clk_i                     (clk_i),
     .rst_ni                    (rst_ni),
