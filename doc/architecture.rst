@@ -436,6 +436,20 @@ of data and 84 Kbit of line buffer, about 21.0 Mbit in all. At 512 sets it store
 about 5.3 Mbit. The data array and line buffer have four banks each. Everything else,
 including the trackers, the CAM and the response queues, is in flops.
 
+The tag pipeline, replacement, data array and maintenance units also take ``WAYS``
+(default ``NUM_WAYS``), so that the proofs can run on a slice of 4 sets and 4 ways built
+from the same RTL. WAYS must be a power of two from 2 to 16, because a data bank row
+address is the set and way bits side by side and the walk cursor wraps at the way count.
+In a reduced build:
+
+- the tag row and the replacement row hold WAYS entries, and the recency list follows the
+  last way entry;
+- every package field and register keeps its width, so a way number is still ``WAY_W``
+  bits and below WAYS, and the way masks and the busy ways from the trackers stay
+  ``NUM_WAYS`` bits, of which the bits at WAYS and above are ignored;
+- every array is small enough (4096 bits or fewer) for the wrappers to build it of flops
+  in synthesis.
+
 Hit latency
 -----------
 

@@ -11,7 +11,7 @@ Ports
 -----
 
 The top level is ``lgn_llc`` with one parameter, ``SETS`` (sets per slice, a power of two,
-512 or more, default ``DEFAULT_SETS`` = 2048). Port p is index p of every requester
+4 or more, default ``DEFAULT_SETS`` = 2048). Port p is index p of every requester
 array and slice s is index s of every AXI array.
 
 .. list-table::
@@ -570,7 +570,9 @@ than 512 sets keeps a set as a monitor set only when its upper bits equal a fold
 low nine bits. Each partition therefore has exactly 32 monitor sets per slice and no set
 monitors two partitions. Every set bit takes part, so the monitor sets spread over the
 slice and do not line up with power-of-two strides. At 512 sets every set is a monitor
-set of one partition.
+set of one partition. Below 512 sets every set is still a monitor set, of the partition
+that ``monitor_part`` gives for its index zero-extended to nine bits, so some partitions
+have none (at 4 sets, sets 0 to 3 monitor partitions 0 to 3).
 
 The effective PHG of partition q in set s is 15 when s is a monitor set of q, and PHG of
 q otherwise. A line of q is expired when its HG is above its owner's effective PHG, and

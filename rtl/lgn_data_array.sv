@@ -2,9 +2,11 @@
 module lgn_data_array
   import lgn_pkg::*;
 #(
+    parameter int unsigned WAYS = NUM_WAYS,
     parameter int unsigned SETS = DEFAULT_SETS,
+    localparam int unsigned WAY_BITS = $clog2(WAYS),
     localparam int unsigned SET_BITS = $clog2(SETS),
-    localparam int unsigned ROW_W = SET_BITS - 1 + WAY_W
+    localparam int unsigned ROW_W = SET_BITS - 1 + WAY_BITS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -217,11 +219,11 @@ module lgn_data_array
       bank_push[bank] = tp_banks[bank] || (sec_accept && sec_banks[bank]);
       if (tp_banks[bank]) begin
         bank_op[bank]  = tp_da_req_i.op;
-        bank_row[bank] = {tp_da_req_i.line[SET_BITS-1:1], tp_da_req_i.way};
+        bank_row[bank] = {tp_da_req_i.line[SET_BITS-1:1], tp_da_req_i.way[WAY_BITS-1:0]};
         bank_trk[bank] = tp_da_req_i.trk;
       end else begin
         bank_op[bank]  = sec_req.op;
-        bank_row[bank] = {sec_req.line[SET_BITS-1:1], sec_req.way};
+        bank_row[bank] = {sec_req.line[SET_BITS-1:1], sec_req.way[WAY_BITS-1:0]};
         bank_trk[bank] = sec_req.trk;
       end
     end
@@ -230,6 +232,7 @@ module lgn_data_array
   // BANKS
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     lgn_data_bank #(
+        .WAYS       (WAYS),
         .SETS       (SETS),
         .BANK       (bank),
         .QUEUE_DEPTH(QUEUE_DEPTH),

@@ -2,12 +2,14 @@
 module lgn_data_bank
   import lgn_pkg::*;
 #(
+    parameter int unsigned WAYS = NUM_WAYS,
     parameter int unsigned SETS = DEFAULT_SETS,
     parameter int unsigned BANK = 0,
     parameter int unsigned QUEUE_DEPTH = 16,
     parameter int unsigned WDATA_DEPTH = 2,
+    localparam int unsigned WAY_BITS = $clog2(WAYS),
     localparam int unsigned SET_BITS = $clog2(SETS),
-    localparam int unsigned ROW_W = SET_BITS - 1 + WAY_W,
+    localparam int unsigned ROW_W = SET_BITS - 1 + WAY_BITS,
     localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1),
     localparam int unsigned WDATA_COUNT_W = $clog2(WDATA_DEPTH + 1)
 ) (
@@ -48,7 +50,7 @@ module lgn_data_bank
     output lgn_da_done_t bank_array_done_o,
     output logic         bank_array_scrub_done_o
 );
-  localparam int unsigned DEPTH = (SETS / 2) * NUM_WAYS;
+  localparam int unsigned DEPTH = (SETS / 2) * WAYS;
   localparam int unsigned RAM_ID = 2 * 16 + BANK;  // fault-injection numbering
   localparam logic [BEAT_W-1:0] BEAT = BEAT_W'(BANK / 2);
   localparam logic SET_LOW = 1'(BANK % 2);
@@ -448,7 +450,7 @@ module lgn_data_bank
   assign bank_array_err_ue_o = c_valid_q && c_log_ue_q;
   assign bank_array_err_ce_o = c_valid_q && c_log_ce_q;
   assign bank_array_err_info_o = ERR_INFO_W'({
-    c_q.row[ROW_W-1:WAY_W], SET_LOW, 1'b0, c_err_word_q, BEAT, c_q.row[WAY_W-1:0]
+    c_q.row[ROW_W-1:WAY_BITS], SET_LOW, 1'b0, c_err_word_q, BEAT, WAY_W'(c_q.row[WAY_BITS-1:0])
   });
 
   // COMPLETION

@@ -2,7 +2,11 @@
 module lgn_maint
   import lgn_pkg::*;
 #(
+    parameter int unsigned WAYS = NUM_WAYS,
     parameter int unsigned SETS = DEFAULT_SETS,
+    parameter int unsigned TRACKERS = NUM_TRK,
+    localparam int unsigned WAY_BITS = $clog2(WAYS),
+    localparam int unsigned TRK_BITS = $clog2(TRACKERS),
     localparam int unsigned SET_BITS = $clog2(SETS)
 ) (
     input logic clk_i,
@@ -21,12 +25,12 @@ module lgn_maint
     input  logic        [NUM_PARTS-1:0] tp_mt_over_quota_i,
 
     // TRACKERS AND INGRESS
-    output logic                        mt_ing_alloc_req_o,
-    output lgn_trk_attr_t               mt_ing_alloc_attr_o,
-    input  logic                        ing_mt_alloc_gnt_i,
-    input  logic          [  TRK_W-1:0] ing_mt_alloc_trk_i,
-    input  logic          [NUM_TRK-1:0] trk_mt_wr_pending_i,
-    input  logic          [NUM_TRK-1:0] trk_mt_alloc_busy_i,
+    output logic                         mt_ing_alloc_req_o,
+    output lgn_trk_attr_t                mt_ing_alloc_attr_o,
+    input  logic                         ing_mt_alloc_gnt_i,
+    input  logic          [   TRK_W-1:0] ing_mt_alloc_trk_i,
+    input  logic          [TRACKERS-1:0] trk_mt_wr_pending_i,
+    input  logic          [TRACKERS-1:0] trk_mt_alloc_busy_i,
 
     // DATA ARRAY
     output logic        mt_da_req_valid_o,
@@ -48,7 +52,7 @@ module lgn_maint
   localparam int unsigned SETTLE_CYCLES = 6;  // last sweep outcome out of the tag pipeline
   localparam int unsigned PERIOD_W = 16;
   localparam logic [SET_BITS-1:0] LAST_SET = SET_BITS'(SETS - 1);
-  localparam logic [WAY_W-1:0] LAST_WAY = WAY_W'(NUM_WAYS - 1);
+  localparam logic [WAY_BITS-1:0] LAST_WAY = WAY_BITS'(WAYS - 1);
 
   typedef enum logic [2:0] {
     PHASE_SWEEP,
@@ -69,8 +73,8 @@ module lgn_maint
   // A way met busy, with the tracker whose allocation holds it
   typedef struct packed {
     logic [SET_BITS-1:0] set;
-    logic [WAY_W-1:0]    way;
-    logic [TRK_W-1:0]    link;
+    logic [WAY_BITS-1:0] way;
+    logic [TRK_BITS-1:0] link;
   } revisit_t;
 
   typedef enum logic [1:0] {
@@ -182,10 +186,10 @@ module lgn_maint
   // WALK STATE
   job_t                        job_q;
   logic        [ SET_BITS-1:0] cur_set_q;
-  logic        [    WAY_W-1:0] cur_way_q;
+  logic        [ WAY_BITS-1:0] cur_way_q;
   logic                        cur_done_q;
   logic        [   STEP_W-1:0] steps_q;
-  logic        [  NUM_TRK-1:0] wr_wait_q;
+  logic        [ TRACKERS-1:0] wr_wait_q;
   logic        [          1:0] drain_settle_q;
   logic                        walk_end;
   logic                        wait_end;
@@ -206,7 +210,7 @@ module lgn_maint
   logic                        scrub_step_q;  // scrub lookup staged or in the tag pipeline
   logic        [    TRK_W-1:0] scrub_trk_q;
   logic        [ SET_BITS-1:0] scrub_set_q;
-  logic        [    WAY_W-1:0] scrub_way_q;
+  logic        [ WAY_BITS-1:0] scrub_way_q;
   logic                        scrub_da_q;
   logic                        scrub_wait_q;  // a scrub beat read is in the data array
   lgn_da_req_t                 scrub_da_req_q;
@@ -281,15 +285,15 @@ module lgn_maint
         req_next.by_addr = 1'b0;
         req_next.drain   = 1'b0;
         req_next.line    = LINE_ADDR_W'(scrub_set_q);
-        req_next.way     = scrub_way_q;
+        req_next.way     = WAY_W'(scrub_way_q);
       end
       SRC_REVISIT: begin
         req_next.line = req_next.by_addr ? job_q.line : LINE_ADDR_W'(revisit_head.set);
-        req_next.way  = revisit_head.way;
+        req_next.way  = WAY_W'(revisit_head.way);
       end
       default: begin
         req_next.line = req_next.by_addr ? job_q.line : LINE_ADDR_W'(cur_set_q);
-        req_next.way  = cur_way_q;
+        req_next.way  = WAY_W'(cur_way_q);
       end
     endcase
   end
@@ -378,8 +382,8 @@ module lgn_maint
   always_comb begin
     revisit_in      = '0;
     revisit_in.set  = tp_out_i.line[SET_BITS-1:0];
-    revisit_in.way  = tp_out_i.way;
-    revisit_in.link = tp_out_i.link;
+    revisit_in.way  = tp_out_i.way[WAY_BITS-1:0];
+    revisit_in.link = tp_out_i.link[TRK_BITS-1:0];
   end
 
   lgn_fifo #(
@@ -534,14 +538,14 @@ module lgn_maint
   logic scrub_next_set;
 
   assign scrub_found    = out_scrub && tp_out_i.kind == TP_OUT_MT_DONE;
-  assign scrub_next_set = out_scrub && (!scrub_found || tp_out_i.way == LAST_WAY);
+  assign scrub_next_set = out_scrub && (!scrub_found || tp_out_i.way[WAY_BITS-1:0] == LAST_WAY);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_set_q <= '0;
       scrub_way_q <= '0;
     end else if (out_scrub) begin
-      scrub_way_q <= scrub_found ? tp_out_i.way + 1'b1 : '0;
+      scrub_way_q <= scrub_found ? tp_out_i.way[WAY_BITS-1:0] + 1'b1 : '0;
       if (scrub_next_set) begin
         scrub_set_q <= scrub_set_q + 1'b1;
       end

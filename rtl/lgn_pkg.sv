@@ -489,6 +489,7 @@ package lgn_pkg;
   // Monitor sets. The low nine set bits pick the partition, and a set with more than
   // 512 sets is a monitor set only when its upper bits equal a fold of its low nine
   // bits, so exactly 32 sets per partition monitor and every set bit takes part.
+  // Below 512 sets every set monitors the partition of its zero-extended index.
   function automatic logic [PART_W-1:0] monitor_part(input logic [8:0] low);
     return low[3:0] ^ low[7:4] ^ {3'b000, low[8]};
   endfunction
@@ -496,8 +497,8 @@ package lgn_pkg;
   function automatic logic is_monitor_set(input logic [31:0] set, input int unsigned set_bits);
     logic [31:0] fold;
     int unsigned upper_bits;
+    if (set_bits <= 9) return 1'b1;
     upper_bits = set_bits - 9;
-    if (upper_bits == 0) return 1'b1;
     fold = '0;
     for (int unsigned bit_index = 0; bit_index < 9; bit_index++) begin
       fold[bit_index%upper_bits] ^= set[bit_index];

@@ -2,8 +2,10 @@
 module lgn_repl
   import lgn_pkg::*;
 #(
-    parameter  int unsigned SETS  = DEFAULT_SETS,
-    localparam int unsigned SET_W = $clog2(SETS)
+    parameter  int unsigned WAYS     = NUM_WAYS,
+    parameter  int unsigned SETS     = DEFAULT_SETS,
+    localparam int unsigned WAY_BITS = $clog2(WAYS),
+    localparam int unsigned SET_W    = $clog2(SETS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,15 +19,15 @@ module lgn_repl
 
     // TAG FACTS AT T3
     input logic                            tp_repl_hit_t3_i,
-    input logic [   WAY_W-1:0]             tp_repl_way_t3_i,
-    input logic [NUM_WAYS-1:0]             tp_repl_tag_valid_t3_i,
-    input logic [NUM_WAYS-1:0][PART_W-1:0] tp_repl_tag_owner_t3_i,
-    input logic [NUM_WAYS-1:0]             tp_repl_tag_ue_t3_i,
+    input logic [WAY_BITS-1:0]             tp_repl_way_t3_i,
+    input logic [    WAYS-1:0]             tp_repl_tag_valid_t3_i,
+    input logic [    WAYS-1:0][PART_W-1:0] tp_repl_tag_owner_t3_i,
+    input logic [    WAYS-1:0]             tp_repl_tag_ue_t3_i,
 
     // BUSY WAYS AT T3 AND RESOLUTION AT T4
-    input  logic         [ NUM_WAYS-1:0] tp_repl_busy_t3_i,
-    input  logic         [ NUM_WAYS-1:0] tp_repl_busy_t4_i,
-    input  logic         [ NUM_WAYS-1:0] tp_repl_ue_t4_i,
+    input  logic         [     WAYS-1:0] tp_repl_busy_t3_i,
+    input  logic         [     WAYS-1:0] tp_repl_busy_t4_i,
+    input  logic         [     WAYS-1:0] tp_repl_ue_t4_i,
     input  logic                         tp_repl_cancel_t4_i,
     output logic                         repl_tp_res_valid_t4_o,
     output lgn_tp_out_e                  repl_tp_res_t4_o,
@@ -45,7 +47,7 @@ module lgn_repl
   // ROW LAYOUT
   localparam int unsigned ENTRY_W = 1 + PART_W + HG_W + 1;
   localparam int unsigned RECENCY_W = NUM_PARTS * PART_W;
-  localparam int unsigned RECENCY_BASE = NUM_WAYS * ENTRY_W;
+  localparam int unsigned RECENCY_BASE = WAYS * ENTRY_W;
   localparam int unsigned RECENCY_CHUNK_W = 16;
   localparam int unsigned RECENCY_PAR_W = RECENCY_W / RECENCY_CHUNK_W;
   localparam int unsigned RECENCY_PAR_BASE = RECENCY_BASE + RECENCY_W;
@@ -54,9 +56,9 @@ module lgn_repl
 
   typedef struct packed {
     logic [NUM_PARTS-1:0][PART_W-1:0] recency;  // position 0 is the most recent
-    logic [NUM_WAYS-1:0][PART_W-1:0]  part;
-    logic [NUM_WAYS-1:0][HG_W-1:0]    hg;
-    logic [NUM_WAYS-1:0]              valid;
+    logic [WAYS-1:0][PART_W-1:0]      part;
+    logic [WAYS-1:0][HG_W-1:0]        hg;
+    logic [WAYS-1:0]                  valid;
   } row_t;
 
   typedef struct packed {
@@ -85,7 +87,7 @@ module lgn_repl
 
   function automatic logic [ROW_W-1:0] encode_row(input row_t row);
     logic [ROW_W-1:0] bits;
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
       bits[way*ENTRY_W+:ENTRY_W] = {
         ^{row.part[way], row.hg[way], row.valid[way]}, row.part[way], row.hg[way], row.valid[way]
       };
@@ -105,18 +107,18 @@ module lgn_repl
   stage_t                            s4_q;
 
   row_t                              s2_row_q;
-  logic   [NUM_WAYS-1:0]             s2_way_ok_q;
+  logic   [    WAYS-1:0]             s2_way_ok_q;
   logic                              s2_recency_ok_q;
   row_t                              s3_row_q;
-  logic   [NUM_WAYS-1:0]             s3_way_ok_q;
+  logic   [    WAYS-1:0]             s3_way_ok_q;
   logic                              s3_recency_ok_q;
   row_t                              s4_row_q;  // rebuilt from the tag entries after a parity error
-  logic   [NUM_WAYS-1:0]             s4_way_ok_q;
+  logic   [    WAYS-1:0]             s4_way_ok_q;
   logic                              s4_parity_err_q;
-  logic   [NUM_WAYS-1:0]             s4_raw_valid_q;
-  logic   [NUM_WAYS-1:0][PART_W-1:0] s4_raw_part_q;
+  logic   [    WAYS-1:0]             s4_raw_valid_q;
+  logic   [    WAYS-1:0][PART_W-1:0] s4_raw_part_q;
   logic                              s4_hit_q;
-  logic   [   WAY_W-1:0]             s4_way_q;
+  logic   [WAY_BITS-1:0]             s4_way_q;
 
   write_t                            write1_q;
   row_t                              write2_row_q;
@@ -181,17 +183,17 @@ module lgn_repl
   // T1 DECODE AND BYPASS
   // The read in the T0 cycle misses the row written in that same cycle, so both earlier
   // T4 results are merged here.
-  row_t                ram_row;
-  logic [NUM_WAYS-1:0] ram_way_ok;
-  logic                ram_recency_ok;
-  row_t                t1_row;
-  logic [NUM_WAYS-1:0] t1_way_ok;
-  logic                t1_recency_ok;
-  logic                t1_hit_write1;
-  logic                t1_hit_write2;
+  row_t            ram_row;
+  logic [WAYS-1:0] ram_way_ok;
+  logic            ram_recency_ok;
+  row_t            t1_row;
+  logic [WAYS-1:0] t1_way_ok;
+  logic            t1_recency_ok;
+  logic            t1_hit_write1;
+  logic            t1_hit_write2;
 
   always_comb begin
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
       logic [ENTRY_W-1:0] entry;
       entry = ram_rdata[way*ENTRY_W+:ENTRY_W];
       ram_row.valid[way] = entry[0];
@@ -228,10 +230,10 @@ module lgn_repl
   end
 
   // T2 BYPASS
-  row_t                t2_row;
-  logic [NUM_WAYS-1:0] t2_way_ok;
-  logic                t2_recency_ok;
-  logic                t2_hit_write1;
+  row_t            t2_row;
+  logic [WAYS-1:0] t2_way_ok;
+  logic            t2_recency_ok;
+  logic            t2_hit_write1;
 
   assign t2_hit_write1 = s2_write1_q;
   assign t2_row        = t2_hit_write1 ? write1_q.row : s2_row_q;
@@ -239,12 +241,12 @@ module lgn_repl
   assign t2_recency_ok = t2_hit_write1 || s2_recency_ok_q;
 
   // T3 BYPASS AND REBUILD
-  row_t                t3_row;
-  logic [NUM_WAYS-1:0] t3_way_ok;
-  logic                t3_parity_err;
-  logic                t3_hit_write1;
-  row_t                t3_rebuilt;
-  row_t                t3_key_row;
+  row_t            t3_row;
+  logic [WAYS-1:0] t3_way_ok;
+  logic            t3_parity_err;
+  logic            t3_hit_write1;
+  row_t            t3_rebuilt;
+  row_t            t3_key_row;
 
   assign t3_hit_write1 = s3_write1_q;
   assign t3_row = t3_hit_write1 ? write1_q.row : s3_row_q;
@@ -299,7 +301,10 @@ module lgn_repl
 
   // PARTITION STATE
   logic                               aging_miss;
+  // Mask bits of ways that are not built are never read
+  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PARTS-1:0][NUM_WAYS-1:0] way_mask;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NUM_PARTS-1:0]               stash_en;
   logic [NUM_PARTS-1:0][    HG_W-1:0] phg;
   logic [NUM_PARTS-1:0]               at_quota;
@@ -347,12 +352,13 @@ module lgn_repl
   );
 
   // VICTIM CHOICE
-  logic [NUM_WAYS-1:0] eligible_t4;
-  logic [NUM_WAYS-1:0] avail_t4;
-  logic [NUM_WAYS-1:0] victim_t4;
-  logic [   WAY_W-1:0] victim_way_t4;
+  logic [ WAYS-1:0] eligible_t4;
+  logic [ WAYS-1:0] avail_t4;
+  logic [ WAYS-1:0] victim_t4;
+  logic [WAY_W-1:0] victim_way_t4;
 
   lgn_repl_victim #(
+      .WAYS (WAYS),
       .SET_W(SET_W)
   ) u_victim (
       .clk_i          (clk_i),
@@ -366,7 +372,7 @@ module lgn_repl
       .owner_t3_i     (t3_key_row.part),
       .recency_t3_i   (t3_key_row.recency),
       .ue_t3_i        (tp_repl_tag_ue_t3_i),
-      .way_mask_t3_i  (way_mask[s3_q.part]),
+      .way_mask_t3_i  (way_mask[s3_q.part][WAYS-1:0]),
       .at_quota_t3_i  (at_quota[s3_q.part]),
       .over_quota_t3_i(over_quota),
       .phg_t3_i       (phg),
@@ -378,12 +384,12 @@ module lgn_repl
   );
 
   // T4 BASE ROW
-  logic                            t4_hit_write1;
-  row_t                            base;
-  logic                            t4_parity_err;
-  logic [NUM_WAYS-1:0]             t4_way_ok;
-  logic [NUM_WAYS-1:0]             t4_raw_valid;
-  logic [NUM_WAYS-1:0][PART_W-1:0] t4_raw_part;
+  logic                        t4_hit_write1;
+  row_t                        base;
+  logic                        t4_parity_err;
+  logic [WAYS-1:0]             t4_way_ok;
+  logic [WAYS-1:0]             t4_raw_valid;
+  logic [WAYS-1:0][PART_W-1:0] t4_raw_part;
 
   assign t4_hit_write1 = s4_write1_q;
   assign base          = t4_hit_write1 ? write1_q.row : s4_row_q;
@@ -393,13 +399,13 @@ module lgn_repl
   assign t4_raw_part   = t4_hit_write1 ? write1_q.row.part : s4_raw_part_q;
 
   // T4 RESULT
-  logic                       lookup;
-  logic                       invalidate;
-  logic                       sweep;
-  logic                       miss;
-  logic                       stash_off;
-  lgn_tp_out_e                result;
-  logic        [NUM_WAYS-1:0] ue_clear;
+  logic                   lookup;
+  logic                   invalidate;
+  logic                   sweep;
+  logic                   miss;
+  logic                   stash_off;
+  lgn_tp_out_e            result;
+  logic        [WAYS-1:0] ue_clear;
 
   assign lookup     = s4_q.valid && s4_q.op == TP_OP_REQ;
   assign invalidate = s4_q.valid && (s4_q.op == TP_OP_FILL_FAIL || s4_q.op == TP_OP_MT_INVAL);
@@ -451,20 +457,20 @@ module lgn_repl
   assign victim_owner = base.part[victim_way_t4];
 
   always_comb begin
-    logic [NUM_WAYS-1:0]             dec;
-    logic [NUM_WAYS-1:0][PART_W-1:0] dec_part;
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+    logic [WAYS-1:0]             dec;
+    logic [WAYS-1:0][PART_W-1:0] dec_part;
+    for (int unsigned way = 0; way < WAYS; way++) begin
       if (ue_clear[way]) begin
         dec[way]      = t4_raw_valid[way] && t4_way_ok[way];
         dec_part[way] = t4_raw_part[way];
       end else begin
-        dec[way]      = invalidate_commit && s4_way_q == WAY_W'(way) && base.valid[way];
+        dec[way]      = invalidate_commit && s4_way_q == WAY_BITS'(way) && base.valid[way];
         dec_part[way] = base.part[way];
       end
     end
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       early_dec_count[part] = '0;
-      for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
         if (dec[way] && dec_part[way] == PART_W'(part)) begin
           early_dec_count[part] = early_dec_count[part] + (WAY_W + 1)'(1);
         end
@@ -481,7 +487,7 @@ module lgn_repl
 
     next_row = base;
 
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
       if (ue_clear[way]) begin
         next_row.valid[way] = 1'b0;
       end
@@ -492,9 +498,9 @@ module lgn_repl
 
     // Aging of the requester's other lines
     if (aging) begin
-      for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
         if (next_row.valid[way] && next_row.part[way] == s4_q.part
-            && !(hit_commit && s4_way_q == WAY_W'(way))
+            && !(hit_commit && s4_way_q == WAY_BITS'(way))
             && next_row.hg[way] != HG_W'(HG_MAX)) begin
           next_row.hg[way] = next_row.hg[way] + HG_W'(1);
         end
@@ -523,7 +529,7 @@ module lgn_repl
 
     // Insertion
     if (alloc_commit) begin
-      for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
         if (victim_t4[way]) begin
           next_row.valid[way] = 1'b1;
           next_row.part[way]  = s4_q.part;
@@ -576,7 +582,7 @@ module lgn_repl
     if (t4_parity_err) begin
       repl_tp_err_t4_o.valid = 1'b1;
       repl_tp_err_t4_o.code  = ERR_REPL_PARITY;
-      for (int unsigned way = NUM_WAYS; way > 0; way--) begin
+      for (int unsigned way = WAYS; way > 0; way--) begin
         if (!s4_way_ok_q[way-1]) begin
           repl_tp_err_t4_o.info[WAY_W-1:0] = WAY_W'(way - 1);
         end

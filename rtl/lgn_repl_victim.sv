@@ -2,6 +2,7 @@
 module lgn_repl_victim
   import lgn_pkg::*;
 #(
+    parameter int unsigned WAYS  = NUM_WAYS,
     parameter int unsigned SET_W = 11
 ) (
     input logic clk_i,
@@ -12,22 +13,22 @@ module lgn_repl_victim
     input logic [    SET_W-1:0]             set_t3_i,
     input logic [   PART_W-1:0]             part_t3_i,
     input logic                             safe_t3_i,        // parity recovery order
-    input logic [ NUM_WAYS-1:0]             valid_t3_i,
-    input logic [ NUM_WAYS-1:0][  HG_W-1:0] hg_t3_i,
-    input logic [ NUM_WAYS-1:0][PART_W-1:0] owner_t3_i,
+    input logic [     WAYS-1:0]             valid_t3_i,
+    input logic [     WAYS-1:0][  HG_W-1:0] hg_t3_i,
+    input logic [     WAYS-1:0][PART_W-1:0] owner_t3_i,
     input logic [NUM_PARTS-1:0][PART_W-1:0] recency_t3_i,
-    input logic [ NUM_WAYS-1:0]             ue_t3_i,
-    input logic [ NUM_WAYS-1:0]             way_mask_t3_i,
+    input logic [     WAYS-1:0]             ue_t3_i,
+    input logic [     WAYS-1:0]             way_mask_t3_i,
     input logic                             at_quota_t3_i,
     input logic [NUM_PARTS-1:0]             over_quota_t3_i,
     input logic [NUM_PARTS-1:0][  HG_W-1:0] phg_t3_i,
-    input logic [ NUM_WAYS-1:0]             busy_t3_i,
+    input logic [     WAYS-1:0]             busy_t3_i,
 
     // CHOICE, REGISTERED FOR T4
-    output logic [NUM_WAYS-1:0] eligible_t4_o,
-    output logic [NUM_WAYS-1:0] avail_t4_o,
-    output logic [NUM_WAYS-1:0] victim_t4_o,
-    output logic [   WAY_W-1:0] victim_way_t4_o
+    output logic [ WAYS-1:0] eligible_t4_o,
+    output logic [ WAYS-1:0] avail_t4_o,
+    output logic [ WAYS-1:0] victim_t4_o,
+    output logic [WAY_W-1:0] victim_way_t4_o
 );
 
   localparam int unsigned CLASS_W = 2;
@@ -52,7 +53,7 @@ module lgn_repl_victim
   logic [PART_W-1:0] monitor_owner;
 
   assign monitor       = is_monitor_set(32'(set_t3_i), SET_W);
-  assign monitor_owner = monitor_part(set_t3_i[8:0]);
+  assign monitor_owner = monitor_part(9'(set_t3_i));
 
   // RECENCY POSITION OF EVERY PARTITION
   logic [NUM_PARTS-1:0][PART_W-1:0] position;
@@ -69,12 +70,12 @@ module lgn_repl_victim
   end
 
   // PER-WAY KEYS
-  key_t [NUM_WAYS-1:0] key;
-  logic [NUM_WAYS-1:0] eligible;
-  logic [NUM_WAYS-1:0] candidate;
+  key_t [WAYS-1:0] key;
+  logic [WAYS-1:0] eligible;
+  logic [WAYS-1:0] candidate;
 
   always_comb begin
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
       logic [  HG_W-1:0] effective;
       logic [PART_W-1:0] owner;
 
@@ -101,11 +102,11 @@ module lgn_repl_victim
 
   // PAIRWISE ORDER
   // A way precedes another with a smaller key, and the lower way wins a tie.
-  logic [NUM_WAYS-1:0][NUM_WAYS-1:0] precedes;
+  logic [WAYS-1:0][WAYS-1:0] precedes;
 
   always_comb begin
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-      for (int unsigned other = 0; other < NUM_WAYS; other++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      for (int unsigned other = 0; other < WAYS; other++) begin
         if (other == way) begin
           precedes[way][other] = 1'b1;
         end else if (way < other) begin
@@ -118,16 +119,16 @@ module lgn_repl_victim
   end
 
   // CHOICE AMONG IDLE CANDIDATES
-  logic [NUM_WAYS-1:0]               avail;
-  logic [NUM_WAYS-1:0][NUM_WAYS-1:0] wins;
-  logic [NUM_WAYS-1:0]               victim;
-  logic [   WAY_W-1:0]               victim_way;
+  logic [ WAYS-1:0]           avail;
+  logic [ WAYS-1:0][WAYS-1:0] wins;
+  logic [ WAYS-1:0]           victim;
+  logic [WAY_W-1:0]           victim_way;
 
   assign avail = candidate & ~busy_t3_i;
 
   always_comb begin
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-      for (int unsigned other = 0; other < NUM_WAYS; other++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      for (int unsigned other = 0; other < WAYS; other++) begin
         wins[way][other] = !avail[other] || precedes[way][other];
       end
     end
@@ -135,7 +136,7 @@ module lgn_repl_victim
 
   always_comb begin
     victim_way = '0;
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
       victim[way] = avail[way] && (&wins[way]);
       if (victim[way]) begin
         victim_way = victim_way | WAY_W'(way);

@@ -2,7 +2,9 @@
 module lgn_tag_outcome
   import lgn_pkg::*;
 #(
+    parameter  int unsigned WAYS       = NUM_WAYS,
     parameter  int unsigned SET_W      = 11,
+    localparam int unsigned WAY_BITS   = $clog2(WAYS),
     localparam int unsigned TAG_W      = LINE_ADDR_W - SET_W,
     localparam int unsigned TAG_DATA_W = TAG_W + 2 + PART_W
 ) (
@@ -24,20 +26,20 @@ module lgn_tag_outcome
     input logic          [NUM_PARTS-1:0] over_quota_i,
 
     // TAG ROW, MATCH AND HAZARDS
-    input logic [NUM_WAYS-1:0][TAG_DATA_W-1:0] base_entry_i,
-    input logic [NUM_WAYS-1:0]                 base_bad_i,
-    input logic [NUM_WAYS-1:0]                 busy_i,
-    input logic [NUM_WAYS-1:0]                 match_i,
-    input logic                                hit_i,
-    input logic                                stale_i,
-    input logic                                merge_i,        // the row was written one cycle ago
-    input logic                                chain_i,        // a chain to join, tail at link
-    input logic [   TRK_W-1:0]                 chain_link_i,
-    input logic                                block_i,        // install rewrote the line's entry
-    input logic                                set_end_i,      // busy ways may be stale
-    input logic                                victim_i,
-    input logic [   TRK_W-1:0]                 victim_link_i,
-    input logic [   TRK_W-1:0]                 busy_trk_i,     // holder of the target way
+    input logic [ WAYS-1:0][TAG_DATA_W-1:0] base_entry_i,
+    input logic [ WAYS-1:0]                 base_bad_i,
+    input logic [ WAYS-1:0]                 busy_i,
+    input logic [ WAYS-1:0]                 match_i,
+    input logic                             hit_i,
+    input logic                             stale_i,
+    input logic                             merge_i,        // the row was written one cycle ago
+    input logic                             chain_i,        // a chain to join, tail at link
+    input logic [TRK_W-1:0]                 chain_link_i,
+    input logic                             block_i,        // install rewrote the line's entry
+    input logic                             set_end_i,      // busy ways may be stale
+    input logic                             victim_i,
+    input logic [TRK_W-1:0]                 victim_link_i,
+    input logic [TRK_W-1:0]                 busy_trk_i,     // holder of the target way
 
     // REPLACEMENT
     input  logic                    repl_valid_i,
@@ -51,12 +53,12 @@ module lgn_tag_outcome
     output logic        [TAG_W-1:0] victim_tag_o,
 
     // NEW TAG ROW
-    output logic [NUM_WAYS-1:0][TAG_DATA_W-1:0] next_entry_o,
-    output logic [NUM_WAYS-1:0]                 next_bad_o,
-    output logic [NUM_WAYS-1:0]                 changed_o,     // line or valid bit changed
-    output logic                                row_change_o,  // only a dirty bit changed
-    output logic                                repair_o,
-    output logic [   WAY_W-1:0]                 repair_way_o,
+    output logic [ WAYS-1:0][TAG_DATA_W-1:0] next_entry_o,
+    output logic [ WAYS-1:0]                 next_bad_o,
+    output logic [ WAYS-1:0]                 changed_o,     // line or valid bit changed
+    output logic                             row_change_o,  // only a dirty bit changed
+    output logic                             repair_o,
+    output logic [WAY_W-1:0]                 repair_way_o,
 
     // ERRORS FOUND BY THE LOOKUP
     input logic                     ce_i,
@@ -83,32 +85,34 @@ module lgn_tag_outcome
     logic [TAG_W-1:0]  tag;
   } entry_t;
 
-  entry_t [NUM_WAYS-1:0] base;
-  logic   [   WAY_W-1:0] target_way;
+  entry_t [    WAYS-1:0] base;
+  logic   [WAY_BITS-1:0] target_way;
+  logic   [WAY_BITS-1:0] repl_index;
 
   assign base       = base_entry_i;
-  assign target_way = lowest_way(match_i);
+  assign target_way = WAY_BITS'(lowest_way(NUM_WAYS'(match_i)));
+  assign repl_index = repl_way_i[WAY_BITS-1:0];
 
   // T4 OUTCOME
-  lgn_tp_out_e                outcome;
-  logic        [   WAY_W-1:0] out_way;
-  logic        [   TRK_W-1:0] out_link;
-  logic                       hit_busy;
-  logic                       is_read;
-  logic        [NUM_WAYS-1:0] bad_free;
-  logic        [NUM_WAYS-1:0] bad_busy;
-  logic        [NUM_WAYS-1:0] own_way;
-  entry_t                     target_entry;
+  lgn_tp_out_e             outcome;
+  logic        [WAY_W-1:0] out_way;
+  logic        [TRK_W-1:0] out_link;
+  logic                    hit_busy;
+  logic                    is_read;
+  logic        [ WAYS-1:0] bad_free;
+  logic        [ WAYS-1:0] bad_busy;
+  logic        [ WAYS-1:0] own_way;
+  entry_t                  target_entry;
   // The owner field of the victim entry is not needed
   // verilator lint_off UNUSEDSIGNAL
-  entry_t                     victim_entry;
+  entry_t                  victim_entry;
   // verilator lint_on UNUSEDSIGNAL
-  logic                       mt_write_back;
-  logic                       mt_owned;
-  logic                       mt_busy;
-  logic                       mt_skip;
-  logic                       mt_act;
-  logic        [NUM_WAYS-1:0] scrub_ways;
+  logic                    mt_write_back;
+  logic                    mt_owned;
+  logic                    mt_busy;
+  logic                    mt_skip;
+  logic                    mt_act;
+  logic        [ WAYS-1:0] scrub_ways;
 
   assign is_read = attr_i.kind == KIND_READ;
   assign hit_busy = busy_i[target_way];
@@ -116,7 +120,7 @@ module lgn_tag_outcome
   assign own_way = (op_i inside {TP_OP_FILL_FAIL, TP_OP_INSTALL}) ? match_i : '0;
   assign bad_busy = base_bad_i & busy_i & ~own_way;
   assign target_entry = base[target_way];
-  assign victim_entry = base[repl_way_i];
+  assign victim_entry = base[repl_index];
 
   // MAINTENANCE AT T4
   // A clean or invalidate step acts on a valid, readable, idle line of its scope. A busy way
@@ -134,7 +138,7 @@ module lgn_tag_outcome
 
   // A scrub step takes the first valid, readable, idle way at or after its own way.
   always_comb begin
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
       scrub_ways[way] = WAY_W'(way) >= mt_way_i && base[way].valid && !base_bad_i[way]
                       && !busy_i[way];
     end
@@ -142,7 +146,7 @@ module lgn_tag_outcome
 
   always_comb begin
     outcome       = TP_OUT_MT_DONE;
-    out_way       = target_way;
+    out_way       = WAY_W'(target_way);
     out_link      = '0;
     repl_cancel_o = 1'b0;
     unique case (op_i)
@@ -184,7 +188,7 @@ module lgn_tag_outcome
       TP_OP_MT_SCRUB: begin
         repl_cancel_o = 1'b1;
         outcome       = (scrub_ways != '0) ? TP_OUT_MT_DONE : TP_OUT_MT_BUSY;
-        out_way       = lowest_way(scrub_ways);
+        out_way       = lowest_way(NUM_WAYS'(scrub_ways));
       end
       default: begin
         repl_cancel_o = !mt_act;
@@ -210,9 +214,9 @@ module lgn_tag_outcome
   // NEW TAG ROW
   // An install writes its way only when the entry read differs from the allocation, so
   // a clean install costs no row write.
-  entry_t [NUM_WAYS-1:0] next_entry;
-  entry_t                install_entry;
-  logic                  install_write;
+  entry_t [WAYS-1:0] next_entry;
+  entry_t            install_entry;
+  logic              install_write;
 
   always_comb begin
     install_entry       = '0;
@@ -234,7 +238,7 @@ module lgn_tag_outcome
     repair_way_o = '0;
 
     // Unreadable entries of idle ways become invalid
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
       if (bad_free[way]) begin
         next_entry[way] = '0;
         next_bad_o[way] = 1'b0;
@@ -243,9 +247,9 @@ module lgn_tag_outcome
     end
 
     if (op_i == TP_OP_FILL_FAIL && hit_i) begin
-      next_entry[out_way] = '0;
-      next_bad_o[out_way] = 1'b0;
-      changed_o[out_way]  = 1'b1;
+      next_entry[target_way] = '0;
+      next_bad_o[target_way] = 1'b0;
+      changed_o[target_way]  = 1'b1;
     end
 
     if (install_write) begin
@@ -257,7 +261,7 @@ module lgn_tag_outcome
     // One busy unreadable entry per row write is rebuilt from its holder
     if (bad_busy != '0) begin
       repair_o     = 1'b1;
-      repair_way_o = lowest_way(bad_busy);
+      repair_way_o = lowest_way(NUM_WAYS'(bad_busy));
     end
 
     unique case (outcome)
@@ -268,11 +272,11 @@ module lgn_tag_outcome
         end
       end
       TP_OUT_MISS: begin
-        next_entry[repl_way_i].valid = 1'b1;
-        next_entry[repl_way_i].dirty = !is_read;
-        next_entry[repl_way_i].owner = attr_i.part;
-        next_entry[repl_way_i].tag   = attr_i.line[LINE_ADDR_W-1:SET_W];
-        changed_o[repl_way_i]        = 1'b1;
+        next_entry[repl_index].valid = 1'b1;
+        next_entry[repl_index].dirty = !is_read;
+        next_entry[repl_index].owner = attr_i.part;
+        next_entry[repl_index].tag   = attr_i.line[LINE_ADDR_W-1:SET_W];
+        changed_o[repl_index]        = 1'b1;
       end
       TP_OUT_MT_WB, TP_OUT_MT_DONE: begin
         if (op_i == TP_OP_MT_INVAL && mt_act) begin
@@ -304,20 +308,20 @@ module lgn_tag_outcome
   assign need_fill = !(attr_i.full && !is_read);
 
   always_comb begin
-    tp_out_valid_o       = valid_i;
-    tp_out_o             = '0;
-    tp_out_o.kind        = outcome;
-    tp_out_o.trk         = trk_i;
-    tp_out_o.line        = attr_i.line;
-    tp_out_o.way         = out_way;
-    tp_out_o.link        = out_link;
-    tp_out_o.need_fill   = outcome == TP_OUT_MISS && need_fill;
-    tp_out_o.victim_wb   = victim_wb_o;
+    tp_out_valid_o = valid_i;
+    tp_out_o = '0;
+    tp_out_o.kind = outcome;
+    tp_out_o.trk = trk_i;
+    tp_out_o.line = attr_i.line;
+    tp_out_o.way = out_way;
+    tp_out_o.link = out_link;
+    tp_out_o.need_fill = outcome == TP_OUT_MISS && need_fill;
+    tp_out_o.victim_wb = victim_wb_o;
     tp_out_o.victim_line = {victim_tag_o, set};
     tp_out_o.joins        = op_i == TP_OP_REQ && chain_i &&
         (outcome == TP_OUT_PARKED || outcome == TP_OUT_REPLAY);
     if (op_i inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL, TP_OP_MT_SCRUB} && hit_i) begin
-      tp_out_o.line = {base[out_way].tag, set};
+      tp_out_o.line = {base[out_way[WAY_BITS-1:0]].tag, set};
     end
   end
 

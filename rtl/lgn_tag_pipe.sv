@@ -2,6 +2,7 @@
 module lgn_tag_pipe
   import lgn_pkg::*;
 #(
+    parameter int unsigned WAYS = NUM_WAYS,
     parameter int unsigned SETS = DEFAULT_SETS
 ) (
     input logic clk_i,
@@ -31,8 +32,11 @@ module lgn_tag_pipe
     input  lgn_cam_rsp_t                              trk_tp_cam_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic         [LINE_ADDR_W-1:0]            tp_trk_busy_line_o,
+    // Entries at WAYS and above belong to ways that are not built
+    // verilator lint_off UNUSEDSIGNAL
     input  logic         [   NUM_WAYS-1:0]            trk_tp_busy_ways_i,
     input  logic         [   NUM_WAYS-1:0][TRK_W-1:0] trk_tp_busy_trk_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // OUTCOME AND DATA ARRAY
     output logic                        tp_out_valid_o,
@@ -58,6 +62,7 @@ module lgn_tag_pipe
 );
 
   localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned WAY_BITS = $clog2(WAYS);
   localparam int unsigned TAG_CHECK_W = 7;
   localparam int unsigned TAG_W = LINE_ADDR_W - SET_W;
   localparam int unsigned TAG_DATA_W = TAG_W + 2 + PART_W;
@@ -72,8 +77,8 @@ module lgn_tag_pipe
   } entry_t;
 
   typedef struct packed {
-    entry_t [NUM_WAYS-1:0] entry;
-    logic [NUM_WAYS-1:0]   bad;    // uncorrectable, or kept poisoned for a later repair
+    entry_t [WAYS-1:0] entry;
+    logic [WAYS-1:0]   bad;    // uncorrectable, or kept poisoned for a later repair
   } row_t;
 
   typedef struct packed {
@@ -105,7 +110,7 @@ module lgn_tag_pipe
     logic                   tag_write;
     logic [SET_W-1:0]       set;
     row_t                   row;
-    logic [NUM_WAYS-1:0]    changed;       // ways whose line or valid bit changed
+    logic [WAYS-1:0]        changed;       // ways whose line or valid bit changed
     logic                   repair;
     logic [WAY_W-1:0]       repair_way;
     logic [TRK_W-1:0]       repair_trk;
@@ -163,32 +168,32 @@ module lgn_tag_pipe
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  result_t                      result_q;
-  result_t                      result;
+  result_t                   result_q;
+  result_t                   result;
   // Row writes and allocations of the outcome one cycle ahead, decided against the set
   // of the op behind it, so that every stage reads its select from a flop
-  logic          [         4:1] merge_q;
-  logic                         t3_result1_busy_q;
-  logic                         t3_result2_busy_q;
-  logic                         t4_result1_busy_q;
-  logic          [NUM_WAYS-1:0] result2_alloc_q;  // allocation two outcomes back, by way
-  logic          [   SET_W-1:0] result2_set_q;
-  logic          [   TRK_W-1:0] result2_trk_q;
-  logic                         issue_hold;
+  logic          [      4:1] merge_q;
+  logic                      t3_result1_busy_q;
+  logic                      t3_result2_busy_q;
+  logic                      t4_result1_busy_q;
+  logic          [ WAYS-1:0] result2_alloc_q;  // allocation two outcomes back, by way
+  logic          [SET_W-1:0] result2_set_q;
+  logic          [TRK_W-1:0] result2_trk_q;
+  logic                      issue_hold;
 
   // ISSUE
-  logic                         issue_valid;
-  lgn_tp_op_e                   issue_op;
-  logic          [   TRK_W-1:0] issue_trk;
-  lgn_trk_attr_t                issue_attr;
-  logic          [   WAY_W-1:0] issue_mt_way;
-  logic                         issue_mt_by_addr;
-  logic                         issue_mt_by_part;
-  logic                         issue_mt_drain;
-  logic                         issue_rsv;
+  logic                      issue_valid;
+  lgn_tp_op_e                issue_op;
+  logic          [TRK_W-1:0] issue_trk;
+  lgn_trk_attr_t             issue_attr;
+  logic          [WAY_W-1:0] issue_mt_way;
+  logic                      issue_mt_by_addr;
+  logic                      issue_mt_by_part;
+  logic                      issue_mt_drain;
+  logic                      issue_rsv;
   // Only the line, partition and kind of a repair holder are needed
   // verilator lint_off UNUSEDSIGNAL
-  lgn_trk_attr_t                repair_attr;
+  lgn_trk_attr_t             repair_attr;
   // verilator lint_on UNUSEDSIGNAL
 
   lgn_tag_issue u_issue (
@@ -286,10 +291,10 @@ module lgn_tag_pipe
   // A row write is the T0 slot after the outcome that built it. The one entry to repair
   // is rebuilt here from its holder's attributes, and other bad entries are written as
   // poison so that they stay unusable.
-  logic [NUM_WAYS-1:0][TAG_CODE_W-1:0] write_code;
-  logic [NUM_WAYS-1:0][TAG_CODE_W-1:0] read_code;
+  logic [WAYS-1:0][TAG_CODE_W-1:0] write_code;
+  logic [WAYS-1:0][TAG_CODE_W-1:0] read_code;
 
-  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_encode
+  for (genvar way = 0; way < WAYS; way++) begin : g_encode
     entry_t entry;
     logic   repair;
 
@@ -323,7 +328,7 @@ module lgn_tag_pipe
 
   lgn_ram_sp #(
       .DEPTH     (SETS),
-      .WIDTH     (NUM_WAYS * TAG_CODE_W),
+      .WIDTH     (WAYS * TAG_CODE_W),
       .RAM_ID    (RAM_ID),
       .HOLD_RDATA(1'b0)
   ) u_tag_ram (
@@ -336,37 +341,37 @@ module lgn_tag_pipe
   );
 
   // PIPELINE REGISTERS
-  op_t                                     s1_q;
-  op_t                                     s2_q;
-  op_t                                     s3_q;
+  op_t                                 s1_q;
+  op_t                                 s2_q;
+  op_t                                 s3_q;
   // The walk mode of a maintenance op is not needed at T4
   // verilator lint_off UNUSEDSIGNAL
-  op_t                                     s4_q;
+  op_t                                 s4_q;
   // verilator lint_on UNUSEDSIGNAL
 
-  hazard_t                                 s2_hazard_q;
-  hazard_t                                 s3_hazard_q;
-  hazard_t                                 s4_hazard_q;
+  hazard_t                             s2_hazard_q;
+  hazard_t                             s3_hazard_q;
+  hazard_t                             s4_hazard_q;
 
-  logic     [NUM_WAYS-1:0][TAG_CODE_W-1:0] s2_code_q;
-  logic                                    s2_from_ram_q;
+  logic     [WAYS-1:0][TAG_CODE_W-1:0] s2_code_q;
+  logic                                s2_from_ram_q;
 
-  row_t                                    s3_row_q;
-  logic                                    s3_ce_q;
-  tag_err_t                                s3_err_q;
-  logic                                    s3_hit_q;
-  logic     [NUM_WAYS-1:0]                 s3_match_q;
-  logic     [NUM_WAYS-1:0]                 s3_busy_q;
-  logic     [NUM_WAYS-1:0][     TRK_W-1:0] s3_busy_trk_q;
+  row_t                                s3_row_q;
+  logic                                s3_ce_q;
+  tag_err_t                            s3_err_q;
+  logic                                s3_hit_q;
+  logic     [WAYS-1:0]                 s3_match_q;
+  logic     [WAYS-1:0]                 s3_busy_q;
+  logic     [WAYS-1:0][     TRK_W-1:0] s3_busy_trk_q;
 
-  row_t                                    s4_row_q;
-  logic                                    s4_ce_q;
-  tag_err_t                                s4_err_q;
-  logic                                    s4_hit_q;
-  logic     [NUM_WAYS-1:0]                 s4_match_q;
-  logic                                    s4_stale_q;
-  logic     [NUM_WAYS-1:0]                 s4_busy_q;
-  logic     [NUM_WAYS-1:0][     TRK_W-1:0] s4_busy_trk_q;
+  row_t                                s4_row_q;
+  logic                                s4_ce_q;
+  tag_err_t                            s4_err_q;
+  logic                                s4_hit_q;
+  logic     [WAYS-1:0]                 s4_match_q;
+  logic                                s4_stale_q;
+  logic     [WAYS-1:0]                 s4_busy_q;
+  logic     [WAYS-1:0][     TRK_W-1:0] s4_busy_trk_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,23 +420,24 @@ module lgn_tag_pipe
   end
 
   // T2 CORRECTION AND COMPARE
-  logic                                    t2_merge;
-  logic     [NUM_WAYS-1:0][TAG_CODE_W-1:0] t2_code;
-  logic     [NUM_WAYS-1:0][TAG_DATA_W-1:0] t2_data;
-  logic     [NUM_WAYS-1:0]                 t2_ce;
-  logic     [NUM_WAYS-1:0]                 t2_ue;
-  logic     [NUM_WAYS-1:0]                 t2_bad;
-  logic     [NUM_WAYS-1:0]                 t2_match;
-  row_t                                    t2_row;
-  logic                                    t2_from_ram;
-  tag_err_t                                t2_err;
-  hazard_t                                 t2_hazard;
+  logic                                t2_merge;
+  logic     [WAYS-1:0][TAG_CODE_W-1:0] t2_code;
+  logic     [WAYS-1:0][TAG_DATA_W-1:0] t2_data;
+  logic     [WAYS-1:0]                 t2_ce;
+  logic     [WAYS-1:0]                 t2_ue;
+  logic     [WAYS-1:0]                 t2_bad;
+  logic     [WAYS-1:0]                 t2_match;
+  row_t                                t2_row;
+  logic                                t2_from_ram;
+  tag_err_t                            t2_err;
+  hazard_t                             t2_hazard;
 
   assign t2_merge    = merge_q[2];
   assign t2_code     = t2_merge ? write_code : s2_code_q;
   assign t2_from_ram = s2_from_ram_q && !t2_merge;
 
   lgn_tag_check #(
+      .WAYS (WAYS),
       .SET_W(SET_W)
   ) u_check (
       .row_code_i(t2_code),
@@ -444,7 +450,7 @@ module lgn_tag_pipe
   );
 
   always_comb begin
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
       t2_row.entry[way] = t2_data[way];
     end
     t2_row.bad    = t2_bad;
@@ -452,8 +458,8 @@ module lgn_tag_pipe
     t2_err        = '0;
     t2_err.ce     = t2_from_ram && (t2_ce != '0);
     t2_err.ue     = t2_from_ram && (t2_ue != '0);
-    t2_err.ce_way = lowest_way(t2_ce);
-    t2_err.ue_way = lowest_way(t2_ue);
+    t2_err.ce_way = lowest_way(NUM_WAYS'(t2_ce));
+    t2_err.ue_way = lowest_way(NUM_WAYS'(t2_ue));
 
     // The CAM answers for outcomes before this op's T0 cycle, the forwarded ones are newer
     t2_hazard     = check_hazard(s2_hazard_q, s2_q, result_q, 1'b1);
@@ -489,8 +495,8 @@ module lgn_tag_pipe
       s3_hit_q      <= t2_match != '0;
       s3_match_q    <= t2_match;
       s3_hazard_q   <= t2_hazard;
-      s3_busy_q     <= trk_tp_busy_ways_i;
-      s3_busy_trk_q <= trk_tp_busy_trk_i;
+      s3_busy_q     <= trk_tp_busy_ways_i[WAYS-1:0];
+      s3_busy_trk_q <= trk_tp_busy_trk_i[WAYS-1:0];
     end
   end
 
@@ -498,9 +504,9 @@ module lgn_tag_pipe
   logic                   t3_merge;
   row_t                   t3_row;
   hazard_t                t3_hazard;
-  logic    [NUM_WAYS-1:0] t3_target;
+  logic    [    WAYS-1:0] t3_target;
   logic                   t3_found;
-  logic    [   WAY_W-1:0] t3_way;
+  logic    [WAY_BITS-1:0] t3_way;
   logic                   t3_stale;
   logic                   t3_repl_hit;
 
@@ -510,11 +516,11 @@ module lgn_tag_pipe
 
   // Allocations of the two outcomes since the query are added one way each, with their
   // trackers, from the outcome registers.
-  logic [NUM_WAYS-1:0]            t3_busy;
-  logic [NUM_WAYS-1:0][TRK_W-1:0] t3_busy_trk;
+  logic [WAYS-1:0]            t3_busy;
+  logic [WAYS-1:0][TRK_W-1:0] t3_busy_trk;
 
   always_comb begin
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
       t3_busy[way]     = s3_busy_q[way];
       t3_busy_trk[way] = s3_busy_trk_q[way];
       if (t3_result1_busy_q && result_q.alloc_way == WAY_W'(way)) begin
@@ -530,10 +536,10 @@ module lgn_tag_pipe
 
   // A failed fill or an install finds its way through its own allocation, which stays busy
   // until this op, so an unreadable or repaired tag entry cannot hide it.
-  logic [NUM_WAYS-1:0] t3_own_busy;
+  logic [WAYS-1:0] t3_own_busy;
 
   always_comb begin
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
       t3_own_busy[way] = t3_busy[way] && t3_busy_trk[way] == s3_q.trk;
     end
   end
@@ -541,13 +547,13 @@ module lgn_tag_pipe
   always_comb begin
     t3_target = s3_match_q;
     if (s3_q.op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL, TP_OP_MT_SCRUB} && !s3_q.mt_by_addr) begin
-      t3_target = NUM_WAYS'(1) << s3_q.mt_way;
+      t3_target = WAYS'(1) << s3_q.mt_way;
     end
     if (s3_q.op inside {TP_OP_FILL_FAIL, TP_OP_INSTALL}) begin
       t3_target = t3_own_busy;
     end
     t3_found = t3_target != '0;
-    t3_way   = lowest_way(t3_target);
+    t3_way   = WAY_BITS'(lowest_way(NUM_WAYS'(t3_target)));
     t3_stale = t3_merge && ((result_q.changed & t3_target) != '0);
 
     unique case (s3_q.op)
@@ -583,25 +589,26 @@ module lgn_tag_pipe
   end
 
   // REPLACEMENT
-  logic                                    t4_merge;
-  row_t                                    base;
-  logic         [NUM_WAYS-1:0]             busy;
-  logic                                    repl_res_valid;
-  lgn_tp_out_e                             repl_res;
-  logic         [   WAY_W-1:0]             repl_way;
-  lgn_err_evt_t                            repl_err;
-  logic                                    repl_cancel;
-  logic         [NUM_WAYS-1:0]             t3_tag_valid;
-  logic         [NUM_WAYS-1:0][PART_W-1:0] t3_tag_owner;
+  logic                                 t4_merge;
+  row_t                                 base;
+  logic         [ WAYS-1:0]             busy;
+  logic                                 repl_res_valid;
+  lgn_tp_out_e                          repl_res;
+  logic         [WAY_W-1:0]             repl_way;
+  lgn_err_evt_t                         repl_err;
+  logic                                 repl_cancel;
+  logic         [ WAYS-1:0]             t3_tag_valid;
+  logic         [ WAYS-1:0][PART_W-1:0] t3_tag_owner;
 
   always_comb begin
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
       t3_tag_valid[way] = t3_row.entry[way].valid && !t3_row.bad[way];
       t3_tag_owner[way] = t3_row.entry[way].owner;
     end
   end
 
   lgn_repl #(
+      .WAYS(WAYS),
       .SETS(SETS)
   ) u_repl (
       .clk_i                   (clk_i),
@@ -645,41 +652,46 @@ module lgn_tag_pipe
   assign t4_stale  = s4_stale_q || (t4_merge && ((result_q.changed & s4_match_q) != '0));
 
   // The allocation of the outcome one cycle ahead is added here with its tracker
-  logic [NUM_WAYS-1:0][TRK_W-1:0] t4_busy_trk;
+  logic [WAYS-1:0][TRK_W-1:0] t4_busy_trk;
+
+  logic [WAY_BITS-1:0] result1_alloc_index;
+
+  assign result1_alloc_index = result_q.alloc_way[WAY_BITS-1:0];
 
   always_comb begin
     busy        = s4_busy_q;
     t4_busy_trk = s4_busy_trk_q;
     if (t4_result1_busy_q) begin
-      busy[result_q.alloc_way]        = 1'b1;
-      t4_busy_trk[result_q.alloc_way] = result_q.trk;
+      busy[result1_alloc_index]        = 1'b1;
+      t4_busy_trk[result1_alloc_index] = result_q.trk;
     end
   end
 
   // A maintenance step that meets a busy way links its revisit to the allocation holding it
-  logic [WAY_W-1:0] t4_way;
-  logic [TRK_W-1:0] busy_trk;
-  logic             t4_chain;
+  logic [WAY_BITS-1:0] t4_way;
+  logic [   TRK_W-1:0] busy_trk;
+  logic                t4_chain;
 
-  assign t4_way   = lowest_way(s4_match_q);
+  assign t4_way   = WAY_BITS'(lowest_way(NUM_WAYS'(s4_match_q)));
   assign busy_trk = busy[t4_way] ? t4_busy_trk[t4_way] : s4_q.trk;
 
   // A tracker that holds its line entry is the head of its chain, so it never joins
   assign t4_chain = t4_hazard.chain && !t4_hazard.own_entry;
 
   // T4 OUTCOME AND NEW TAG ROW
-  lgn_tp_out_e                                outcome;
-  logic                                       victim_wb;
-  logic        [   TAG_W-1:0]                 victim_tag;
-  logic        [NUM_WAYS-1:0][TAG_DATA_W-1:0] next_entry;
-  logic        [NUM_WAYS-1:0]                 next_bad;
-  row_t                                       next_row;
-  logic        [NUM_WAYS-1:0]                 changed;
-  logic                                       row_change;
-  logic                                       repair;
-  logic        [   WAY_W-1:0]                 repair_way;
+  lgn_tp_out_e                             outcome;
+  logic                                    victim_wb;
+  logic        [TAG_W-1:0]                 victim_tag;
+  logic        [ WAYS-1:0][TAG_DATA_W-1:0] next_entry;
+  logic        [ WAYS-1:0]                 next_bad;
+  row_t                                    next_row;
+  logic        [ WAYS-1:0]                 changed;
+  logic                                    row_change;
+  logic                                    repair;
+  logic        [WAY_W-1:0]                 repair_way;
 
   lgn_tag_outcome #(
+      .WAYS (WAYS),
       .SET_W(SET_W)
   ) u_outcome (
       .clk_i             (clk_i),
@@ -736,7 +748,7 @@ module lgn_tag_pipe
   );
 
   always_comb begin
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
       next_row.entry[way] = next_entry[way];
     end
     next_row.bad = next_bad;
@@ -752,7 +764,7 @@ module lgn_tag_pipe
     result.changed = changed;
     result.repair = repair;
     result.repair_way = repair_way;
-    result.repair_trk = t4_busy_trk[repair_way];
+    result.repair_trk = t4_busy_trk[repair_way[WAY_BITS-1:0]];
     result.tag_write = s4_q.valid && s4_q.op != TP_OP_SWEEP &&
         (s4_ce_q || row_change || repair || changed != '0);
     result.alloc = s4_q.valid && outcome == TP_OUT_MISS;
@@ -785,7 +797,7 @@ module lgn_tag_pipe
       end
       if (result_q.valid || result2_alloc_q != '0) begin
         result2_alloc_q <= (result_q.valid && result_q.alloc) ?
-            (NUM_WAYS'(1) << result_q.alloc_way) : '0;
+            (WAYS'(1) << result_q.alloc_way) : '0;
         result2_set_q <= result_q.set;
         result2_trk_q <= result_q.trk;
       end

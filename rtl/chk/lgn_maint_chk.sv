@@ -6,24 +6,25 @@
 module lgn_maint_chk
   import lgn_pkg::*;
 #(
-    parameter int unsigned SETS = DEFAULT_SETS
+    parameter int unsigned SETS = DEFAULT_SETS,
+    parameter int unsigned TRACKERS = NUM_TRK
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       mt_sweep_done_o,
-    input logic                       mt_tp_req_valid_o,
-    input logic                       tp_mt_req_ready_i,
-    input lgn_mt_req_t                mt_tp_req_o,
-    input logic                       tp_out_valid_i,
-    input lgn_tp_out_t                tp_out_i,
-    input logic                       mt_ing_alloc_req_o,
-    input logic                       ing_mt_alloc_gnt_i,
-    input logic         [NUM_TRK-1:0] trk_mt_wr_pending_i,
-    input logic                       mt_da_req_valid_o,
-    input logic                       da_mt_req_ready_i,
-    input lgn_da_req_t                mt_da_req_o,
-    input logic                       mt_regs_done_o,
-    input lgn_err_evt_t               mt_err_o,
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        mt_sweep_done_o,
+    input logic                        mt_tp_req_valid_o,
+    input logic                        tp_mt_req_ready_i,
+    input lgn_mt_req_t                 mt_tp_req_o,
+    input logic                        tp_out_valid_i,
+    input lgn_tp_out_t                 tp_out_i,
+    input logic                        mt_ing_alloc_req_o,
+    input logic                        ing_mt_alloc_gnt_i,
+    input logic         [TRACKERS-1:0] trk_mt_wr_pending_i,
+    input logic                        mt_da_req_valid_o,
+    input logic                        da_mt_req_ready_i,
+    input lgn_da_req_t                 mt_da_req_o,
+    input logic                        mt_regs_done_o,
+    input lgn_err_evt_t                mt_err_o,
 
     // INTERNAL STATE
     input logic        walk_active,
@@ -46,10 +47,10 @@ module lgn_maint_chk
   // stages a step nor sees an outcome for this long has stopped.
   localparam int unsigned PROGRESS_LIMIT = 30_000;
 
-  int unsigned               sweeps;
-  int unsigned               idle_cycles;
-  logic        [NUM_TRK-1:0] recorded_q;
-  logic                      walked_q;  // a walk ended and its done has not been reported
+  int unsigned                sweeps;
+  int unsigned                idle_cycles;
+  logic        [TRACKERS-1:0] recorded_q;
+  logic                       walked_q;  // a walk ended and its done has not been reported
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,7 +213,8 @@ module lgn_maint_chk
 endmodule
 
 bind lgn_maint lgn_maint_chk #(
-    .SETS(SETS)
+    .SETS    (SETS),
+    .TRACKERS(TRACKERS)
 ) u_lgn_maint_chk (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),

@@ -4,6 +4,7 @@
 module lgn_repl_chk
   import lgn_pkg::*;
 #(
+    parameter int unsigned WAYS      = NUM_WAYS,
     parameter int unsigned NUM_SLOTS = NUM_PARTS
 ) (
     input logic clk_i,
@@ -12,10 +13,10 @@ module lgn_repl_chk
     input logic                                    repl_tp_res_valid_t4_o,
     input lgn_tp_out_e                             repl_tp_res_t4_o,
     input logic        [    WAY_W-1:0]             repl_tp_way_t4_o,
-    input logic        [ NUM_WAYS-1:0]             tp_repl_busy_t4_i,
-    input logic        [ NUM_WAYS-1:0]             victim_t4,
-    input logic        [ NUM_WAYS-1:0]             eligible_t4,
-    input logic        [ NUM_WAYS-1:0]             avail_t4,
+    input logic        [     WAYS-1:0]             tp_repl_busy_t4_i,
+    input logic        [     WAYS-1:0]             victim_t4,
+    input logic        [     WAYS-1:0]             eligible_t4,
+    input logic        [     WAYS-1:0]             avail_t4,
     input logic                                    alloc_commit,
     input logic                                    hit_commit,
     input logic                                    miss_commit,
@@ -45,7 +46,7 @@ module lgn_repl_chk
   a_miss_has_victim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       repl_tp_res_valid_t4_o && repl_tp_res_t4_o == TP_OUT_MISS |->
-      victim_t4 != '0 && victim_t4 == (NUM_WAYS'(1) << repl_tp_way_t4_o));
+      victim_t4 != '0 && victim_t4 == (WAYS'(1) << repl_tp_way_t4_o));
 
   // The victim is chosen at T3. An allocation of the operation one ahead that takes the
   // same way rewrites the row, so that miss is replayed and never commits.
@@ -99,7 +100,9 @@ module lgn_repl_chk
 
 endmodule
 
-bind lgn_repl lgn_repl_chk u_lgn_repl_chk (
+bind lgn_repl lgn_repl_chk #(
+    .WAYS(WAYS)
+) u_lgn_repl_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .repl_tp_res_valid_t4_o(repl_tp_res_valid_t4_o),

@@ -5,7 +5,10 @@
 // A checker takes whole channel structures and reads only some of their fields.
 module lgn_tag_pipe_chk
   import lgn_pkg::*;
-(
+#(
+    parameter  int unsigned WAYS     = NUM_WAYS,
+    localparam int unsigned WAY_BITS = $clog2(WAYS)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -29,22 +32,22 @@ module lgn_tag_pipe_chk
     input lgn_err_evt_t                   tp_err_o,
 
     // INTERNAL STATE
-    input logic                      issue_valid,
-    input logic                      issue_hold,
-    input logic                      t0_valid,
-    input logic                      write_pending,
-    input logic       [NUM_WAYS-1:0] busy,
-    input logic                      s4_rsv,
-    input logic       [         4:1] stage_valid,
-    input logic       [         4:1] merge_q,
-    input logic       [         4:1] merge_compare,
-    input logic       [         2:0] busy_q,
-    input logic       [         2:0] busy_compare,
-    input logic                      s4_own_entry,
-    input logic                      s4_stale_hit,
-    input lgn_tp_op_e                s4_op,
-    input logic                      tag_addr_ok,
-    input logic                      repl_addr_ok
+    input logic                  issue_valid,
+    input logic                  issue_hold,
+    input logic                  t0_valid,
+    input logic                  write_pending,
+    input logic       [WAYS-1:0] busy,
+    input logic                  s4_rsv,
+    input logic       [     4:1] stage_valid,
+    input logic       [     4:1] merge_q,
+    input logic       [     4:1] merge_compare,
+    input logic       [     2:0] busy_q,
+    input logic       [     2:0] busy_compare,
+    input logic                  s4_own_entry,
+    input logic                  s4_stale_hit,
+    input lgn_tp_op_e            s4_op,
+    input logic                  tag_addr_ok,
+    input logic                  repl_addr_ok
 );
 
   localparam int unsigned WAIT_W = 8;
@@ -131,11 +134,19 @@ module lgn_tag_pipe_chk
   a_no_hit_on_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tp_out_valid_o && tp_out_o.kind inside {TP_OUT_READ_HIT, TP_OUT_WRITE_HIT} |->
-      !busy[tp_out_o.way]);
+      !busy[tp_out_o.way[WAY_BITS-1:0]]);
 
   a_victim_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tp_out_valid_o && tp_out_o.kind == TP_OUT_MISS |-> !busy[tp_out_o.way]);
+      tp_out_valid_o && tp_out_o.kind == TP_OUT_MISS |-> !busy[tp_out_o.way[WAY_BITS-1:0]]);
+
+  a_way_built :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o |-> 32'(tp_out_o.way) < WAYS);
+
+  a_da_way_built :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_da_req_valid_o |-> 32'(tp_da_req_o.way) < WAYS);
 
   a_fill_only_on_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -164,7 +175,7 @@ module lgn_tag_pipe_chk
   // A walk step that meets a busy way waits for the allocation holding it
   a_busy_link_holder :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tp_out_valid_o && tp_out_o.kind == TP_OUT_MT_BUSY && busy[tp_out_o.way] &&
+      tp_out_valid_o && tp_out_o.kind == TP_OUT_MT_BUSY && busy[tp_out_o.way[WAY_BITS-1:0]] &&
       s4_op inside {TP_OP_MT_CLEAN, TP_OP_MT_INVAL} |-> tp_out_o.link != tp_out_o.trk);
 
   // DATA ARRAY AND RESPONSE SPACE
@@ -230,7 +241,9 @@ module lgn_tag_pipe_chk
 
 endmodule
 
-bind lgn_tag_pipe lgn_tag_pipe_chk u_lgn_tag_pipe_chk (
+bind lgn_tag_pipe lgn_tag_pipe_chk #(
+    .WAYS(WAYS)
+) u_lgn_tag_pipe_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .ing_tp_head_valid_i(ing_tp_head_valid_i),
