@@ -328,10 +328,10 @@ Retry and credit
 
 Each slice has ``TRACKERS`` trackers (64 by default). A legal request is admitted when
 a tracker is available for its class, and an admitted request holds its tracker until
-its response has been
-handed over and any memory write that it caused has completed. Each class keeps 4
-trackers (``CLASS_RESERVE``) that the other class cannot take, and maintenance keeps 2
-(``MAINT_RESERVE``). An uncredited READ-class request is admitted only when
+its response has been handed over and any memory write that it caused has completed.
+Each class keeps 4 trackers (``CLASS_RESERVE``) that the other class cannot take, and
+maintenance keeps 2 (``MAINT_RESERVE``). An uncredited READ-class request is admitted
+only when
 
    F > max(0, 4 - W) + max(0, 2 - M)
 
@@ -889,10 +889,10 @@ Every request that completes its handshake at a port gets its response within
    T = N * (2 * L + 128) + S cycles
 
 of that handshake. N is the number of trackers of a slice (``TRACKERS``, 64 by
-default). L is the largest number of cycles the memory takes from an AR or
-AW becoming valid to its last R beat or its B, ready stalls included. S is the number of
-cycles in that time in which any port of the block held its response ready low while a
-response was offered to it. With 64 trackers, L = 160 and no response backpressure, T is 28,672
+default). L is the largest number of cycles the memory takes from an AR or AW becoming
+valid to its last R beat or its B, ready stalls included. S is the number of cycles in
+that time in which any port of the block held its response ready low while a response
+was offered to it. With 64 trackers, L = 160 and no response backpressure, T is 28,672
 cycles. The bound covers the worst case in which all N trackers of a slice queue on
 one line or one set and each in turn waits for a write-back and a fill. It is a design
 bound that the testbench watchdog checks, not a proved one. RETRY and ERROR responses

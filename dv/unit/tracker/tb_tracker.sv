@@ -2,10 +2,12 @@
 module tb_tracker
   import lgn_pkg::*;
 #(
-    parameter int unsigned SETS = 512
+    parameter int unsigned SETS = 512,
+    parameter int unsigned TRACKERS = NUM_TRK
 );
 
   localparam int unsigned SET_BITS = $clog2(SETS);
+  localparam int unsigned MEM_READS = TRACKERS * 3 / 4;
   localparam int unsigned WAKE_BOUND = 400;  // cycles from a wake cause to the wake
   localparam int unsigned FREE_BOUND = 6;  // cycles from the last duty to the free flag
   localparam int unsigned FREE_COUNT_LAG = 2;  // cycles from the last duty to the class count
@@ -21,7 +23,7 @@ module tb_tracker
   always #5 clk_i = !clk_i;
 
   // DUT PORTS
-  logic              [    NUM_TRK-1:0]            trk_ing_free_o;
+  logic              [   TRACKERS-1:0]            trk_ing_free_o;
   logic              [        TRK_W:0]            trk_ing_busy_read_o;
   logic              [        TRK_W:0]            trk_ing_busy_write_o;
   logic              [        TRK_W:0]            trk_ing_busy_maint_o;
@@ -70,12 +72,13 @@ module tb_tracker
   lgn_slice_rsp_t                                 trk_rsp_o;
   logic                                           trk_mt_out_valid_o;
   lgn_tp_out_t                                    trk_mt_out_o;
-  logic              [    NUM_TRK-1:0]            trk_mt_wr_pending_o;
-  logic              [    NUM_TRK-1:0]            trk_mt_alloc_busy_o;
+  logic              [   TRACKERS-1:0]            trk_mt_wr_pending_o;
+  logic              [   TRACKERS-1:0]            trk_mt_alloc_busy_o;
   lgn_err_evt_t                                   trk_err_o;
 
   lgn_tracker #(
-      .SETS(SETS)
+      .SETS    (SETS),
+      .TRACKERS(TRACKERS)
   ) u_dut (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
@@ -139,6 +142,7 @@ module tb_tracker
   int trackers;
   int ways;
   string test_name;
+  string run_name;  // name in the test list
   int unsigned seed;
   longint cycle;
   longint budget;
@@ -179,10 +183,15 @@ module tb_tracker
   // MAIN LOOP
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "tracker_chains";
+    run_name = test_name;
+    // The bench with fewer trackers runs the same tests under names of its own
+    if (test_name.len() > 14 && test_name.substr(0, 13) == "tracker_small_") begin
+      test_name = {"tracker_", test_name.substr(14, test_name.len() - 1)};
+    end
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     trace = $test$plusargs("TRACE");
     void'($urandom(seed));
-    trackers = NUM_TRK;
+    trackers = TRACKERS;
     ways = NUM_WAYS;
     cycle = 0;
     errors = 0;
@@ -224,8 +233,8 @@ module tb_tracker
 
     final_checks();
     print_summary();
-    if (errors == 0) $display("PASS %s", test_name);
-    else $display("FAIL %s (%0d errors)", test_name, errors);
+    if (errors == 0) $display("PASS %s", run_name);
+    else $display("FAIL %s (%0d errors)", run_name, errors);
     $finish;
   end
 

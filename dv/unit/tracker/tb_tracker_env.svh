@@ -396,7 +396,7 @@ function automatic void drive_inputs();
     end
   end
   ing_trk_alloc_valid_i = alloc_now;
-  ing_trk_alloc_trk_i   = alloc_now ? alloc_trk_now : rand_below(NUM_TRK);
+  ing_trk_alloc_trk_i   = alloc_now ? alloc_trk_now : rand_below(trackers);
   ing_trk_alloc_attr_i  = alloc_now ? alloc_attr_now : '0;
 
   // Tag pipeline: advance and issue. Woken trackers go ahead of the class queues.
@@ -438,7 +438,7 @@ function automatic void drive_inputs();
   tp_trk_cam_valid_i = issue.valid && issue.op == TP_OP_REQ;
   tp_trk_cam_line_i = issue.valid ? issue.line : '0;
   tp_trk_cam_trk_i = issue.valid ? issue.trk : '0;
-  tp_trk_attr_trk_i = issue.valid ? issue.trk : rand_below(NUM_TRK);
+  tp_trk_attr_trk_i = issue.valid ? issue.trk : rand_below(trackers);
   tp_trk_busy_line_i = pipe[4].valid ? pipe[4].line : '0;
   tp_out_valid_i = 1'b0;
   tp_out_i = '0;

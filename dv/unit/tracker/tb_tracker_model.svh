@@ -522,7 +522,7 @@ function automatic void on_axi_read(input lgn_mem_rd_t rd);
     fail($sformatf("memory read of line %h while tracker %0d holds its write-back", rd.line, u));
   if (open_lines.exists(rd.line) && open_lines[rd.line] > 0)
     fail($sformatf("memory read of line %h while another access to it is open", rd.line));
-  if (reads_outstanding >= MAX_MEM_READS)
+  if (reads_outstanding >= MEM_READS)
     fail($sformatf("memory read issued with %0d reads outstanding", reads_outstanding));
   fill_issued[t] = 1'b1;
   open_lines[rd.line] = open_lines.exists(rd.line) ? open_lines[rd.line] + 1 : 1;
@@ -827,8 +827,8 @@ endfunction
 // Flags for maintenance: an allocation in flight, and a write-back chosen or outstanding.
 // Each may lag its cause by a cycle and its end by three, and an allocation ends at the
 // outcome of its install op. A write without allocation may or may not count as pending.
-function automatic void check_maint_flags(input logic [NUM_TRK-1:0] alloc_flags,
-                                          input logic [NUM_TRK-1:0] write_flags);
+function automatic void check_maint_flags(input logic [TRACKERS-1:0] alloc_flags,
+                                          input logic [TRACKERS-1:0] write_flags);
   logic settled;
   logic recent;
   for (int t = 0; t < trackers; t++) begin

@@ -197,7 +197,7 @@ function automatic void configure_test(input string name);
       end
       need(TP_OUT_NO_ALLOC, 20);
       need(TP_OUT_MISS, 100);
-      need_reads_max = MAX_MEM_READS;
+      need_reads_max = MEM_READS;
     end
 
     // Failed fills and writes, two of a kind close together
@@ -513,13 +513,14 @@ function automatic void configure_test(input string name);
 endfunction
 
 // Cycle budget from the traffic: the last release, a share per request and the slowest
-// memory round trips
+// memory round trips. The share grows as the trackers, which serve requests in parallel,
+// get fewer.
 function automatic void set_budget();
   longint last;
   last = 0;
   foreach (stim[index]) if (stim[index].release_at > last) last = stim[index].release_at;
   if (reset_at > last) last = reset_at + RESET_QUIET;
-  budget = last + (stim.size() + random_left) * per_request +
+  budget = last + (stim.size() + random_left) * per_request * NUM_TRK / TRACKERS +
       4 * (read_lat_max + write_lat_max) + 1000;
 endfunction
 
