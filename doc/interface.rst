@@ -10,9 +10,27 @@ identifiers are those of ``lgn_pkg``.
 Ports
 -----
 
-The top level is ``lgn_llc`` with one parameter, ``SETS`` (sets per slice, a power of two,
-512 or more, default ``DEFAULT_SETS`` = 2048). Port p is index p of every requester
-array and slice s is index s of every AXI array.
+The top level is ``lgn_llc``. Its parameters size every slice, and the shipped design
+uses the defaults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``SETS``
+     - ``DEFAULT_SETS`` = 2048
+     - sets per slice, a power of two, 4 or more
+   * - ``WAYS``
+     - ``NUM_WAYS`` = 16
+     - ways per set, a power of two from 2 to 16
+   * - ``TRACKERS``
+     - ``NUM_TRK`` = 64
+     - trackers per slice, 9 to 64 (see Retry and credit)
+
+Port p is index p of every requester array and slice s is index s of every AXI array.
 
 .. list-table::
    :header-rows: 1
@@ -308,18 +326,24 @@ The same holds for the data returned by a read.
 Retry and credit
 ----------------
 
-Each slice has 64 trackers. A legal request is admitted when a tracker is available for
-its class, and an admitted request holds its tracker until its response has been
-handed over and any memory write that it caused has completed. Each class keeps 4
-trackers (``CLASS_RESERVE``) that the other class cannot take, and maintenance keeps 2
-(``MAINT_RESERVE``). An uncredited READ-class request is admitted only when
+Each slice has ``TRACKERS`` trackers (64 by default). A legal request is admitted when
+a tracker is available for its class, and an admitted request holds its tracker until
+its response has been handed over and any memory write that it caused has completed.
+Each class keeps 4 trackers (``CLASS_RESERVE``) that the other class cannot take, and
+maintenance keeps 2 (``MAINT_RESERVE``). An uncredited READ-class request is admitted
+only when
 
    F > max(0, 4 - W) + max(0, 2 - M)
 
 where F is the number of trackers neither in use nor reserved, W the number of
 WRITE-class trackers in use or reserved and M the number of maintenance trackers in
 use. The WRITE class follows the same rule with the READ-class count in place of W.
-A credited request with a reservation is always admitted.
+A credited request with a reservation is always admitted. A maintenance step is
+admitted only when F > max(0, 4 - R) + max(0, 4 - W), with R the READ-class count
+taken like W. That never holds with fewer than 2 * 4 + 1 trackers, so ``TRACKERS`` must
+be 9 to 64, and at 9 every class and a memory read below the read limit stay reachable.
+At most ``TRACKERS`` * 3 / 4 trackers of a slice (48 by default) have a memory read
+issued and not yet filled.
 
 A tracker's last duty is the latest of these events: its response handed to the slice
 response unit, the outcome of its install or fill-fail op, the last read of its victim
@@ -570,7 +594,9 @@ than 512 sets keeps a set as a monitor set only when its upper bits equal a fold
 low nine bits. Each partition therefore has exactly 32 monitor sets per slice and no set
 monitors two partitions. Every set bit takes part, so the monitor sets spread over the
 slice and do not line up with power-of-two strides. At 512 sets every set is a monitor
-set of one partition.
+set of one partition. Below 512 sets every set is still a monitor set, of the partition
+that ``monitor_part`` gives for its index zero-extended to nine bits, so some partitions
+have none (at 4 sets, sets 0 to 3 monitor partitions 0 to 3).
 
 The effective PHG of partition q in set s is 15 when s is a monitor set of q, and PHG of
 q otherwise. A line of q is expired when its HG is above its owner's effective PHG, and
@@ -860,13 +886,14 @@ Response time
 
 Every request that completes its handshake at a port gets its response within
 
-   T = 64 * (2 * L + 128) + S cycles
+   T = N * (2 * L + 128) + S cycles
 
-of that handshake. L is the largest number of cycles the memory takes from an AR or
-AW becoming valid to its last R beat or its B, ready stalls included. S is the number of
-cycles in that time in which any port of the block held its response ready low while a
-response was offered to it. With L = 160 and no response backpressure, T is 28,672
-cycles. The bound covers the worst case in which all 64 trackers of a slice queue on
+of that handshake. N is the number of trackers of a slice (``TRACKERS``, 64 by
+default). L is the largest number of cycles the memory takes from an AR or AW becoming
+valid to its last R beat or its B, ready stalls included. S is the number of cycles in
+that time in which any port of the block held its response ready low while a response
+was offered to it. With 64 trackers, L = 160 and no response backpressure, T is 28,672
+cycles. The bound covers the worst case in which all N trackers of a slice queue on
 one line or one set and each in turn waits for a write-back and a fill. It is a design
 bound that the testbench watchdog checks, not a proved one. RETRY and ERROR responses
 to illegal requests need no tracker and come back within 64 + S cycles.
@@ -1078,7 +1105,7 @@ Fields
      - 15:8
      - ``WAYS``
      - 16
-     - ways per set
+     - ways per set, a power of two from 2 to 16
    * - ``GEOMETRY``
      - 23:16
      - ``SLICES``
