@@ -567,12 +567,15 @@ Set s of a slice is a monitor set of partition ``monitor_part(s[8:0])`` when
 ``is_monitor_set(s, log2(SETS))`` is true, both functions of ``lgn_pkg``. The low nine set
 bits pick the partition (bits 3 to 0 XOR bits 7 to 4 XOR bit 8), and a slice with more
 than 512 sets keeps a set as a monitor set only when its upper bits equal a fold of its
-low nine bits. Each partition therefore has exactly 32 monitor sets per slice and no set
-monitors two partitions. Every set bit takes part, so the monitor sets spread over the
-slice and do not line up with power-of-two strides. At 512 sets every set is a monitor
-set of one partition. Below 512 sets every set is still a monitor set, of the partition
-that ``monitor_part`` gives for its index zero-extended to nine bits, so some partitions
-have none (at 4 sets, sets 0 to 3 monitor partitions 0 to 3).
+low nine bits. With 512 sets or more, each partition therefore has exactly 32 monitor
+sets per slice and no set monitors two partitions. Every set bit takes part, so the
+monitor sets spread over the slice and do not line up with power-of-two strides. At 512
+sets every set is a monitor set of one partition.
+
+Below 512 sets every set is still a monitor set, of the partition that ``monitor_part``
+gives for its index zero-extended to nine bits, so some partitions have fewer than 32 or
+none (at 4 sets, sets 0 to 3 monitor partitions 0 to 3). Such builds serve the proofs
+and do not meet the 32 monitor sets per partition that the shipped sizes give.
 
 The effective PHG of partition q in set s is 15 when s is a monitor set of q, and PHG of
 q otherwise. A line of q is expired when its HG is above its owner's effective PHG, and
@@ -658,7 +661,8 @@ A thrashing partition alternates between 0 and 1 rather than staying at 15 (the
 choice the reference leaves open). A streaming partition at 15 would hold up to 15
 ways of every set for a whole interval and undo the isolation of the other partitions.
 Its monitor sets still keep its lines for a gap of 15, so any reuse is seen there and
-the partition leaves the thrashing state within one interval of it.
+the partition leaves the thrashing state within one interval of it. Below 512 sets a
+partition without a monitor set can stay in the thrashing state.
 
 Way masks, quotas and stashing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1267,7 +1271,7 @@ boundary, and its miss count starts at zero.
 ``SCRUB`` is not pending and takes effect within 16 cycles of the write.
 
 The active quota of a slice is the pending quota limited to 0xFFFF. A quota at or above
-the number of lines in a slice (SETS times 16) never limits allocation, so the reset
+the number of lines in a slice (SETS times WAYS) never limits allocation, so the reset
 value means no limit.
 
 Refused writes
@@ -1416,14 +1420,14 @@ tiled into macros in synthesis.
    * - tag
      - ``RAM_TAG`` (0), 0
      - set
-     - 16 entries, entry w at bits [w * C +: C]
+     - WAYS entries, entry w at bits [w * C +: C]
    * - replacement
      - ``RAM_REPL`` (1), 0
      - set
-     - 228 bits, see below
+     - WAYS * 10 + 68 bits, see below
    * - data
      - ``RAM_DATA`` (2), 2b + s[0]
-     - (s >> 1) * 16 + way
+     - (s >> 1) * WAYS + way
      - line beat b of the line in set s and that way, four words
    * - line buffer
      - ``RAM_LBUF`` (3), 0 to 3
@@ -1436,10 +1440,10 @@ owner[3:0], tag[T-1:0]} (tag at bit 0, valid at bit T+5) and the entry is
 {check[6:0], data}, so C = T + 13 (48 bits at 2048 sets, 50 at 512).
 
 Replacement row. Way w takes bits [w * 10 +: 10] = {parity, owner[3:0], HG[3:0], valid},
-valid at bit 0. The recency list takes bits [160 +: 64], four bits per position, with
-position 0 (most recent) at bits [160 +: 4]. Recency parity bit j, at bit 224 + j, covers
-list bits [160 + 16j +: 16]. Every parity bit is even: the XOR of the bits it covers
-and itself is zero.
+valid at bit 0. With B = WAYS * 10 (160 at 16 ways), the recency list takes bits
+[B +: 64], four bits per position, with position 0 (most recent) at bits [B +: 4].
+Recency parity bit j, at bit B + 64 + j, covers list bits [B + 16j +: 16]. Every parity
+bit is even: the XOR of the bits it covers and itself is zero.
 
 Data word. A data beat is four 72-bit words, word i at bits [i * 72 +: 72] =
 {check[7:0], data[63:0]}, holding bytes 8i to 8i+7 of the beat with byte 8i in data

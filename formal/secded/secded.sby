@@ -3,6 +3,7 @@ data    d64
 strobe  d32
 tag_large d41
 tag_small d43
+tag_reduced d50
 
 [options]
 mode prove
@@ -16,6 +17,7 @@ d64: read_slang -G DATA_W=64 -G CHECK_W=8 lgn_ecc_pkg.sv lgn_secded_enc.sv lgn_s
 d32: read_slang -G DATA_W=32 -G CHECK_W=7 lgn_ecc_pkg.sv lgn_secded_enc.sv lgn_secded_dec.sv lgn_secded_fv.sv --top lgn_secded_fv
 d41: read_slang -G DATA_W=41 -G CHECK_W=7 lgn_ecc_pkg.sv lgn_secded_enc.sv lgn_secded_dec.sv lgn_secded_fv.sv --top lgn_secded_fv
 d43: read_slang -G DATA_W=43 -G CHECK_W=7 lgn_ecc_pkg.sv lgn_secded_enc.sv lgn_secded_dec.sv lgn_secded_fv.sv --top lgn_secded_fv
+d50: read_slang -G DATA_W=50 -G CHECK_W=7 lgn_ecc_pkg.sv lgn_secded_enc.sv lgn_secded_dec.sv lgn_secded_fv.sv --top lgn_secded_fv
 prep -top lgn_secded_fv
 
 [files]
