@@ -2,6 +2,7 @@
 module tb_data_array
   import lgn_pkg::*;
 #(
+    parameter int unsigned WAYS = NUM_WAYS,
     parameter int unsigned SETS = 16
 );
   localparam int unsigned SET_BITS = $clog2(SETS);
@@ -42,6 +43,7 @@ module tb_data_array
   lgn_err_evt_t                   da_ce_err_o;
 
   lgn_data_array #(
+      .WAYS(WAYS),
       .SETS(SETS)
   ) u_dut (
       .clk_i              (clk_i),
@@ -94,8 +96,8 @@ module tb_data_array
     int unsigned beats_left;
   } trk_use_t;
 
-  entry_t array_model[SETS][NUM_WAYS][NUM_BEATS];
-  logic known[SETS][NUM_WAYS];
+  entry_t array_model[SETS][WAYS][NUM_BEATS];
+  logic known[SETS][WAYS];
 
   // Request lines in the line buffer model
   beat_data_t line_data[NUM_TRK][NUM_BEATS];
@@ -116,8 +118,8 @@ module tb_data_array
   int unsigned trk_way[NUM_TRK];
 
   // Ops in flight per line beat, and the cycle from which a flip cannot race a write
-  int unsigned row_busy[SETS][NUM_WAYS][NUM_BEATS];
-  longint unsigned row_free_at[SETS][NUM_WAYS][NUM_BEATS];
+  int unsigned row_busy[SETS][WAYS][NUM_BEATS];
+  longint unsigned row_free_at[SETS][WAYS][NUM_BEATS];
 
   // ERROR EVENT MODEL
   // Each bank reads its ops in arrival order, so the result of every read is predicted at
@@ -232,7 +234,7 @@ module tb_data_array
   endfunction
 
   function automatic int unsigned row_of(input int unsigned set, input int unsigned way);
-    return (set / 2) * NUM_WAYS + way;
+    return (set / 2) * WAYS + way;
   endfunction
 
   // Info layout of a data error: way, beat, word, then the set from bit 8
@@ -725,7 +727,7 @@ module tb_data_array
     int unsigned row;
     int unsigned first;
     bank  = beat * 2 + set % 2;
-    row   = (set / 2) * NUM_WAYS + way;
+    row   = (set / 2) * WAYS + way;
     first = rand_below(DATA_CODE_W);
     for (int unsigned i = 0; i < count; i++) begin
       lgn_fault_pkg::flip(lgn_fault_pkg::ram_id(0, lgn_fault_pkg::RAM_DATA, bank), row,
@@ -1041,6 +1043,16 @@ module tb_data_array
     return name;
   endfunction
 
+  // A reduced build runs the same tests under names with "small_" after the prefix
+  function automatic string test_kind();
+    string name;
+    name = test_name();
+    if (name.len() > 17 && name.substr(0, 16) == "data_array_small_") begin
+      name = {"data_array_", name.substr(17, name.len() - 1)};
+    end
+    return name;
+  endfunction
+
   // CYCLE WATCHDOG
   longint unsigned cycle_limit = CYCLE_LIMIT;
   longint unsigned clock_count = 0;
@@ -1088,9 +1100,9 @@ module tb_data_array
     storm = 1'b0;
     used_sets = 4;
     used_ways = 4;
-    if (test_name().substr(0, 16) == "data_array_errors") begin
+    if (test_kind().substr(0, 16) == "data_array_errors") begin
       used_sets = SETS;
-      used_ways = NUM_WAYS;
+      used_ways = WAYS;
     end
 
     rst_ni = 1'b0;
@@ -1121,7 +1133,7 @@ module tb_data_array
     end
     drain(200);
 
-    if (test_name().substr(0, 16) == "data_array_errors") run_storm();
+    if (test_kind().substr(0, 16) == "data_array_errors") run_storm();
     else run_standard();
 
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
