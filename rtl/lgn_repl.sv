@@ -304,6 +304,7 @@ module lgn_repl
   logic [NUM_PARTS-1:0][    HG_W-1:0] phg;
   logic [NUM_PARTS-1:0]               at_quota;
   logic [NUM_PARTS-1:0]               over_quota;
+  logic [NUM_PARTS-1:0]               over_quota_now;
   logic                               quota_changed;
   logic                               boundary_q;
 
@@ -338,6 +339,7 @@ module lgn_repl
       .part_phg_o              (phg),
       .part_at_quota_o         (at_quota),
       .part_over_quota_o       (over_quota),
+      .part_over_quota_now_o   (over_quota_now),
       .part_quota_changed_o    (quota_changed),
       .part_boundary_q_o       (boundary_q),
       .regs_repl_cnt_valid_i   (regs_repl_cnt_valid_i),
@@ -423,7 +425,7 @@ module lgn_repl
   end
 
   assign repl_tp_res_valid_t4_o = miss;
-  assign repl_tp_over_quota_o   = over_quota;
+  assign repl_tp_over_quota_o   = over_quota_now;
   assign repl_tp_res_t4_o       = result;
   assign repl_tp_way_t4_o       = victim_way_t4;
 

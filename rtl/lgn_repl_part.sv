@@ -29,6 +29,7 @@ module lgn_repl_part
     output logic [NUM_PARTS-1:0][HG_W-1:0] part_phg_o,
     output logic [NUM_PARTS-1:0]           part_at_quota_o,
     output logic [NUM_PARTS-1:0]           part_over_quota_o,
+    output logic [NUM_PARTS-1:0]           part_over_quota_now_o,
     output logic                           part_quota_changed_o,
     output logic                           part_boundary_q_o,
 
@@ -41,6 +42,9 @@ module lgn_repl_part
 
   localparam int unsigned MISS_CNT_W = INTERVAL_LOG2_MAX;
   localparam int unsigned OCC_CALC_W = OCC_W + 2;
+  localparam int unsigned DELTA_W = WAY_W + 2;  // one cycle's change, -NUM_WAYS-1 to +1
+  localparam int unsigned SLACK_W = WAY_W + 2;
+  localparam int SLACK_MAX = 2 ** (SLACK_W - 1) - 1;
 
   // ACTIVE CONFIGURATION
   logic                                aging_miss_q;
@@ -203,36 +207,59 @@ module lgn_repl_part
 
   assign part_phg_o = phg_q;
 
+  // OCCUPANCY CHANGES AT T5
+  // The T4 changes settle after the tag outcome, so they are registered as they arrive and
+  // applied one cycle later.
+  typedef struct packed {
+    logic                          inc_valid;
+    logic [PART_W-1:0]             inc_part;
+    logic                          dec_valid;
+    logic [PART_W-1:0]             dec_part;
+    logic [NUM_PARTS-1:0][WAY_W:0] dec_count;
+  } occ_delta_t;
+
+  occ_delta_t                              occ_delta_q;
+  logic       [NUM_PARTS-1:0][DELTA_W-1:0] occ_delta;
+  logic       [NUM_PARTS-1:0]              occ_change;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_delta_q <= '0;
+    end else begin
+      occ_delta_q.inc_valid <= occ_inc_valid_i;
+      occ_delta_q.inc_part  <= occ_inc_part_i;
+      occ_delta_q.dec_valid <= occ_dec_valid_i;
+      occ_delta_q.dec_part  <= occ_dec_part_i;
+      occ_delta_q.dec_count <= occ_dec_count_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      logic inc;
+      logic dec;
+      inc = occ_delta_q.inc_valid && occ_delta_q.inc_part == PART_W'(part);
+      dec = occ_delta_q.dec_valid && occ_delta_q.dec_part == PART_W'(part);
+      occ_delta[part] = DELTA_W'(inc) - DELTA_W'(dec) - DELTA_W'(occ_delta_q.dec_count[part]);
+      occ_change[part] = inc || dec || (occ_delta_q.dec_count[part] != '0);
+    end
+  end
+
   // OCCUPANCY
   logic [NUM_PARTS-1:0][OCC_W-1:0] occ_q;
   logic [NUM_PARTS-1:0][OCC_W-1:0] occ_next;
-  logic [NUM_PARTS-1:0]            occ_change;
 
-  // The early terms are summed first so that the victim owner, which settles last, only
-  // selects between two precomputed values.
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-      logic signed [OCC_CALC_W-1:0] early;
-      logic signed [OCC_CALC_W-1:0] early_less;
-      logic                         inc;
-      logic                         dec_late;
-
-      inc = occ_inc_valid_i && occ_inc_part_i == PART_W'(part);
-      dec_late = occ_dec_valid_i && occ_dec_part_i == PART_W'(part);
-      early = $signed({2'b00, occ_q[part]}) + $signed(OCC_CALC_W'(inc)) -
-          $signed(OCC_CALC_W'(occ_dec_count_i[part]));
-      early_less = early - OCC_CALC_W'(1);
-      if (dec_late) begin
-        early = early_less;
-      end
-      if (early < 0) begin
+      logic signed [OCC_CALC_W-1:0] sum;
+      sum = $signed({2'b00, occ_q[part]}) + OCC_CALC_W'($signed(occ_delta[part]));
+      if (sum < 0) begin
         occ_next[part] = '0;
-      end else if (early > $signed(OCC_CALC_W'({OCC_W{1'b1}}))) begin
+      end else if (sum > $signed(OCC_CALC_W'({OCC_W{1'b1}}))) begin
         occ_next[part] = '1;
       end else begin
-        occ_next[part] = OCC_W'(early);
+        occ_next[part] = OCC_W'(sum);
       end
-      occ_change[part] = inc || dec_late || (occ_dec_count_i[part] != '0);
     end
   end
 
@@ -249,42 +276,96 @@ module lgn_repl_part
   end
 
   // QUOTA STATUS
-  // The flags are computed from the next occupancy and quota, so the victim choice, the
-  // drain and the replay check read flops that always agree with occ_q.
-  logic [NUM_PARTS-1:0][QUOTA_W-1:0] quota_next;
-  logic [NUM_PARTS-1:0]              at_quota_next;
-  logic [NUM_PARTS-1:0]              over_quota_next;
-  logic [NUM_PARTS-1:0][  OCC_W-1:0] occ_after;
+  // The flags and the slack (occupancy minus quota, saturated) are registered beside occ_q
+  // and always agree with occ_q and quota_q. The new occupancy is compared with both the
+  // active and the pending quota, so the boundary only selects.
+  logic [NUM_PARTS-1:0][SLACK_W-1:0] slack_q;
+  logic [NUM_PARTS-1:0][SLACK_W-1:0] slack_next;
   logic [NUM_PARTS-1:0]              at_quota_q;
   logic [NUM_PARTS-1:0]              over_quota_q;
-  logic                              quota_changed_q;
+  logic [NUM_PARTS-1:0]              at_quota_next;
+  logic [NUM_PARTS-1:0]              over_quota_next;
 
-  assign quota_next = cfg_load ? regs_repl_cfg_i.quota : quota_q;
+  function automatic logic [SLACK_W-1:0] saturate_slack(input logic signed [OCC_W:0] diff);
+    if (diff > $signed((OCC_W + 1)'(SLACK_MAX))) begin
+      return SLACK_W'(SLACK_MAX);
+    end else if (diff < -$signed((OCC_W + 1)'(SLACK_MAX + 1))) begin
+      return SLACK_W'(-(SLACK_MAX + 1));
+    end
+    return SLACK_W'(diff);
+  endfunction
 
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-      occ_after[part]       = occ_change[part] ? occ_next[part] : occ_q[part];
-      at_quota_next[part]   = occ_after[part] >= quota_next[part];
-      over_quota_next[part] = occ_after[part] > quota_next[part];
+      logic signed [OCC_W:0] diff_active;
+      logic signed [OCC_W:0] diff_pending;
+      diff_active = $signed({1'b0, occ_next[part]}) - $signed({1'b0, quota_q[part]});
+      diff_pending = $signed({1'b0, occ_next[part]}) - $signed({1'b0, regs_repl_cfg_i.quota[part]});
+      if (cfg_load) begin
+        slack_next[part]      = saturate_slack(diff_pending);
+        at_quota_next[part]   = diff_pending >= 0;
+        over_quota_next[part] = diff_pending > 0;
+      end else begin
+        slack_next[part]      = saturate_slack(diff_active);
+        at_quota_next[part]   = diff_active >= 0;
+        over_quota_next[part] = diff_active > 0;
+      end
     end
   end
 
   // Out of reset every occupancy and quota is zero, which is at quota and not over it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      at_quota_q      <= '1;
-      over_quota_q    <= '0;
-      quota_changed_q <= 1'b0;
+      slack_q      <= '0;
+      at_quota_q   <= '1;
+      over_quota_q <= '0;
     end else begin
-      at_quota_q      <= at_quota_next;
-      over_quota_q    <= over_quota_next;
-      quota_changed_q <= (at_quota_next != at_quota_q) || (over_quota_next != over_quota_q);
+      slack_q      <= slack_next;
+      at_quota_q   <= at_quota_next;
+      over_quota_q <= over_quota_next;
     end
   end
 
-  assign part_at_quota_o      = at_quota_q;
-  assign part_over_quota_o    = over_quota_q;
-  assign part_quota_changed_o = quota_changed_q;
+  // QUOTA STATUS WITH THE CHANGE IN T5
+  // These are the flags after every lookup up to the previous cycle. The slack covers the
+  // largest decrement of one cycle, so the small sum below gives the same answer as a full
+  // compare of the clamped occupancy. A quota of zero is always reached.
+  logic [NUM_PARTS-1:0] at_quota_now;
+  logic [NUM_PARTS-1:0] over_quota_now;
+
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      logic signed [SLACK_W:0] sum;
+      sum = $signed({slack_q[part][SLACK_W-1], slack_q[part]}) +
+          $signed({occ_delta[part][DELTA_W-1], occ_delta[part]});
+      at_quota_now[part] = sum >= 0 || quota_q[part] == '0;
+      over_quota_now[part] = sum > 0;
+    end
+  end
+
+  // FLAGS SEEN AT T3
+  // The victim choice of the lookup now at T4 read the registered flags a cycle ago, which
+  // miss the two lookups ahead of it. The lookup is replayed when the flags its choice used
+  // (its own at-quota flag and every over-quota flag) differ from the flags after those
+  // lookups. miss_part_i carries the partition of every lookup at T4, miss or not.
+  logic [NUM_PARTS-1:0] at_quota_t3_q;
+  logic [NUM_PARTS-1:0] over_quota_t3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_quota_t3_q   <= '1;
+      over_quota_t3_q <= '0;
+    end else begin
+      at_quota_t3_q   <= at_quota_q;
+      over_quota_t3_q <= over_quota_q;
+    end
+  end
+
+  assign part_at_quota_o = at_quota_q;
+  assign part_over_quota_o = over_quota_q;
+  assign part_over_quota_now_o = over_quota_now;
+  assign part_quota_changed_o  = (at_quota_t3_q[miss_part_i] != at_quota_now[miss_part_i])
+                              || (over_quota_t3_q != over_quota_now);
 
   // HIT AND MISS COUNTERS
   logic [NUM_PARTS-1:0][CNT_W-1:0] hit_count_q;

@@ -34,6 +34,7 @@ module lgn_repl_part_fv
   logic [NUM_PARTS-1:0][    HG_W-1:0]  phg;
   logic [NUM_PARTS-1:0]                at_quota;
   logic [NUM_PARTS-1:0]                over_quota;
+  logic [NUM_PARTS-1:0]                over_quota_now;
   logic                                quota_changed;
   logic                                boundary_q;
   logic                                cnt_valid;
@@ -61,6 +62,7 @@ module lgn_repl_part_fv
       .part_phg_o              (phg),
       .part_at_quota_o         (at_quota),
       .part_over_quota_o       (over_quota),
+      .part_over_quota_now_o   (over_quota_now),
       .part_quota_changed_o    (quota_changed),
       .part_boundary_q_o       (boundary_q),
       .regs_repl_cnt_valid_i   (regs_repl_cnt_valid_i),
@@ -69,16 +71,66 @@ module lgn_repl_part_fv
       .repl_regs_cnt_value_o   (cnt_value)
   );
 
+  // FLAGS READ AT T3
+  // The victim choice of an operation reads the registered flags one cycle before its
+  // operation reaches T4.
+  logic [NUM_PARTS-1:0] at_quota_t3_q;
+
+  always_ff @(posedge clk_i) at_quota_t3_q <= at_quota;
+
+  // OCCUPANCY BEFORE THE OPERATION AT T4
+  // The registered occupancy with the change of the previous operation, still in T5, added.
+  logic [NUM_PARTS-1:0][OCC_W+1:0] occ_now;
+
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      logic signed [OCC_W+1:0] count;
+      count = $signed({2'b00, u_part.occ_q[part]})
+            - $signed((OCC_W + 2)'(u_part.occ_delta_q.dec_count[part]));
+      if (u_part.occ_delta_q.inc_valid && u_part.occ_delta_q.inc_part == PART_W'(part)) begin
+        count = count + 1;
+      end
+      if (u_part.occ_delta_q.dec_valid && u_part.occ_delta_q.dec_part == PART_W'(part)) begin
+        count = count - 1;
+      end
+      occ_now[part] = (count < 0) ? '0 : count;
+    end
+  end
+
+  // Occupancy minus quota, saturated to the slack register's range
+  function automatic logic signed [WAY_W+1:0] slack_of(input logic [OCC_W-1:0] occ,
+                                                       input logic [QUOTA_W-1:0] quota);
+    logic signed [OCC_W:0] diff;
+    diff = $signed({1'b0, occ}) - $signed({1'b0, quota});
+    if (diff > $signed((OCC_W + 1)'(2 ** (WAY_W + 1) - 1))) begin
+      return (WAY_W + 2)'(2 ** (WAY_W + 1) - 1);
+    end else if (diff < -$signed((OCC_W + 1)'(2 ** (WAY_W + 1)))) begin
+      return (WAY_W + 2)'(-(2 ** (WAY_W + 1)));
+    end
+    return (WAY_W + 2)'(diff);
+  endfunction
+
   // LEGAL INPUTS
   // One operation reaches T4 in a cycle: a hit or a miss, and an allocation only with a
-  // miss. A victim is removed only by an allocation. The victim choice lets a partition at
-  // its quota replace only its own lines, and an operation that follows a change of the
-  // quota flags or a boundary is replayed instead of committed.
+  // miss. A victim is removed only by an allocation, and one operation removes at most one
+  // line per way. The victim choice lets a partition at its quota (as read at T3) replace
+  // only its own lines, and an operation whose flags went stale or that follows a boundary
+  // is replayed instead of committed.
+  int unsigned removed;
+
+  always_comb begin
+    removed = 32'(occ_dec_valid_i);
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      removed = removed + 32'(occ_dec_count_i[part]);
+    end
+  end
+
   always_comb begin
     assume (!(hit_valid_i && miss_valid_i));
     assume (!occ_inc_valid_i || miss_valid_i);
     assume (!occ_dec_valid_i || occ_inc_valid_i);
-    assume (!occ_inc_valid_i || !at_quota[miss_part_i]
+    assume (removed <= NUM_WAYS);
+    assume (!occ_inc_valid_i || !at_quota_t3_q[miss_part_i]
             || (occ_dec_valid_i && occ_dec_part_i == miss_part_i));
     assume (!(hit_valid_i || miss_valid_i) || !(quota_changed || boundary_q));
     assume (regs_repl_cfg_i.interval_log2 >= INTERVAL_LOG2_W'(INTERVAL_LOG2_MIN));
@@ -94,11 +146,14 @@ module lgn_repl_part_fv
     if (rst_ni) begin
       // Allocation never raises a partition's occupancy above its quota
       assert (!occ_inc_valid_i || own_victim
-              || u_part.occ_q[miss_part_i] < u_part.quota_q[miss_part_i]);
+              || occ_now[miss_part_i] < (OCC_W + 2)'(u_part.quota_q[miss_part_i]));
       for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-        // The registered quota flags agree with the occupancy and quota of the same cycle
+        // The registered quota flags agree with the occupancy and quota of the same cycle,
+        // and the over-quota flags for the drain with the occupancy before the operation
         assert (at_quota[part] == (u_part.occ_q[part] >= u_part.quota_q[part]));
         assert (over_quota[part] == (u_part.occ_q[part] > u_part.quota_q[part]));
+        assert (over_quota_now[part] == (occ_now[part] > (OCC_W + 2)'(u_part.quota_q[part])));
+        assert ($signed(u_part.slack_q[part]) == slack_of(u_part.occ_q[part], u_part.quota_q[part]));
         // A thrashing partition alternates its predicted hit-gap between 0 and 1. It
         // thrashes only after an interval of misses alone, which the induction is told.
         assert (!u_part.thrashing_q[part] || phg[part] <= HG_W'(1));

@@ -14,6 +14,11 @@ module lgn_repl_part_chk
     input logic                                      occ_dec_valid_i,
     input logic [           PART_W-1:0]              occ_dec_part_i,
     input logic [        NUM_PARTS-1:0][    WAY_W:0] occ_dec_count_i,
+    input logic                                      delta_inc_valid_q,
+    input logic [           PART_W-1:0]              delta_inc_part_q,
+    input logic                                      delta_dec_valid_q,
+    input logic [           PART_W-1:0]              delta_dec_part_q,
+    input logic [        NUM_PARTS-1:0][    WAY_W:0] delta_dec_count_q,
     input logic [        NUM_PARTS-1:0][  OCC_W-1:0] occ_q,
     input logic [        NUM_PARTS-1:0][QUOTA_W-1:0] quota_q,
     input logic [INTERVAL_LOG2_MAX-1:0]              miss_count_q,
@@ -22,28 +27,44 @@ module lgn_repl_part_chk
     input logic [        NUM_PARTS-1:0][   HG_W-1:0] phg_q,
     input logic [        NUM_PARTS-1:0]              thrashing_q,
     input logic [        NUM_PARTS-1:0]              at_quota_q,
-    input logic [        NUM_PARTS-1:0]              over_quota_q
+    input logic [        NUM_PARTS-1:0]              over_quota_q,
+    input logic [        NUM_PARTS-1:0][  WAY_W+1:0] slack_q,
+    input logic [        NUM_PARTS-1:0]              at_quota_now,
+    input logic [        NUM_PARTS-1:0]              over_quota_now
 );
+
+  localparam int SLACK_MAX = 2 ** (WAY_W + 1) - 1;
 
   logic own_victim;
   logic underflow;
+  int   occ_now    [NUM_PARTS];
+  int   slack      [NUM_PARTS];
 
   assign own_victim = occ_dec_valid_i && occ_dec_part_i == occ_inc_part_i;
 
-  // A decrement never finds fewer lines than it removes
+  // Occupancy after the change still in T5. A decrement never finds fewer lines than it
+  // removes.
   always_comb begin
     underflow = 1'b0;
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       int count;
-      count = int'(occ_q[part]) - int'(occ_dec_count_i[part]);
-      if (occ_inc_valid_i && occ_inc_part_i == PART_W'(part)) begin
+      count = int'(occ_q[part]) - int'(delta_dec_count_q[part]);
+      if (delta_inc_valid_q && delta_inc_part_q == PART_W'(part)) begin
         count = count + 1;
       end
-      if (occ_dec_valid_i && occ_dec_part_i == PART_W'(part)) begin
+      if (delta_dec_valid_q && delta_dec_part_q == PART_W'(part)) begin
         count = count - 1;
       end
       if (count < 0) begin
         underflow = 1'b1;
+        count = 0;
+      end
+      occ_now[part] = count;
+      slack[part]   = int'(occ_q[part]) - int'(quota_q[part]);
+      if (slack[part] > SLACK_MAX) begin
+        slack[part] = SLACK_MAX;
+      end else if (slack[part] < -SLACK_MAX - 1) begin
+        slack[part] = -SLACK_MAX - 1;
       end
     end
   end
@@ -51,7 +72,7 @@ module lgn_repl_part_chk
   // OCCUPANCY
   a_alloc_below_quota :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      occ_inc_valid_i && !own_victim |-> occ_q[occ_inc_part_i] < quota_q[occ_inc_part_i]);
+      occ_inc_valid_i && !own_victim |-> occ_now[occ_inc_part_i] < int'(quota_q[occ_inc_part_i]));
 
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !underflow);
@@ -68,6 +89,19 @@ module lgn_repl_part_chk
     a_over_quota_exact :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         over_quota_q[part] == (32'(occ_q[part]) > 32'(quota_q[part])));
+
+    a_slack_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) int'($signed(
+        slack_q[part]
+    )) == slack[part]);
+
+    a_at_quota_now_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        at_quota_now[part] == (occ_now[part] >= int'(quota_q[part])));
+
+    a_over_quota_now_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        over_quota_now[part] == (occ_now[part] > int'(quota_q[part])));
   end
 
   // INTERVAL
@@ -95,22 +129,30 @@ module lgn_repl_part_chk
 endmodule
 
 bind lgn_repl_part lgn_repl_part_chk u_lgn_repl_part_chk (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .hit_valid_i     (hit_valid_i),
-    .miss_valid_i    (miss_valid_i),
-    .occ_inc_valid_i (occ_inc_valid_i),
-    .occ_inc_part_i  (occ_inc_part_i),
-    .occ_dec_valid_i (occ_dec_valid_i),
-    .occ_dec_part_i  (occ_dec_part_i),
-    .occ_dec_count_i (occ_dec_count_i),
-    .occ_q           (occ_q),
-    .quota_q         (quota_q),
-    .miss_count_q    (miss_count_q),
-    .interval_limit_q(interval_limit_q),
-    .boundary        (boundary),
-    .phg_q           (phg_q),
-    .thrashing_q     (thrashing_q),
-    .at_quota_q      (at_quota_q),
-    .over_quota_q    (over_quota_q)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .hit_valid_i      (hit_valid_i),
+    .miss_valid_i     (miss_valid_i),
+    .occ_inc_valid_i  (occ_inc_valid_i),
+    .occ_inc_part_i   (occ_inc_part_i),
+    .occ_dec_valid_i  (occ_dec_valid_i),
+    .occ_dec_part_i   (occ_dec_part_i),
+    .occ_dec_count_i  (occ_dec_count_i),
+    .delta_inc_valid_q(occ_delta_q.inc_valid),
+    .delta_inc_part_q (occ_delta_q.inc_part),
+    .delta_dec_valid_q(occ_delta_q.dec_valid),
+    .delta_dec_part_q (occ_delta_q.dec_part),
+    .delta_dec_count_q(occ_delta_q.dec_count),
+    .occ_q            (occ_q),
+    .quota_q          (quota_q),
+    .miss_count_q     (miss_count_q),
+    .interval_limit_q (interval_limit_q),
+    .boundary         (boundary),
+    .phg_q            (phg_q),
+    .thrashing_q      (thrashing_q),
+    .at_quota_q       (at_quota_q),
+    .over_quota_q     (over_quota_q),
+    .slack_q          (slack_q),
+    .at_quota_now     (at_quota_now),
+    .over_quota_now   (over_quota_now)
 );

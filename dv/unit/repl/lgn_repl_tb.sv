@@ -135,7 +135,12 @@ module lgn_repl_tb;
   bit last_wrote_row;
   int unsigned last_set;
   bit last_boundary;
-  bit last_quota_change;
+
+  // Occupancy before the op two ahead and active quota before the op one ahead, which
+  // together give the quota flags that an op's victim choice read at T3
+  int unsigned occ_before_1[NUM_PARTS];
+  int unsigned occ_before_2[NUM_PARTS];
+  logic [NUM_PARTS-1:0][QUOTA_W-1:0] quota_before_1;
 
   function automatic void fail(string message);
     errors++;
@@ -205,6 +210,34 @@ module lgn_repl_tb;
     return status;
   endfunction
 
+  function automatic logic [2*NUM_PARTS-1:0] quota_status_at_t3();
+    logic [2*NUM_PARTS-1:0] status;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      status[2*p]   = occ_before_2[p] >= int'(quota_before_1[p]);
+      status[2*p+1] = occ_before_2[p] > int'(quota_before_1[p]);
+    end
+    return status;
+  endfunction
+
+  // The victim choice reads its own partition's at-quota flag and every over-quota flag
+  function automatic bit quota_choice_stale(logic [PART_W-1:0] part,
+                                            logic [2*NUM_PARTS-1:0] now,
+                                            logic [2*NUM_PARTS-1:0] seen);
+    if (now[2*part] != seen[2*part]) return 1'b1;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (now[2*p+1] != seen[2*p+1]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void restart_history();
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      occ_before_1[p] = model.parts[p].occupancy;
+      occ_before_2[p] = model.parts[p].occupancy;
+    end
+    quota_before_1 = model.active.quota;
+  endfunction
+
   // ISSUE
   // The model runs at issue, in T0 order, which is also T4 order because the pipeline never
   // stalls. Every input of the op is fixed here and driven later at its own stage.
@@ -213,6 +246,9 @@ module lgn_repl_tb;
     repl_op_t op;
     repl_result_t result;
     logic [2*NUM_PARTS-1:0] status_before;
+    int unsigned occ_before[NUM_PARTS];
+    logic [NUM_PARTS-1:0][QUOTA_W-1:0] quota_before;
+    bit quota_stale;
     bit replay;
     bit parity;
     bit wrote_row;
@@ -226,6 +262,9 @@ module lgn_repl_tb;
     stage.new_cfg = slot.new_cfg;
     stage.end_interval = slot.end_interval;
     status_before = quota_status();
+    quota_stale = quota_choice_stale(slot.part, status_before, quota_status_at_t3());
+    for (int p = 0; p < NUM_PARTS; p++) occ_before[p] = model.parts[p].occupancy;
+    quota_before = model.active.quota;
     result = '{outcome: REPL_HIT, rule: RULE_NONE, default: '0};
     wrote_row = 1'b0;
 
@@ -283,7 +322,7 @@ module lgn_repl_tb;
       case (slot.op)
         TP_OP_REQ: begin
           replay = !stage.hit && ((last_issued && last_wrote_row && last_set == slot.set) ||
-                                  last_boundary || last_quota_change);
+                                  last_boundary || quota_stale);
           result = model.access(op, !slot.cancel && !replay);
           if (!stage.hit) begin
             stage.expect_result = 1'b1;
@@ -354,7 +393,9 @@ module lgn_repl_tb;
     last_wrote_row = wrote_row;
     last_set = slot.set;
     last_boundary = result.interval_end || slot.end_interval;
-    last_quota_change = quota_status() != status_before;
+    occ_before_2 = occ_before_1;
+    occ_before_1 = occ_before;
+    quota_before_1 = quota_before;
     return stage;
   endfunction
 
@@ -598,6 +639,7 @@ module lgn_repl_tb;
     regs_repl_cfg = cfg;
     repeat (4) @(posedge clk);
     model.reset(cfg);
+    restart_history();
     corrupted   = '0;
     last_issued = 1'b0;
     @(negedge clk);

@@ -134,6 +134,40 @@ task automatic test_quota();
   expect_miss(empty, 0, REPL_MISS, 1);
 endtask
 
+// The quota flags reach the victim choice two lookups late, so a lookup whose choice read
+// flags that an allocation one or two lookups ahead has changed is replayed.
+task automatic test_quota_lag();
+  lgn_part_cfg_t cfg = repl_default_cfg();
+  int unsigned   first = plain_set(96, 16'h002C);
+  int unsigned   second = plain_set(first + 1, 16'h002C);
+  int unsigned   third = plain_set(second + 1, 16'h002C);
+  int unsigned   fourth = plain_set(third + 1, 16'h002C);
+  int unsigned   fifth = plain_set(fourth + 1, 16'h002C);
+  int unsigned   sixth = plain_set(fifth + 1, 16'h002C);
+  int unsigned   seventh = plain_set(sixth + 1, 16'h002C);
+
+  cfg.quota[2] = 3;
+  cfg.quota[3] = 1;
+  apply_cfg(cfg);
+
+  // The third allocation reaches the quota, an unrelated miss follows, and the next miss of
+  // partition 2 comes two lookups after the quota was reached
+  expect_miss(first, 2, REPL_MISS, 0);
+  expect_miss(second, 2, REPL_MISS, 0);
+  expect_miss(third, 2, REPL_MISS, 0);
+  expect_miss(fourth, 5, REPL_MISS, 0);
+  expect_miss(fifth, 2, REPL_NO_ALLOC, -1);
+
+  // Back to back at the quota, each own line replaced in its set
+  expect_miss(first, 2, REPL_MISS, 0);
+  expect_miss(second, 2, REPL_MISS, 0);
+  expect_miss(fifth, 2, REPL_NO_ALLOC, -1);
+
+  // The next lookup after the quota was reached
+  expect_miss(sixth, 3, REPL_MISS, 0);
+  expect_miss(seventh, 3, REPL_NO_ALLOC, -1);
+endtask
+
 task automatic test_monitor();
   int unsigned watched = monitor_set(0, 1);
   int unsigned normal = plain_set(80, 16'h0003);
@@ -537,6 +571,7 @@ task automatic run_test(string full_name);
     "expired_ties": test_expired_ties();
     "masks": test_masks();
     "quota": test_quota();
+    "quota_lag": test_quota_lag();
     "monitor": test_monitor();
     "rollover": test_rollover();
     "thrash": test_thrash();
