@@ -208,40 +208,26 @@ module lgn_repl_part
   assign part_phg_o = phg_q;
 
   // OCCUPANCY CHANGES AT T5
-  // The T4 changes settle after the tag outcome, so they are registered as they arrive and
-  // applied one cycle later.
-  typedef struct packed {
-    logic                          inc_valid;
-    logic [PART_W-1:0]             inc_part;
-    logic                          dec_valid;
-    logic [PART_W-1:0]             dec_part;
-    logic [NUM_PARTS-1:0][WAY_W:0] dec_count;
-  } occ_delta_t;
-
-  occ_delta_t                              occ_delta_q;
-  logic       [NUM_PARTS-1:0][DELTA_W-1:0] occ_delta;
-  logic       [NUM_PARTS-1:0]              occ_change;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      occ_delta_q <= '0;
-    end else begin
-      occ_delta_q.inc_valid <= occ_inc_valid_i;
-      occ_delta_q.inc_part  <= occ_inc_part_i;
-      occ_delta_q.dec_valid <= occ_dec_valid_i;
-      occ_delta_q.dec_part  <= occ_dec_part_i;
-      occ_delta_q.dec_count <= occ_dec_count_i;
-    end
-  end
+  // The T4 changes settle after the tag outcome, so each partition's net change is
+  // registered and applied one cycle later.
+  logic [NUM_PARTS-1:0][DELTA_W-1:0] occ_delta;
+  logic [NUM_PARTS-1:0][DELTA_W-1:0] occ_delta_q;
 
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       logic inc;
       logic dec;
-      inc = occ_delta_q.inc_valid && occ_delta_q.inc_part == PART_W'(part);
-      dec = occ_delta_q.dec_valid && occ_delta_q.dec_part == PART_W'(part);
-      occ_delta[part] = DELTA_W'(inc) - DELTA_W'(dec) - DELTA_W'(occ_delta_q.dec_count[part]);
-      occ_change[part] = inc || dec || (occ_delta_q.dec_count[part] != '0);
+      inc = occ_inc_valid_i && occ_inc_part_i == PART_W'(part);
+      dec = occ_dec_valid_i && occ_dec_part_i == PART_W'(part);
+      occ_delta[part] = DELTA_W'(inc) - DELTA_W'(dec) - DELTA_W'(occ_dec_count_i[part]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_delta_q <= '0;
+    end else begin
+      occ_delta_q <= occ_delta;
     end
   end
 
@@ -252,7 +238,7 @@ module lgn_repl_part
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       logic signed [OCC_CALC_W-1:0] sum;
-      sum = $signed({2'b00, occ_q[part]}) + OCC_CALC_W'($signed(occ_delta[part]));
+      sum = $signed({2'b00, occ_q[part]}) + OCC_CALC_W'($signed(occ_delta_q[part]));
       if (sum < 0) begin
         occ_next[part] = '0;
       end else if (sum > $signed(OCC_CALC_W'({OCC_W{1'b1}}))) begin
@@ -268,7 +254,7 @@ module lgn_repl_part
       occ_q <= '0;
     end else begin
       for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-        if (occ_change[part]) begin
+        if (occ_delta_q[part] != '0) begin
           occ_q[part] <= occ_next[part];
         end
       end
@@ -337,7 +323,7 @@ module lgn_repl_part
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       logic signed [SLACK_W:0] sum;
       sum = $signed({slack_q[part][SLACK_W-1], slack_q[part]}) +
-          $signed({occ_delta[part][DELTA_W-1], occ_delta[part]});
+          $signed({occ_delta_q[part][DELTA_W-1], occ_delta_q[part]});
       at_quota_now[part] = sum >= 0 || quota_q[part] == '0;
       over_quota_now[part] = sum > 0;
     end

@@ -80,17 +80,36 @@ module lgn_repl_part_fv
 
   // OCCUPANCY BEFORE THE OPERATION AT T4
   // The registered occupancy with the change of the previous operation, still in T5, added.
-  logic [NUM_PARTS-1:0][OCC_W+1:0] occ_now;
+  logic                                 inc_valid_q;
+  logic [   PART_W-1:0]                 inc_part_q;
+  logic                                 dec_valid_q;
+  logic [   PART_W-1:0]                 dec_part_q;
+  logic [NUM_PARTS-1:0][     WAY_W:0]   dec_count_q;
+  logic [NUM_PARTS-1:0][OCC_W+1:0]      occ_now;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      inc_valid_q <= 1'b0;
+      dec_valid_q <= 1'b0;
+      dec_count_q <= '0;
+    end else begin
+      inc_valid_q <= occ_inc_valid_i;
+      dec_valid_q <= occ_dec_valid_i;
+      dec_count_q <= occ_dec_count_i;
+    end
+    inc_part_q <= miss_part_i;
+    dec_part_q <= occ_dec_part_i;
+  end
 
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       logic signed [OCC_W+1:0] count;
       count = $signed({2'b00, u_part.occ_q[part]})
-            - $signed((OCC_W + 2)'(u_part.occ_delta_q.dec_count[part]));
-      if (u_part.occ_delta_q.inc_valid && u_part.occ_delta_q.inc_part == PART_W'(part)) begin
+            - $signed((OCC_W + 2)'(dec_count_q[part]));
+      if (inc_valid_q && inc_part_q == PART_W'(part)) begin
         count = count + 1;
       end
-      if (u_part.occ_delta_q.dec_valid && u_part.occ_delta_q.dec_part == PART_W'(part)) begin
+      if (dec_valid_q && dec_part_q == PART_W'(part)) begin
         count = count - 1;
       end
       occ_now[part] = (count < 0) ? '0 : count;

@@ -14,11 +14,6 @@ module lgn_repl_part_chk
     input logic                                      occ_dec_valid_i,
     input logic [           PART_W-1:0]              occ_dec_part_i,
     input logic [        NUM_PARTS-1:0][    WAY_W:0] occ_dec_count_i,
-    input logic                                      delta_inc_valid_q,
-    input logic [           PART_W-1:0]              delta_inc_part_q,
-    input logic                                      delta_dec_valid_q,
-    input logic [           PART_W-1:0]              delta_dec_part_q,
-    input logic [        NUM_PARTS-1:0][    WAY_W:0] delta_dec_count_q,
     input logic [        NUM_PARTS-1:0][  OCC_W-1:0] occ_q,
     input logic [        NUM_PARTS-1:0][QUOTA_W-1:0] quota_q,
     input logic [INTERVAL_LOG2_MAX-1:0]              miss_count_q,
@@ -41,6 +36,29 @@ module lgn_repl_part_chk
   int   slack      [NUM_PARTS];
 
   assign own_victim = occ_dec_valid_i && occ_dec_part_i == occ_inc_part_i;
+
+  // CHANGE STILL IN T5
+  logic                          delta_inc_valid_q;
+  logic [   PART_W-1:0]          delta_inc_part_q;
+  logic                          delta_dec_valid_q;
+  logic [   PART_W-1:0]          delta_dec_part_q;
+  logic [NUM_PARTS-1:0][WAY_W:0] delta_dec_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delta_inc_valid_q <= 1'b0;
+      delta_inc_part_q  <= '0;
+      delta_dec_valid_q <= 1'b0;
+      delta_dec_part_q  <= '0;
+      delta_dec_count_q <= '0;
+    end else begin
+      delta_inc_valid_q <= occ_inc_valid_i;
+      delta_inc_part_q  <= occ_inc_part_i;
+      delta_dec_valid_q <= occ_dec_valid_i;
+      delta_dec_part_q  <= occ_dec_part_i;
+      delta_dec_count_q <= occ_dec_count_i;
+    end
+  end
 
   // Occupancy after the change still in T5. A decrement never finds fewer lines than it
   // removes.
@@ -129,30 +147,25 @@ module lgn_repl_part_chk
 endmodule
 
 bind lgn_repl_part lgn_repl_part_chk u_lgn_repl_part_chk (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .hit_valid_i      (hit_valid_i),
-    .miss_valid_i     (miss_valid_i),
-    .occ_inc_valid_i  (occ_inc_valid_i),
-    .occ_inc_part_i   (occ_inc_part_i),
-    .occ_dec_valid_i  (occ_dec_valid_i),
-    .occ_dec_part_i   (occ_dec_part_i),
-    .occ_dec_count_i  (occ_dec_count_i),
-    .delta_inc_valid_q(occ_delta_q.inc_valid),
-    .delta_inc_part_q (occ_delta_q.inc_part),
-    .delta_dec_valid_q(occ_delta_q.dec_valid),
-    .delta_dec_part_q (occ_delta_q.dec_part),
-    .delta_dec_count_q(occ_delta_q.dec_count),
-    .occ_q            (occ_q),
-    .quota_q          (quota_q),
-    .miss_count_q     (miss_count_q),
-    .interval_limit_q (interval_limit_q),
-    .boundary         (boundary),
-    .phg_q            (phg_q),
-    .thrashing_q      (thrashing_q),
-    .at_quota_q       (at_quota_q),
-    .over_quota_q     (over_quota_q),
-    .slack_q          (slack_q),
-    .at_quota_now     (at_quota_now),
-    .over_quota_now   (over_quota_now)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .hit_valid_i     (hit_valid_i),
+    .miss_valid_i    (miss_valid_i),
+    .occ_inc_valid_i (occ_inc_valid_i),
+    .occ_inc_part_i  (occ_inc_part_i),
+    .occ_dec_valid_i (occ_dec_valid_i),
+    .occ_dec_part_i  (occ_dec_part_i),
+    .occ_dec_count_i (occ_dec_count_i),
+    .occ_q           (occ_q),
+    .quota_q         (quota_q),
+    .miss_count_q    (miss_count_q),
+    .interval_limit_q(interval_limit_q),
+    .boundary        (boundary),
+    .phg_q           (phg_q),
+    .thrashing_q     (thrashing_q),
+    .at_quota_q      (at_quota_q),
+    .over_quota_q    (over_quota_q),
+    .slack_q         (slack_q),
+    .at_quota_now    (at_quota_now),
+    .over_quota_now  (over_quota_now)
 );
