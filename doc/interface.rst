@@ -10,9 +10,27 @@ identifiers are those of ``lgn_pkg``.
 Ports
 -----
 
-The top level is ``lgn_llc`` with one parameter, ``SETS`` (sets per slice, a power of two,
-512 or more, default ``DEFAULT_SETS`` = 2048). Port p is index p of every requester
-array and slice s is index s of every AXI array.
+The top level is ``lgn_llc``. Its parameters size every slice, and the shipped design
+uses the defaults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``SETS``
+     - ``DEFAULT_SETS`` = 2048
+     - sets per slice, a power of two, 4 or more
+   * - ``WAYS``
+     - ``NUM_WAYS`` = 16
+     - ways per set, a power of two from 2 to 16
+   * - ``TRACKERS``
+     - ``NUM_TRK`` = 64
+     - trackers per slice, 9 to 64 (see Retry and credit)
+
+Port p is index p of every requester array and slice s is index s of every AXI array.
 
 .. list-table::
    :header-rows: 1
@@ -308,8 +326,9 @@ The same holds for the data returned by a read.
 Retry and credit
 ----------------
 
-Each slice has 64 trackers. A legal request is admitted when a tracker is available for
-its class, and an admitted request holds its tracker until its response has been
+Each slice has ``TRACKERS`` trackers (64 by default). A legal request is admitted when
+a tracker is available for its class, and an admitted request holds its tracker until
+its response has been
 handed over and any memory write that it caused has completed. Each class keeps 4
 trackers (``CLASS_RESERVE``) that the other class cannot take, and maintenance keeps 2
 (``MAINT_RESERVE``). An uncredited READ-class request is admitted only when
@@ -319,7 +338,12 @@ trackers (``CLASS_RESERVE``) that the other class cannot take, and maintenance k
 where F is the number of trackers neither in use nor reserved, W the number of
 WRITE-class trackers in use or reserved and M the number of maintenance trackers in
 use. The WRITE class follows the same rule with the READ-class count in place of W.
-A credited request with a reservation is always admitted.
+A credited request with a reservation is always admitted. A maintenance step is
+admitted only when F > max(0, 4 - R) + max(0, 4 - W), with R the READ-class count
+taken like W. That never holds with fewer than 2 * 4 + 1 trackers, so ``TRACKERS`` must
+be 9 to 64, and at 9 every class and a memory read below the read limit stay reachable.
+At most ``TRACKERS`` * 3 / 4 trackers of a slice (48 by default) have a memory read
+issued and not yet filled.
 
 A tracker's last duty is the latest of these events: its response handed to the slice
 response unit, the outcome of its install or fill-fail op, the last read of its victim
@@ -567,10 +591,15 @@ Set s of a slice is a monitor set of partition ``monitor_part(s[8:0])`` when
 ``is_monitor_set(s, log2(SETS))`` is true, both functions of ``lgn_pkg``. The low nine set
 bits pick the partition (bits 3 to 0 XOR bits 7 to 4 XOR bit 8), and a slice with more
 than 512 sets keeps a set as a monitor set only when its upper bits equal a fold of its
-low nine bits. Each partition therefore has exactly 32 monitor sets per slice and no set
-monitors two partitions. Every set bit takes part, so the monitor sets spread over the
-slice and do not line up with power-of-two strides. At 512 sets every set is a monitor
-set of one partition.
+low nine bits. With 512 sets or more, each partition therefore has exactly 32 monitor
+sets per slice and no set monitors two partitions. Every set bit takes part, so the
+monitor sets spread over the slice and do not line up with power-of-two strides. At 512
+sets every set is a monitor set of one partition.
+
+Below 512 sets every set is still a monitor set, of the partition that ``monitor_part``
+gives for its index zero-extended to nine bits, so some partitions have fewer than 32 or
+none (at 4 sets, sets 0 to 3 monitor partitions 0 to 3). Such builds serve the proofs
+and do not meet the 32 monitor sets per partition that the shipped sizes give.
 
 The effective PHG of partition q in set s is 15 when s is a monitor set of q, and PHG of
 q otherwise. A line of q is expired when its HG is above its owner's effective PHG, and
@@ -656,7 +685,8 @@ A thrashing partition alternates between 0 and 1 rather than staying at 15 (the
 choice the reference leaves open). A streaming partition at 15 would hold up to 15
 ways of every set for a whole interval and undo the isolation of the other partitions.
 Its monitor sets still keep its lines for a gap of 15, so any reuse is seen there and
-the partition leaves the thrashing state within one interval of it.
+the partition leaves the thrashing state within one interval of it. Below 512 sets a
+partition without a monitor set can stay in the thrashing state.
 
 Way masks, quotas and stashing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -860,13 +890,14 @@ Response time
 
 Every request that completes its handshake at a port gets its response within
 
-   T = 64 * (2 * L + 128) + S cycles
+   T = N * (2 * L + 128) + S cycles
 
-of that handshake. L is the largest number of cycles the memory takes from an AR or
+of that handshake. N is the number of trackers of a slice (``TRACKERS``, 64 by
+default). L is the largest number of cycles the memory takes from an AR or
 AW becoming valid to its last R beat or its B, ready stalls included. S is the number of
 cycles in that time in which any port of the block held its response ready low while a
-response was offered to it. With L = 160 and no response backpressure, T is 28,672
-cycles. The bound covers the worst case in which all 64 trackers of a slice queue on
+response was offered to it. With 64 trackers, L = 160 and no response backpressure, T is 28,672
+cycles. The bound covers the worst case in which all N trackers of a slice queue on
 one line or one set and each in turn waits for a write-back and a fill. It is a design
 bound that the testbench watchdog checks, not a proved one. RETRY and ERROR responses
 to illegal requests need no tracker and come back within 64 + S cycles.
@@ -1078,7 +1109,7 @@ Fields
      - 15:8
      - ``WAYS``
      - 16
-     - ways per set
+     - ways per set, a power of two from 2 to 16
    * - ``GEOMETRY``
      - 23:16
      - ``SLICES``
@@ -1265,7 +1296,7 @@ boundary, and its miss count starts at zero.
 ``SCRUB`` is not pending and takes effect within 16 cycles of the write.
 
 The active quota of a slice is the pending quota limited to 0xFFFF. A quota at or above
-the number of lines in a slice (SETS times 16) never limits allocation, so the reset
+the number of lines in a slice (SETS times WAYS) never limits allocation, so the reset
 value means no limit.
 
 Refused writes
@@ -1414,14 +1445,14 @@ tiled into macros in synthesis.
    * - tag
      - ``RAM_TAG`` (0), 0
      - set
-     - 16 entries, entry w at bits [w * C +: C]
+     - WAYS entries, entry w at bits [w * C +: C]
    * - replacement
      - ``RAM_REPL`` (1), 0
      - set
-     - 228 bits, see below
+     - WAYS * 10 + 68 bits, see below
    * - data
      - ``RAM_DATA`` (2), 2b + s[0]
-     - (s >> 1) * 16 + way
+     - (s >> 1) * WAYS + way
      - line beat b of the line in set s and that way, four words
    * - line buffer
      - ``RAM_LBUF`` (3), 0 to 3
@@ -1434,10 +1465,10 @@ owner[3:0], tag[T-1:0]} (tag at bit 0, valid at bit T+5) and the entry is
 {check[6:0], data}, so C = T + 13 (48 bits at 2048 sets, 50 at 512).
 
 Replacement row. Way w takes bits [w * 10 +: 10] = {parity, owner[3:0], HG[3:0], valid},
-valid at bit 0. The recency list takes bits [160 +: 64], four bits per position, with
-position 0 (most recent) at bits [160 +: 4]. Recency parity bit j, at bit 224 + j, covers
-list bits [160 + 16j +: 16]. Every parity bit is even: the XOR of the bits it covers
-and itself is zero.
+valid at bit 0. With B = WAYS * 10 (160 at 16 ways), the recency list takes bits
+[B +: 64], four bits per position, with position 0 (most recent) at bits [B +: 4].
+Recency parity bit j, at bit B + 64 + j, covers list bits [B + 16j +: 16]. Every parity
+bit is even: the XOR of the bits it covers and itself is zero.
 
 Data word. A data beat is four 72-bit words, word i at bits [i * 72 +: 72] =
 {check[7:0], data[63:0]}, holding bytes 8i to 8i+7 of the beat with byte 8i in data
