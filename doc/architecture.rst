@@ -260,7 +260,10 @@ which are the outcomes decided at T4 up to cycle k-2.
   write of c+3 changed (a stale hit, with or without a chain), a miss in a set whose
   row was written at c+3, and every result formed from the T3 keys and eligible ways
   (miss, no allocation and set wait) when the replacement row of the set was written
-  at c+3, an interval ended or a quota status changed.
+  at c+3, an interval ended at c+3, or a quota flag that the choice read differs from
+  its value after the lookups decided up to c+3. The choice reads the requester's
+  at-quota flag and every over-quota flag, and those flags hold the lookups up to c+1,
+  so a change by either of the two lookups ahead replays the lookup.
 - An allocation ends at the outcome of its install op (or of its failed fill), applied
   at T5. The query at T2 sees the ends decided up to c. An end of the same set decided
   in c+1 to c+3 is forwarded with the outcomes, and a lookup that would then be a miss
@@ -313,6 +316,19 @@ eligible vectors are registered for T4. The busy ways at T3 are the ones queried
 with the allocations of the two outcomes since then added as masks, so the choice
 reads registered ways only. Per-partition state (PHG, sPHG, flags, thrash state,
 occupancy, active configuration) is in flops, 16 entries per slice.
+
+The occupancy changes of a lookup settle only after its outcome at T4, so the net change
+of each partition is registered as it arrives and applied at T5. The quota flags are
+registered beside the occupancy. Each is computed from the new occupancy against both
+the active and the pending quota, and an interval boundary only selects between the two,
+so the flags always agree with the occupancy and the quota of their cycle. In cycle k
+the occupancy and the registered flags hold the lookups decided at T4 up to k-2, one
+cycle behind the rest of the partition state. A saturated slack (occupancy minus quota,
+6 bits) is registered with the flags. Adding the change still in T5 to it gives the
+flags after every lookup up to k-1, with no wide adder. The drain check at T4 and the
+maintenance engine read these, so a drain step still sees every lookup before it, and
+the victim choice reads the registered flags and is replayed as described under Hazards.
+The occupancy counter read over APB holds the lookups up to two cycles before the read.
 
 Data array and line buffer
 --------------------------

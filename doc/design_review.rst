@@ -359,3 +359,49 @@ pairwise compare and the pick.
      - Those rows record each fix as it was first made. The architecture document
        describes the current stages, and the tag pipeline model follows them.
      - ``make model`` (tag pipeline model)
+
+Review of the registered occupancy
+----------------------------------
+
+Applying the occupancy changes at T5 and computing the quota flags from the registered
+occupancy changed the architecture, so the note describing the change was reviewed
+before its RTL was finished, by a reviewer who saw only the requirements, the
+specification and the note. The reviewer traced allocations of one partition one and two
+lookups apart across its quota, a flag that moves and returns within two lookups, drain
+steps behind evictions, the largest decrement of one lookup against the saturated slack,
+interval boundaries and the pending quota, the occupancy counter read over APB and reset
+with a change in T5, and found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - TR-1
+     - A partition held at its quota loses a line to another partition's miss, and the
+       next two misses of other partitions are replayed although their choices read
+       neither that partition's at-quota flag nor a changed over-quota flag. Each such
+       eviction can cost up to four replays, where the one-lookup rule cost two.
+     - performance
+     - The replay compares only the requester's at-quota flag and the over-quota flags,
+       which are the flags the victim choice reads.
+     - ``repl_random_*`` (the unit bench predicts every replay with the same rule)
+   * - TR-2
+     - A miss of a partition comes two lookups after the allocation that brought the
+       partition to its quota. Its choice read flags without that allocation, so if the
+       replay still followed the one-lookup rule it would allocate past the quota. The
+       proof of the partition unit assumed the replay and would pass with either rule.
+     - minor
+     - The proof assumes an allocation is allowed by the flags registered a cycle
+       before its commit and proves the occupancy before the lookup, with the change
+       in T5, below the quota. The checker compares that occupancy with the quota at
+       every allocation in simulation, with the real replay. A check of no-allocation
+       and set-wait results against eligible ways formed from the current flags is not
+       built.
+     - ``repl_quota_lag`` (a miss two lookups behind the quota-reaching allocation is
+       replayed and then refused allocation), ``a_alloc_below_quota``, ``make formal``
+       (repl part)
