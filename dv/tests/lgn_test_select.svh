@@ -14,6 +14,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_race race;
   lgn_test_credit_balance credit_balance;
   lgn_test_set_wait set_wait;
+  lgn_test_busy_ways busy_ways;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -108,6 +109,10 @@ function automatic lgn_test lgn_select_test(string name);
     "set_wait_line_burst": begin
       set_wait = new(name);
       test = set_wait;
+    end
+    "set_wait_line_order", "maint_part_busy_way", "drain_busy_way": begin
+      busy_ways = new(name, name);
+      test = busy_ways;
     end
     default: test = null;
   endcase

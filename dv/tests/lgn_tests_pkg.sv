@@ -17,6 +17,7 @@ package lgn_tests_pkg;
   `include "lgn_test_race.svh"
   `include "lgn_test_credit_balance.svh"
   `include "lgn_test_set_wait.svh"
+  `include "lgn_test_busy_ways.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
