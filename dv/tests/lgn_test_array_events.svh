@@ -372,20 +372,24 @@ class lgn_test_array_events extends lgn_test_checked;
   // uncorrectable word or both, in a pattern that puts every case on every bank, and a
   // beat with both logs only the uncorrectable event. A correctable word is corrected in
   // place, so each line is read once. The lines of a victim set share their pattern, so
-  // the events of an eviction do not depend on the way chosen.
+  // the events of an eviction do not depend on the way chosen. The burst runs on clean
+  // lines first, then the design is reset, the same lines are written again in the same
+  // order and the words are flipped, so both bursts start from the same state.
   task ce_ue_mixed(bit beside);
-    burst_t clean;
     burst_t mixed;
     longint clean_cycles;
     longint mixed_cycles;
 
     slice = 5;
     steady_memory();
-    clean = make_burst(100, 2, beside ? 32 : 96, 1, 200, beside ? 12 : 0, 212, beside ? 64 : 0);
-    mixed = make_burst(300, 2, beside ? 32 : 96, 1, 396, beside ? 12 : 0, 408, beside ? 64 : 0);
-    write_burst_lines(clean);
+    mixed = make_burst(100, 2, beside ? 32 : 96, 1, 200, beside ? 12 : 0, 212, beside ? 64 : 0);
     write_burst_lines(mixed);
-    run_burst(clean, "clean lines", clean_cycles);
+    run_burst(mixed, "clean lines", clean_cycles);
+
+    env.reset_dut(4);
+    env.wait_ready();
+    env.regs.clear_all_records();
+    write_burst_lines(mixed);
 
     foreach (mixed.hits[index]) begin
       for (int unsigned beat = 0; beat < 2; beat++) begin
