@@ -127,14 +127,22 @@ PASSED`` or ``TEST FAILED`` with its first reason.
      - ``writeback_hit``, ``chains``, ``chains_evict``, ``same_cycle_miss``,
        ``hot_line``, ``one_way_wait``, ``read_write_one_port``, and the tag
        pipeline model's cases ``tp_read_twice``, ``tp_write_reads``,
-       ``tp_victim_writes``.
+       ``tp_victim_writes``. ``set_wait_line_order``: in eight rounds, requests from
+       up to five ports queue on one line while its set waits for a held fill, in odd
+       rounds behind a held write-back of the line as well, and three writes of one
+       port to the same bytes must land in acceptance order.
    * - Maintenance
      - ``flush_under_misses``, ``invalidate_under_misses``, ``maint_scopes``,
        ``maint_rand_flush``, ``maint_flush_under_misses``,
        ``maint_invalidate_under_misses``, ``maint_scope_commands``,
        ``maint_reset_mid_walk``, ``maint_first_cycle``, ``scrub_single_bit``,
        ``scrub_double_bit``, ``scrub_period`` (one set per ``SCRUB.PERIOD`` cycles,
-       timed over half a pass).
+       timed over half a pass). ``maint_part_busy_way``: a clean and then an
+       invalidate by partition start while a partial-write miss of that partition
+       holds a way, neither reports done while the fill is held, and the walk returns
+       to the way and writes its line back. ``drain_busy_way``: a drain to a quota of
+       zero meets a busy way of the partition below its other lines, evicts every line
+       once the fill ends and logs no over-quota event.
    * - Errors and ECC
      - ``malformed``, ``ecc_single_bit_race``, ``ecc_double_bit_partial_write``,
        ``ecc_poison_flip``, ``ecc_poison_refill`` (a poisoned word written back and
@@ -195,7 +203,11 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        beat of a victim. The final counts equal the beats read with an error (a beat with
        both kinds counts as uncorrectable). Each burst runs first on clean lines with
        memory at a fixed latency and in order, and the read hits of the burst with
-       errors may take at most 1% and 8 cycles longer.
+       errors may take at most 1% and 8 cycles longer. The ``data_ue_*`` bursts read
+       the same hit lines both times, each beside victim and partial-write lines of its
+       own. The ``data_ce_ue_*`` bursts run twice on the same lines, with a reset of the
+       design between them and the lines written again in the same order, so both
+       start from the same state.
    * - Configuration and counters
      - ``waymask_dirty``, ``quota_occupancy``, ``stash_enable``, ``apb_registers``,
        ``counters_partition``.
@@ -781,6 +793,27 @@ other CAM signals are left unmatched, and the SAT strategy proves each output by
 induction of depth 3. As a check of the setup, a mutant that loads the lookup valid
 register with 1 in every cycle fails the same proof on all 15 response bits.
 
+The proofs of M34 and M36 compare one tracker entry with its mutant. The outcome kind is
+given one-hot, as ``lgn_tracker`` registers it, and every other input of the entry is
+free. The environment registers the entry's outputs once, so that no compared net is
+also a register of the entry. Both designs start from their reset state, as for M3.
+
+- M34 clears the line entry of a set wait that joins a chain. ``lgn_tag_outcome`` marks
+  a join only on a parked or replay outcome, and ``lgn_tracker`` registers the join bit
+  with the kind, so ``dv/eqy/lgn_tracker_entry_join_env.sv`` passes the join input to
+  the entry only with those two kinds. The changed branch is then never taken. The
+  entry's registers are matched, and the SAT strategy proves every partition. With the
+  join left free the same proof fails, so it holds only while the tag pipeline keeps
+  that rule, and no top-level test can kill the row.
+- M36 sets the tail bit of an entry whose line entry is cleared in the same step (a
+  read served from a victim line). The CAM is the only reader of the tail bit in
+  ``lgn_tracker`` and reads it only together with the line entry, and every step that
+  sets the line entry again sets the tail bit too. ``dv/eqy/lgn_tracker_entry_env.sv``
+  wires the entry as tracker 0 of the CAM, with the other 63 CAM entries free, and
+  compares the entry's other outputs and the CAM's outputs. The entry register that
+  holds the two bits is left unmatched, and the partitions that read it are proved by
+  ABC's PDR after SAT induction leaves them open.
+
 M31 to M33 were drawn in place of M4, M5 and M8, whose lines left the data bank, and
 M34 and M35 in place of M22 and M25, whose lines left the tracker entry. M36, M37 and
 M38 were drawn in place of M21, M26 and M28, whose lines left the tracker entry, the age
@@ -808,17 +841,19 @@ without a test. ``make mutants`` therefore fails on this tree. The survivors wer
   ``tracker_random_1``. A ``scripts/mutants.sh run`` of M11 alone confirmed the kill
   (cycle watchdog, 312 s).
 - M34. ``set_wait_line_burst`` passes on the mutant, and so does every tracker unit
-  test on a copy of it. No test kills it yet.
-- M36. ``tracker_random_1`` and every other tracker unit test pass on the mutant. No
-  top-level test was tried. The tail bit that the mutant sets is masked in the CAM while
-  the entry is not a line entry, so the row may be equivalent, which is not proved.
+  test on a copy of it. The row now names ``eqy:tracker_entry_join``, and a
+  ``scripts/mutants.sh run`` of M34 alone proved it equivalent (153 s).
+- M36. ``tracker_random_1`` and every other tracker unit test pass on the mutant. The
+  row now names ``eqy:tracker_entry_tail``, and a ``scripts/mutants.sh run`` of M36
+  alone proved it equivalent (1,219 s on the loaded machine, against the runner's proof
+  limit of 1,800 s).
 - M38. ``ecc_tag_double_busy_alone`` passes on the mutant. On the run's own slice block,
   relinked, ``ecc_tag_busy_dirty`` fails by a bound assertion in the tracker
   (``a_no_write_behind_write_back``) and passes on the design, and the table now names
   it. ``ecc_tag_double_busy``, ``ecc_tag_busy_long`` and ``ecc_tag_busy_waiters`` pass
   on the mutant.
 
-The follow-up results for M3, M11 and M38 come from single rows and benches, not from a
+The follow-up results for M3, M11, M34, M36 and M38 come from single rows and benches, not from a
 second run of the whole table.
 
 .. list-table::
@@ -948,8 +983,8 @@ second run of the whole table.
    * - M34
      - ``lgn_tracker_entry.sv``
      - data
-     - ``set_wait_line_burst``
-     - survived
+     - ``eqy:tracker_entry_join``
+     - survived ``set_wait_line_burst`` in the run, proved equivalent alone
    * - M35
      - ``lgn_tracker_entry.sv``
      - data
@@ -958,8 +993,8 @@ second run of the whole table.
    * - M36
      - ``lgn_tracker_entry.sv``
      - data
-     - ``tracker_random_1``
-     - survived
+     - ``eqy:tracker_entry_tail``
+     - survived ``tracker_random_1`` in the run, proved equivalent alone
    * - M38
      - ``lgn_tag_pipe.sv``
      - data
