@@ -812,7 +812,9 @@ also a register of the entry. Both designs start from their reset state, as for 
   wires the entry as tracker 0 of the CAM, with the other 63 CAM entries free, and
   compares the entry's other outputs and the CAM's outputs. The entry register that
   holds the two bits is left unmatched, and the partitions that read it are proved by
-  ABC's PDR after SAT induction leaves them open.
+  ABC's PDR after SAT induction leaves them open. As a check of the setup, a mutant
+  that keeps the tail bit when another request joins behind the entry fails the same
+  proof at the CAM's response register.
 
 M31 to M33 were drawn in place of M4, M5 and M8, whose lines left the data bank, and
 M34 and M35 in place of M22 and M25, whose lines left the tracker entry. M36, M37 and
