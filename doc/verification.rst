@@ -855,8 +855,8 @@ without a test. ``make mutants`` therefore fails on this tree. The survivors wer
   it. ``ecc_tag_double_busy``, ``ecc_tag_busy_long`` and ``ecc_tag_busy_waiters`` pass
   on the mutant.
 
-The follow-up results for M3, M11, M34, M36 and M38 come from single rows and benches, not from a
-second run of the whole table.
+The follow-up results for M3, M11, M34, M36 and M38 come from single rows and benches,
+not from a second run of the whole table.
 
 .. list-table::
    :header-rows: 1
