@@ -447,8 +447,8 @@ In a reduced build:
 - every package field and register keeps its width, so a way number is still ``WAY_W``
   bits and below WAYS, and the way masks and the busy ways from the trackers stay
   ``NUM_WAYS`` bits, of which the bits at WAYS and above are ignored;
-- every array is small enough (4096 bits or fewer) for the wrappers to build it of flops
-  in synthesis.
+- at 4 sets and 4 ways the tag, replacement and data arrays hold 4096 bits or fewer
+  each, so the wrappers build them of flops in synthesis.
 
 Hit latency
 -----------
