@@ -1,0 +1,174 @@
+// Legal neighbours of one slice: distributor, registers, maintenance commands and AXI memory.
+module lgn_slice_env_fv
+  import lgn_pkg::*;
+#(
+    parameter int unsigned WAYS = NUM_WAYS
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // DISTRIBUTOR
+    input logic                                            dist_slice_req_valid_i,
+    input logic                                            slice_dist_req_ready_o,
+    input lgn_slice_req_t                                  dist_slice_req_i,
+    input logic           [NUM_PORTS-1:0]                  slice_dist_rsp_valid_o,
+    input logic           [NUM_PORTS-1:0]                  dist_slice_rsp_pop_i,
+
+    // AXI4 MEMORY
+    input logic        slice_mem_r_ready_o,
+    input logic        mem_slice_r_valid_i,
+    input lgn_axi_r_t  mem_slice_r_i,
+    input logic        slice_mem_b_ready_o,
+    input logic        mem_slice_b_valid_i,
+    input lgn_axi_b_t  mem_slice_b_i,
+
+    // REGISTERS
+    input lgn_part_cfg_t regs_slice_cfg_i,
+    input logic          regs_slice_end_interval_i,
+    input logic          regs_slice_mt_valid_i,
+    input lgn_mt_cmd_t   regs_slice_mt_cmd_i,
+    input logic          slice_regs_mt_done_o,
+    input logic          slice_regs_sweep_done_o,
+    input logic          regs_slice_cnt_valid_i,
+    input lgn_cnt_req_t  regs_slice_cnt_req_i,
+    input logic          slice_regs_cnt_valid_o
+);
+
+  // PAST VALUES
+  logic           req_wait_q;
+  lgn_slice_req_t req_q;
+  logic           second_q;  // the next transfer is the second of a request
+  logic [PORT_W-1:0] second_port_q;
+  logic           r_wait_q;
+  lgn_axi_r_t     r_q;
+  logic           b_wait_q;
+  lgn_axi_b_t     b_q;
+  logic           swept_q;
+  logic           mt_busy_q;
+  logic           mt_done_q;
+  lgn_mt_cmd_t    mt_cmd_q;
+  logic           cnt_busy_q;
+  lgn_cnt_req_t   cnt_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_wait_q    <= 1'b0;
+      req_q         <= '0;
+      second_q      <= 1'b0;
+      second_port_q <= '0;
+      r_wait_q      <= 1'b0;
+      r_q           <= '0;
+      b_wait_q      <= 1'b0;
+      b_q           <= '0;
+      swept_q       <= 1'b0;
+      mt_busy_q     <= 1'b0;
+      mt_done_q     <= 1'b0;
+      mt_cmd_q      <= '0;
+      cnt_busy_q    <= 1'b0;
+      cnt_req_q     <= '0;
+    end else begin
+      req_wait_q <= dist_slice_req_valid_i && !slice_dist_req_ready_o;
+      req_q      <= dist_slice_req_i;
+      if (dist_slice_req_valid_i && slice_dist_req_ready_o) begin
+        second_q      <= !second_q && !dist_slice_req_i.req.last;
+        second_port_q <= dist_slice_req_i.port;
+      end
+      r_wait_q <= mem_slice_r_valid_i && !slice_mem_r_ready_o;
+      r_q      <= mem_slice_r_i;
+      b_wait_q <= mem_slice_b_valid_i && !slice_mem_b_ready_o;
+      b_q      <= mem_slice_b_i;
+      swept_q  <= slice_regs_sweep_done_o;
+      mt_done_q <= slice_regs_mt_done_o;
+      if (regs_slice_mt_valid_i) begin
+        mt_busy_q <= 1'b1;
+        mt_cmd_q  <= regs_slice_mt_cmd_i;
+      end else if (slice_regs_mt_done_o && !mt_done_q) begin
+        mt_busy_q <= 1'b0;
+      end
+      if (regs_slice_cnt_valid_i) begin
+        cnt_busy_q <= 1'b1;
+        cnt_req_q  <= regs_slice_cnt_req_i;
+      end else if (slice_regs_cnt_valid_o) begin
+        cnt_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!rst_ni) begin
+      // Reset holds every neighbour in reset too, so nothing is offered
+      assume (!dist_slice_req_valid_i);
+      assume (!mem_slice_r_valid_i);
+      assume (!mem_slice_b_valid_i);
+      assume (!regs_slice_mt_valid_i);
+      assume (!regs_slice_cnt_valid_i);
+      assume (!regs_slice_end_interval_i);
+    end else begin
+      // DISTRIBUTOR
+      // The request register holds valid and payload until the slice takes them
+      if (req_wait_q) begin
+        assume (dist_slice_req_valid_i);
+        assume (dist_slice_req_i == req_q);
+      end
+      // Ports stay closed until the distributor has seen the sweep done
+      if (!swept_q) begin
+        assume (!dist_slice_req_valid_i);
+      end
+      // At most two transfers of a request reach the slice, back to back from one port
+      if (second_q) begin
+        assume (dist_slice_req_i.port == second_port_q);
+      end
+      // The header's fields are decoded before the distributor's slice register
+      if (!second_q) begin
+        assume (dist_slice_req_i.decode == decode_of_header(
+            dist_slice_req_i.req.addr[OFFSET_W-1:0],
+            dist_slice_req_i.req.len,
+            dist_slice_req_i.req.opcode,
+            dist_slice_req_i.req.part
+        ));
+      end
+      // A port takes a response beat only from a queue that offers one
+      assume ((dist_slice_rsp_pop_i & ~slice_dist_rsp_valid_o) == '0);
+
+      // AXI4 MEMORY
+      // R and B hold valid and payload until taken. Any ID, response and data may come,
+      // because stray beats and responses are legal input.
+      if (r_wait_q) begin
+        assume (mem_slice_r_valid_i);
+        assume (mem_slice_r_i == r_q);
+      end
+      if (b_wait_q) begin
+        assume (mem_slice_b_valid_i);
+        assume (mem_slice_b_i == b_q);
+      end
+
+      // REGISTERS
+      // Refused writes never reach the slice, so the interval length is 4 to 24 and no way
+      // mask is empty. A mask is read only in its low WAYS bits here.
+      assume (regs_slice_cfg_i.interval_log2 >= INTERVAL_LOG2_W'(INTERVAL_LOG2_MIN));
+      assume (regs_slice_cfg_i.interval_log2 <= INTERVAL_LOG2_W'(INTERVAL_LOG2_MAX));
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        assume (regs_slice_cfg_i.way_mask[part][WAYS-1:0] != '0);
+      end
+      // A command starts only when the last one has finished, with a legal op and scope,
+      // and the registers hold it unchanged meanwhile
+      if (mt_busy_q) begin
+        assume (!regs_slice_mt_valid_i);
+        assume (regs_slice_mt_cmd_i == mt_cmd_q);
+      end
+      if (regs_slice_mt_valid_i) begin
+        assume (regs_slice_mt_cmd_i.op inside {MT_OP_CLEAN, MT_OP_INVAL});
+        assume (regs_slice_mt_cmd_i.scope inside {MT_SCOPE_ADDR, MT_SCOPE_PART, MT_SCOPE_ALL});
+      end
+      // One counter read at a time, with its selection held until the answer
+      if (cnt_busy_q) begin
+        assume (!regs_slice_cnt_valid_i);
+        assume (regs_slice_cnt_req_i == cnt_req_q);
+      end
+      if (regs_slice_cnt_valid_i) begin
+        assume (regs_slice_cnt_req_i.kind inside {CNT_HIT, CNT_MISS, CNT_OCC});
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,256 @@
+// One small slice with free neighbours constrained by lgn_slice_env_fv.
+module lgn_slice_fv
+  import lgn_pkg::*;
+#(
+    parameter int unsigned SETS     = 4,
+    parameter int unsigned WAYS     = 4,
+    parameter int unsigned TRACKERS = 9,
+    parameter int unsigned TAG_BITS = 3,  // free low tag bits with LGN_FV_LINES
+    parameter int unsigned PART_BITS = 2,  // free low partition bits with LGN_FV_LINES
+    parameter int unsigned PORT_BITS = 1  // free low port bits with LGN_FV_LINES
+) (
+    input logic clk_i,
+
+    // DISTRIBUTOR
+    input logic                                 dist_slice_req_valid_i,
+    input lgn_slice_req_t                       dist_slice_req_i,
+    input logic           [NUM_PORTS-1:0]       dist_slice_rsp_pop_i,
+
+    // AXI4 MEMORY
+    input logic       mem_slice_ar_ready_i,
+    input logic       mem_slice_aw_ready_i,
+    input logic       mem_slice_w_ready_i,
+    input logic       mem_slice_r_valid_i,
+    input lgn_axi_r_t mem_slice_r_i,
+    input logic       mem_slice_b_valid_i,
+    input lgn_axi_b_t mem_slice_b_i,
+
+    // REGISTERS
+    input lgn_part_cfg_t               regs_slice_cfg_i,
+    input logic                        regs_slice_end_interval_i,
+    input logic          [       15:0] regs_slice_scrub_period_i,
+    input logic                        regs_slice_mt_valid_i,
+    input lgn_mt_cmd_t                 regs_slice_mt_cmd_i,
+    input logic                        regs_slice_cnt_valid_i,
+    input lgn_cnt_req_t                regs_slice_cnt_req_i
+);
+
+  // RESET
+  // One cycle of reset at the start, then none.
+  logic rst_ni;
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  assign rst_ni = started_q;
+
+  // WARM START
+  // With LGN_FV_WARM the neighbours stay idle, with the registers at their reset values,
+  // for the first WARM_CYCLES cycles, which hold the reset sweep and its settling. The
+  // script simulates those cycles and starts the proof from the state they leave, so the
+  // bound counts cycles of traffic only. A command or a register write during the sweep is
+  // therefore not part of such a proof.
+  localparam int unsigned WARM_CYCLES = 12;
+
+  logic [3:0] warm_q = '0;
+  logic       open;
+
+  always_ff @(posedge clk_i) begin
+    if (warm_q != 4'(WARM_CYCLES)) begin
+      warm_q <= warm_q + 4'd1;
+    end
+  end
+
+`ifdef LGN_FV_WARM
+  assign open = warm_q == 4'(WARM_CYCLES);
+`else
+  assign open = 1'b1;
+`endif
+
+  // REDUCED STIMULUS
+  // With LGN_FV_LINES the ownership and occupancy tasks fold state that their properties do
+  // not read, and each restriction below is stated with its reason.
+  // - Requests and commands by address use tags below 2^TAG_BITS and partitions below
+  //   2^PART_BITS. Other lines and partitions behave alike, and illegal partition numbers of
+  //   16 or more still come.
+  // - A quota is read up to 31 lines, because a quota at or above the 16 lines of the slice
+  //   never limits allocation. Only the way mask bits below WAYS are used.
+  // - The interval length is 2^24 misses, far beyond the bound, so boundaries come from
+  //   END_INTERVAL only.
+  // - The patrol scrubber is off and no counter is read. Neither changes a tag entry or an
+  //   occupancy.
+  // - R and B IDs are below 16. Any ID at or above TRACKERS is stray alike.
+  // - Requests come from ports below 2^PORT_BITS, which behave alike, and their IDs are
+  //   zero, because an ID is only returned with the responses.
+  logic           dist_req_valid;
+  lgn_slice_req_t dist_req;
+  logic [NUM_PORTS-1:0] rsp_pop;
+  logic           mem_r_valid;
+  logic           mem_b_valid;
+  logic           end_interval;
+  logic           mt_valid;
+  lgn_mt_cmd_t    mt_cmd;
+  lgn_part_cfg_t  cfg;
+  logic [15:0]    scrub_period;
+  logic           cnt_valid;
+  lgn_axi_r_t     mem_r;
+  lgn_axi_b_t     mem_b;
+
+  localparam int unsigned LINE_BITS = $clog2(SETS) + TAG_BITS;
+  localparam int unsigned QUOTA_BITS = 5;
+  localparam int unsigned ID_BITS = 4;
+
+  always_comb begin
+    dist_req_valid = dist_slice_req_valid_i;
+    dist_req     = dist_slice_req_i;
+    rsp_pop      = dist_slice_rsp_pop_i;
+    mem_r_valid  = mem_slice_r_valid_i;
+    mem_b_valid  = mem_slice_b_valid_i;
+    end_interval = regs_slice_end_interval_i;
+    mt_valid     = regs_slice_mt_valid_i;
+    mt_cmd       = regs_slice_mt_cmd_i;
+    cfg          = regs_slice_cfg_i;
+    scrub_period = regs_slice_scrub_period_i;
+    cnt_valid    = regs_slice_cnt_valid_i;
+    mem_r        = mem_slice_r_i;
+    mem_b        = mem_slice_b_i;
+`ifdef LGN_FV_LINES
+    dist_req.req.addr[ADDR_W-1:OFFSET_W+LINE_BITS] = '0;
+    dist_req.req.part[PART_W-1:PART_BITS] = '0;
+    dist_req.req.rid = '0;
+    dist_req.port[PORT_W-1:PORT_BITS] = '0;
+    dist_req.req.data = '0;
+    mt_cmd.line[LINE_ADDR_W-1:LINE_BITS] = '0;
+    mt_cmd.part[PART_W-1:PART_BITS] = '0;
+    cfg.interval_log2 = INTERVAL_LOG2_W'(INTERVAL_LOG2_MAX);
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      cfg.way_mask[part][NUM_WAYS-1:WAYS] = '0;
+      cfg.quota[part][QUOTA_W-1:QUOTA_BITS] = '0;
+      if (part >= (1 << PART_BITS)) begin
+        cfg.way_mask[part] = '1;
+        cfg.quota[part] = '1;
+        cfg.stash_en[part] = 1'b0;
+      end
+    end
+    scrub_period = '0;
+    cnt_valid = 1'b0;
+    mem_r.id[AXI_ID_W-1:ID_BITS] = '0;
+    mem_r.data = '0;
+    mem_b.id[AXI_ID_W-1:ID_BITS] = '0;
+`endif
+    if (!open) begin
+      dist_req_valid   = 1'b0;
+      rsp_pop          = '0;
+      mem_r_valid      = 1'b0;
+      mem_b_valid      = 1'b0;
+      cfg.aging_miss    = 1'b0;
+      cfg.interval_log2 = INTERVAL_LOG2_W'(INTERVAL_LOG2_RESET);
+      cfg.way_mask      = '1;
+      cfg.quota         = '1;
+      cfg.stash_en      = '0;
+      end_interval     = 1'b0;
+      scrub_period     = '0;
+      mt_valid         = 1'b0;
+      cnt_valid        = 1'b0;
+    end
+  end
+
+  // SLICE
+  logic                                            slice_dist_req_ready;
+  logic           [NUM_PORTS-1:0]                  slice_dist_rsp_valid;
+  lgn_rsp_t       [NUM_PORTS-1:0]                  slice_dist_rsp;
+  logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant;
+  logic                                            slice_mem_ar_valid;
+  lgn_axi_ax_t                                     slice_mem_ar;
+  logic                                            slice_mem_aw_valid;
+  lgn_axi_ax_t                                     slice_mem_aw;
+  logic                                            slice_mem_w_valid;
+  lgn_axi_w_t                                      slice_mem_w;
+  logic                                            slice_mem_r_ready;
+  logic                                            slice_mem_b_ready;
+  logic                                            slice_regs_mt_done;
+  logic                                            slice_regs_sweep_done;
+  logic                                            slice_regs_cnt_valid;
+  logic           [CNT_W-1:0]                      slice_regs_cnt_value;
+  lgn_err_evt_t   [NUM_ERR_SRC-1:0]                slice_regs_err;
+
+  lgn_slice #(
+      .SETS    (SETS),
+      .WAYS    (WAYS),
+      .TRACKERS(TRACKERS)
+  ) u_slice (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .dist_slice_req_valid_i   (dist_req_valid),
+      .slice_dist_req_ready_o   (slice_dist_req_ready),
+      .dist_slice_req_i         (dist_req),
+      .slice_dist_rsp_valid_o   (slice_dist_rsp_valid),
+      .slice_dist_rsp_o         (slice_dist_rsp),
+      .dist_slice_rsp_pop_i     (rsp_pop),
+      .slice_dist_grant_o       (slice_dist_grant),
+      .slice_mem_ar_valid_o     (slice_mem_ar_valid),
+      .mem_slice_ar_ready_i     (mem_slice_ar_ready_i),
+      .slice_mem_ar_o           (slice_mem_ar),
+      .slice_mem_aw_valid_o     (slice_mem_aw_valid),
+      .mem_slice_aw_ready_i     (mem_slice_aw_ready_i),
+      .slice_mem_aw_o           (slice_mem_aw),
+      .slice_mem_w_valid_o      (slice_mem_w_valid),
+      .mem_slice_w_ready_i      (mem_slice_w_ready_i),
+      .slice_mem_w_o            (slice_mem_w),
+      .mem_slice_r_valid_i      (mem_r_valid),
+      .slice_mem_r_ready_o      (slice_mem_r_ready),
+      .mem_slice_r_i            (mem_r),
+      .mem_slice_b_valid_i      (mem_b_valid),
+      .slice_mem_b_ready_o      (slice_mem_b_ready),
+      .mem_slice_b_i            (mem_b),
+      .regs_slice_cfg_i         (cfg),
+      .regs_slice_end_interval_i(end_interval),
+      .regs_slice_scrub_period_i(scrub_period),
+      .regs_slice_mt_valid_i    (mt_valid),
+      .regs_slice_mt_cmd_i      (mt_cmd),
+      .slice_regs_mt_done_o     (slice_regs_mt_done),
+      .slice_regs_sweep_done_o  (slice_regs_sweep_done),
+      .regs_slice_cnt_valid_i   (cnt_valid),
+      .regs_slice_cnt_req_i     (regs_slice_cnt_req_i),
+      .slice_regs_cnt_valid_o   (slice_regs_cnt_valid),
+      .slice_regs_cnt_value_o   (slice_regs_cnt_value),
+      .slice_regs_err_o         (slice_regs_err)
+  );
+
+  // NEIGHBOURS
+  lgn_slice_env_fv #(
+      .WAYS(WAYS)
+  ) u_env (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .dist_slice_req_valid_i   (dist_req_valid),
+      .slice_dist_req_ready_o   (slice_dist_req_ready),
+      .dist_slice_req_i         (dist_req),
+      .slice_dist_rsp_valid_o   (slice_dist_rsp_valid),
+      .dist_slice_rsp_pop_i     (rsp_pop),
+      .slice_mem_r_ready_o      (slice_mem_r_ready),
+      .mem_slice_r_valid_i      (mem_r_valid),
+      .mem_slice_r_i            (mem_r),
+      .slice_mem_b_ready_o      (slice_mem_b_ready),
+      .mem_slice_b_valid_i      (mem_b_valid),
+      .mem_slice_b_i            (mem_b),
+      .regs_slice_cfg_i         (cfg),
+      .regs_slice_end_interval_i(end_interval),
+      .regs_slice_mt_valid_i    (mt_valid),
+      .regs_slice_mt_cmd_i      (mt_cmd),
+      .slice_regs_mt_done_o     (slice_regs_mt_done),
+      .slice_regs_sweep_done_o  (slice_regs_sweep_done),
+      .regs_slice_cnt_valid_i   (cnt_valid),
+      .regs_slice_cnt_req_i     (regs_slice_cnt_req_i),
+      .slice_regs_cnt_valid_o   (slice_regs_cnt_valid)
+  );
+
+  // The sweep has ended when the neighbours open
+`ifdef LGN_FV_WARM
+  always_ff @(posedge clk_i) begin
+    if (open) begin
+      assert (slice_regs_sweep_done);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,259 @@
+// Line ownership, occupancy and quota of the slice in lgn_slice_fv.
+module lgn_slice_own_fv
+  import lgn_pkg::*;
+#(
+    parameter int unsigned SETS     = 4,
+    parameter int unsigned WAYS     = 4,
+    parameter int unsigned TRACKERS = 9
+) (
+    input logic clk_i,
+    input logic rst_ni
+);
+
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned TAG_W = LINE_ADDR_W - SET_W;
+  localparam int unsigned TAG_DATA_W = TAG_W + 2 + PART_W;
+  localparam int unsigned TAG_CHECK_W = 7;
+  localparam int unsigned TAG_CODE_W = TAG_DATA_W + TAG_CHECK_W;
+  localparam int unsigned COUNT_W = $clog2(SETS * WAYS + 1);
+  localparam logic [2:0] MAINT_WALK = 3'd3;  // phases of lgn_maint
+  localparam logic [2:0] MAINT_WAIT_B = 3'd4;
+
+  // TAG ARRAY
+  // Every stored entry is decoded here from the RAM rows. An entry holds a line when its
+  // valid bit is set and its check bits are those of its data. Nothing flips a bit in
+  // formal, so any other check pattern is the poison that marks an unusable entry.
+  logic [SETS-1:0][WAYS-1:0]                 entry_valid;
+  logic [SETS-1:0][WAYS-1:0]                 entry_coded;
+  logic [SETS-1:0][WAYS-1:0][PART_W-1:0]     entry_owner;
+  logic [SETS-1:0][WAYS-1:0][TAG_W-1:0]      entry_tag;
+  logic [SETS-1:0][WAYS-1:0][TAG_CODE_W-1:0] entry_code;
+
+  for (genvar set = 0; set < SETS; set++) begin : g_set
+    for (genvar way = 0; way < WAYS; way++) begin : g_way
+      logic [TAG_CODE_W-1:0] good_code;
+      logic [TAG_CODE_W-1:0] poison_code;
+
+      assign entry_code[set][way] =
+          u_slice.u_tag_pipe.u_tag_ram.g_flops.mem_q[set][way*TAG_CODE_W+:TAG_CODE_W];
+
+      lgn_secded_enc #(
+          .DATA_W (TAG_DATA_W),
+          .CHECK_W(TAG_CHECK_W)
+      ) u_good (
+          .data_i  (entry_code[set][way][TAG_DATA_W-1:0]),
+          .poison_i(1'b0),
+          .code_o  (good_code)
+      );
+
+      lgn_secded_enc #(
+          .DATA_W (TAG_DATA_W),
+          .CHECK_W(TAG_CHECK_W)
+      ) u_poison (
+          .data_i  (entry_code[set][way][TAG_DATA_W-1:0]),
+          .poison_i(1'b1),
+          .code_o  (poison_code)
+      );
+
+      assign entry_coded[set][way] = entry_code[set][way] == good_code ||
+          entry_code[set][way] == poison_code;
+      assign entry_valid[set][way] = entry_code[set][way] == good_code &&
+          entry_code[set][way][TAG_DATA_W-1];
+      assign entry_owner[set][way] = entry_code[set][way][TAG_W+:PART_W];
+      assign entry_tag[set][way] = entry_code[set][way][TAG_W-1:0];
+    end
+  end
+
+  // ALLOCATIONS IN FLIGHT
+  logic [TRACKERS-1:0]                  alloc_busy;
+  logic [TRACKERS-1:0][LINE_ADDR_W-1:0] alloc_line;
+  logic [TRACKERS-1:0][WAY_W-1:0]       alloc_way;
+
+  always_comb begin
+    for (int trk = 0; trk < TRACKERS; trk++) begin
+      alloc_busy[trk] = u_slice.u_tracker.way_busy[trk];
+      alloc_line[trk] = u_slice.u_tracker.line[trk];
+      alloc_way[trk]  = u_slice.u_tracker.way[trk];
+    end
+  end
+
+  // OCCUPANCY AND QUOTA
+  logic [NUM_PARTS-1:0][COUNT_W-1:0] lines_owned;
+  logic [NUM_PARTS-1:0][OCC_W-1:0]   occ;
+  logic [NUM_PARTS-1:0][QUOTA_W-1:0] quota;
+
+  always_comb begin
+    lines_owned = '0;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      occ[part]   = u_slice.u_tag_pipe.u_repl.u_part.occ_q[part];
+      quota[part] = u_slice.u_tag_pipe.u_repl.u_part.quota_q[part];
+      for (int set = 0; set < SETS; set++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          if (entry_valid[set][way] && entry_owner[set][way] == PART_W'(part)) begin
+            lines_owned[part] = lines_owned[part] + COUNT_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // PAST VALUES
+  // A row decided at T4 is written into the tag RAM one cycle after the occupancy update,
+  // so the counters are compared with the array one cycle late.
+  logic                              swept_q;
+  logic                              checked_q;
+  logic [NUM_PARTS-1:0][OCC_W-1:0]   occ_q;
+  logic [NUM_PARTS-1:0][QUOTA_W-1:0] quota_q;
+  logic                              drain_step_q;
+  logic [NUM_PARTS-1:0][1:0]         since_change_q;
+  logic [NUM_PARTS-1:0]              drain_failed_q;
+  logic [NUM_PARTS-1:0]              drain_over;
+  logic [NUM_PARTS-1:0]              settled;
+
+  // A partition is settled when no drain of it is due or running, none has ended over the
+  // quota since the quota last changed, and the flags of a new quota have had two cycles to
+  // reach the maintenance engine.
+  always_comb begin
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      drain_over[part] = u_slice.slice_regs_err_o[ERR_SRC_MT].valid &&
+          u_slice.slice_regs_err_o[ERR_SRC_MT].code == ERR_DRAIN_OVER_QUOTA &&
+          u_slice.slice_regs_err_o[ERR_SRC_MT].info[PART_W-1:0] == PART_W'(part);
+      settled[part] = !u_slice.u_maint.drain_pending_q[part] &&
+          !(u_slice.u_maint.job_q.drain && u_slice.u_maint.job_q.part == PART_W'(part) &&
+            u_slice.u_maint.phase_q inside {MAINT_WALK, MAINT_WAIT_B}) &&
+          since_change_q[part] == 2'd2 && quota[part] == quota_q[part] && !drain_failed_q[part];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swept_q        <= 1'b0;
+      checked_q      <= 1'b0;
+      occ_q          <= '0;
+      quota_q        <= '0;
+      drain_step_q   <= 1'b0;
+      since_change_q <= '0;
+      drain_failed_q <= '0;
+    end else begin
+      swept_q      <= u_slice.slice_regs_sweep_done_o;
+      checked_q    <= swept_q;
+      occ_q        <= occ;
+      quota_q      <= quota;
+      drain_step_q <= u_slice.u_tag_pipe.s4_q.valid && u_slice.u_tag_pipe.s4_q.mt_drain;
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        if (quota[part] != quota_q[part]) begin
+          since_change_q[part] <= '0;
+          drain_failed_q[part] <= 1'b0;
+        end else begin
+          if (since_change_q[part] != 2'd2) begin
+            since_change_q[part] <= since_change_q[part] + 2'd1;
+          end
+          if (drain_over[part]) begin
+            drain_failed_q[part] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // PROPERTIES
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && swept_q) begin
+`ifdef LGN_FV_OWN
+      // No bit of a stored tag entry is flipped
+      for (int set = 0; set < SETS; set++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          assert (entry_coded[set][way]);
+        end
+      end
+
+      // The valid entries of a set hold different lines
+      for (int set = 0; set < SETS; set++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          for (int other = way + 1; other < WAYS; other++) begin
+            assert (!(entry_valid[set][way] && entry_valid[set][other] &&
+                      entry_tag[set][way] == entry_tag[set][other]));
+          end
+        end
+      end
+
+      // Two allocations in flight never hold one line or one way
+      for (int trk = 0; trk < TRACKERS; trk++) begin
+        for (int other = trk + 1; other < TRACKERS; other++) begin
+          assert (!(alloc_busy[trk] && alloc_busy[other] &&
+                    alloc_line[trk] == alloc_line[other]));
+          assert (!(alloc_busy[trk] && alloc_busy[other] &&
+                    alloc_line[trk][SET_W-1:0] == alloc_line[other][SET_W-1:0] &&
+                    alloc_way[trk] == alloc_way[other]));
+        end
+      end
+
+      // A line being installed is valid in no other way of its set
+      for (int trk = 0; trk < TRACKERS; trk++) begin
+        for (int set = 0; set < SETS; set++) begin
+          for (int way = 0; way < WAYS; way++) begin
+            assert (!(alloc_busy[trk] && alloc_line[trk][SET_W-1:0] == SET_W'(set) &&
+                      alloc_way[trk] != WAY_W'(way) && entry_valid[set][way] &&
+                      entry_tag[set][way] == alloc_line[trk][LINE_ADDR_W-1:SET_W]));
+          end
+        end
+      end
+`endif
+`ifdef LGN_FV_OCC
+      // Each occupancy counter equals the valid lines that its partition owns
+      if (checked_q) begin
+        for (int part = 0; part < NUM_PARTS; part++) begin
+          assert (OCC_W'(lines_owned[part]) == occ_q[part]);
+        end
+      end
+`endif
+`ifdef LGN_FV_QUOTA
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        if (checked_q) begin
+          // An allocation never takes the occupancy above the quota
+          assert (!(occ[part] > occ_q[part] && occ[part] > OCC_W'(quota[part])));
+          // A drain step never takes the occupancy below the quota
+          assert (!(drain_step_q && occ[part] < occ_q[part] && occ[part] < OCC_W'(quota[part])));
+        end
+        // A settled partition is within its quota
+        assert (!settled[part] || occ[part] <= OCC_W'(quota[part]));
+      end
+`endif
+    end
+  end
+
+  // COVERS
+  logic install_seen;
+  logic victim_valid;
+
+  assign install_seen = u_slice.tp_out_valid && u_slice.tp_out.kind == TP_OUT_INSTALL;
+  assign victim_valid = u_slice.u_tag_pipe.result.alloc &&
+      u_slice.u_tag_pipe.base.entry[u_slice.u_tag_pipe.repl_way].valid;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && checked_q) begin
+`ifdef LGN_FV_OWN
+      cover (install_seen);
+      cover (victim_valid);
+`endif
+`ifdef LGN_FV_OCC
+      cover (lines_owned[0] != '0 && lines_owned[1] != '0);
+      cover (occ[0] < occ_q[0]);
+`endif
+`ifdef LGN_FV_QUOTA
+      cover (occ[0] > occ_q[0] && occ[0] == OCC_W'(quota[0]));
+      cover (drain_step_q && occ[0] < occ_q[0]);
+`endif
+    end
+  end
+
+endmodule
+
+bind lgn_slice_fv lgn_slice_own_fv #(
+    .SETS    (SETS),
+    .WAYS    (WAYS),
+    .TRACKERS(TRACKERS)
+) u_own_fv (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
