@@ -39,6 +39,10 @@ tasks=(
   "formal/credit/credit.sby owed proved"
   "formal/credit/credit.sby reserve proved"
   "formal/credit/credit.sby bounded bounded"
+  "formal/slice/slice.sby own bounded"
+  "formal/slice/slice.sby occ bounded"
+  "formal/slice/slice.sby quota bounded"
+  "formal/slice/slice.sby cover covered"
 )
 
 run_task() {
@@ -78,6 +82,7 @@ for line in "${tasks[@]}"; do
   case "$mode" in
     prove) scope="$claim, k-induction depth ${depth:-20}" ;;
     bmc) scope="bounded, ${depth:-20} cycles" ;;
+    cover) scope="every cover reached, ${depth:-20} cycles" ;;
     *) scope="mode ${mode:-unknown}" ;;
   esac
   printf '%-22s %-8s %-34s %s\n' "$name" "$result" "$scope" "$seconds"

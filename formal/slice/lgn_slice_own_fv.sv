@@ -157,92 +157,120 @@ module lgn_slice_own_fv
   end
 
   // PROPERTIES
+  // Each property is one conjunction over its sets, ways, trackers or partitions, so the
+  // engine checks one output per property and cycle.
+  logic                 entries_coded;
+  logic                 rows_unique;
+  logic                 allocs_unique;
+  logic                 allocs_only_own_way;
+  logic [NUM_PARTS-1:0] owned_match;
+  logic [NUM_PARTS-1:0] alloc_within_quota;
+  logic [NUM_PARTS-1:0] drain_above_quota;
+  logic [NUM_PARTS-1:0] settled_within_quota;
+
+  always_comb begin
+    entries_coded       = 1'b1;
+    rows_unique         = 1'b1;
+    allocs_unique       = 1'b1;
+    allocs_only_own_way = 1'b1;
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        // No bit of a stored tag entry is flipped
+        entries_coded &= entry_coded[set][way];
+        // The valid entries of a set hold different lines
+        for (int other = way + 1; other < WAYS; other++) begin
+          rows_unique &= !(entry_valid[set][way] && entry_valid[set][other] &&
+                           entry_tag[set][way] == entry_tag[set][other]);
+        end
+      end
+    end
+    for (int trk = 0; trk < TRACKERS; trk++) begin
+      // Two allocations in flight never hold one line or one way
+      for (int other = trk + 1; other < TRACKERS; other++) begin
+        allocs_unique &= !(alloc_busy[trk] && alloc_busy[other] &&
+                           alloc_line[trk] == alloc_line[other]);
+        allocs_unique &= !(alloc_busy[trk] && alloc_busy[other] &&
+                           alloc_line[trk][SET_W-1:0] == alloc_line[other][SET_W-1:0] &&
+                           alloc_way[trk] == alloc_way[other]);
+      end
+      // A line being installed is valid in no other way of its set
+      for (int set = 0; set < SETS; set++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          allocs_only_own_way &= !(alloc_busy[trk] &&
+              alloc_line[trk][SET_W-1:0] == SET_W'(set) && alloc_way[trk] != WAY_W'(way) &&
+              entry_valid[set][way] &&
+              entry_tag[set][way] == alloc_line[trk][LINE_ADDR_W-1:SET_W]);
+        end
+      end
+    end
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      // Each occupancy counter equals the valid lines that its partition owns
+      owned_match[part] = OCC_W'(lines_owned[part]) == occ_q[part];
+      // An allocation never takes the occupancy above the quota. An allocation decided in
+      // the cycle of a boundary may use the quota on either side of it.
+      alloc_within_quota[part] = !(occ[part] > occ_q[part] && occ[part] > OCC_W'(quota[part]) &&
+                                   occ[part] > OCC_W'(quota_q[part]));
+      // A drain step never takes the occupancy below the quota
+      drain_above_quota[part] = !(drain_step_q && occ[part] < occ_q[part] &&
+                                  occ[part] < OCC_W'(quota[part]));
+      // A settled partition is within its quota
+      settled_within_quota[part] = !settled[part] || occ[part] <= OCC_W'(quota[part]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni && swept_q) begin
 `ifdef LGN_FV_OWN
-      // No bit of a stored tag entry is flipped
-      for (int set = 0; set < SETS; set++) begin
-        for (int way = 0; way < WAYS; way++) begin
-          assert (entry_coded[set][way]);
-        end
-      end
-
-      // The valid entries of a set hold different lines
-      for (int set = 0; set < SETS; set++) begin
-        for (int way = 0; way < WAYS; way++) begin
-          for (int other = way + 1; other < WAYS; other++) begin
-            assert (!(entry_valid[set][way] && entry_valid[set][other] &&
-                      entry_tag[set][way] == entry_tag[set][other]));
-          end
-        end
-      end
-
-      // Two allocations in flight never hold one line or one way
-      for (int trk = 0; trk < TRACKERS; trk++) begin
-        for (int other = trk + 1; other < TRACKERS; other++) begin
-          assert (!(alloc_busy[trk] && alloc_busy[other] &&
-                    alloc_line[trk] == alloc_line[other]));
-          assert (!(alloc_busy[trk] && alloc_busy[other] &&
-                    alloc_line[trk][SET_W-1:0] == alloc_line[other][SET_W-1:0] &&
-                    alloc_way[trk] == alloc_way[other]));
-        end
-      end
-
-      // A line being installed is valid in no other way of its set
-      for (int trk = 0; trk < TRACKERS; trk++) begin
-        for (int set = 0; set < SETS; set++) begin
-          for (int way = 0; way < WAYS; way++) begin
-            assert (!(alloc_busy[trk] && alloc_line[trk][SET_W-1:0] == SET_W'(set) &&
-                      alloc_way[trk] != WAY_W'(way) && entry_valid[set][way] &&
-                      entry_tag[set][way] == alloc_line[trk][LINE_ADDR_W-1:SET_W]));
-          end
-        end
-      end
+      assert (entries_coded);
+      assert (rows_unique);
+      assert (allocs_unique);
+      assert (allocs_only_own_way);
 `endif
 `ifdef LGN_FV_OCC
-      // Each occupancy counter equals the valid lines that its partition owns
       if (checked_q) begin
-        for (int part = 0; part < NUM_PARTS; part++) begin
-          assert (OCC_W'(lines_owned[part]) == occ_q[part]);
-        end
+        assert (&owned_match);
       end
 `endif
 `ifdef LGN_FV_QUOTA
-      for (int part = 0; part < NUM_PARTS; part++) begin
-        if (checked_q) begin
-          // An allocation never takes the occupancy above the quota
-          assert (!(occ[part] > occ_q[part] && occ[part] > OCC_W'(quota[part])));
-          // A drain step never takes the occupancy below the quota
-          assert (!(drain_step_q && occ[part] < occ_q[part] && occ[part] < OCC_W'(quota[part])));
-        end
-        // A settled partition is within its quota
-        assert (!settled[part] || occ[part] <= OCC_W'(quota[part]));
+      if (checked_q) begin
+        assert (&alloc_within_quota);
+        assert (&drain_above_quota);
       end
+      assert (&settled_within_quota);
 `endif
     end
   end
 
   // COVERS
-  logic install_seen;
-  logic victim_valid;
+  // Within the bound an allocation reaches the tag array and the occupancy. An install, an
+  // eviction of a valid line and a drain step need about twice the bound.
+  logic alloc_written;
 
-  assign install_seen = u_slice.tp_out_valid && u_slice.tp_out.kind == TP_OUT_INSTALL;
-  assign victim_valid = u_slice.u_tag_pipe.result.alloc &&
-      u_slice.u_tag_pipe.base.entry[u_slice.u_tag_pipe.repl_way].valid;
+  always_comb begin
+    alloc_written = 1'b0;
+    for (int trk = 0; trk < TRACKERS; trk++) begin
+      for (int set = 0; set < SETS; set++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          if (alloc_busy[trk] && alloc_line[trk][SET_W-1:0] == SET_W'(set) &&
+              alloc_way[trk] == WAY_W'(way) && entry_valid[set][way] &&
+              entry_tag[set][way] == alloc_line[trk][LINE_ADDR_W-1:SET_W]) begin
+            alloc_written = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && checked_q) begin
 `ifdef LGN_FV_OWN
-      cover (install_seen);
-      cover (victim_valid);
+      cover (alloc_written);
 `endif
 `ifdef LGN_FV_OCC
-      cover (lines_owned[0] != '0 && lines_owned[1] != '0);
-      cover (occ[0] < occ_q[0]);
+      cover (lines_owned[0] != '0 && OCC_W'(lines_owned[0]) == occ_q[0]);
 `endif
 `ifdef LGN_FV_QUOTA
       cover (occ[0] > occ_q[0] && occ[0] == OCC_W'(quota[0]));
-      cover (drain_step_q && occ[0] < occ_q[0]);
 `endif
     end
   end

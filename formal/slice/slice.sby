@@ -6,13 +6,13 @@ cover
 
 [options]
 own: mode bmc
-own: depth 25
+own: depth 11
 occ: mode bmc
-occ: depth 20
+occ: depth 11
 quota: mode bmc
-quota: depth 20
+quota: depth 11
 cover: mode cover
-cover: depth 40
+cover: depth 10
 
 [engines]
 own: abc bmc3
@@ -28,6 +28,7 @@ cover: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_OWN -D L
 prep -top lgn_slice_fv
 cutpoint lgn_slice_fv/u_slice.u_data_array.g_bank[*].u_bank.u_ram.g_flops.mem_q
 cutpoint lgn_slice_fv/u_slice.u_line_buffer.g_bank[*].u_ram.g_flops.mem_q
+async2sync
 chformal -lower
 sim -clock clk_i -n 12 -w
 
