@@ -1,0 +1,89 @@
+[tasks]
+rsp
+credit
+grant
+rsp_cover
+credit_cover
+grant_cover
+
+[options]
+rsp: mode bmc
+rsp: depth 10
+credit: mode bmc
+credit: depth 12
+rsp_cover: mode cover
+rsp_cover: depth 10
+credit_cover: mode cover
+credit_cover: depth 12
+grant: mode bmc
+grant: depth 12
+grant_cover: mode cover
+grant_cover: depth 12
+
+[engines]
+rsp: smtbmc yices
+credit: smtbmc yices
+grant: smtbmc yices
+rsp_cover: smtbmc yices
+credit_cover: smtbmc yices
+grant_cover: smtbmc yices
+
+[script]
+rsp: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_RSP -D LGN_FV_FLOW_TRACK -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
+rsp_cover: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_RSP -D LGN_FV_FLOW_TRACK -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
+credit: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_CREDIT -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
+credit_cover: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_CREDIT -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
+grant: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_GRANT -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
+grant_cover: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_GRANT -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
+prep -top lgn_slice_fv
+rsp: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
+rsp_cover: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
+credit: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
+credit_cover: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
+grant: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
+grant_cover: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
+async2sync
+chformal -lower
+sim -clock clk_i -n 12 -w
+
+[files]
+rtl/lgn_pkg.sv
+rtl/lib/lgn_ecc_pkg.sv
+rtl/lib/lgn_macro_pkg.sv
+rtl/lib/lgn_rst_sync.sv
+rtl/lib/lgn_fifo.sv
+rtl/lib/lgn_rr_arb.sv
+rtl/lib/lgn_secded_enc.sv
+rtl/lib/lgn_secded_dec.sv
+rtl/lib/lgn_ram_sp_cell.sv
+rtl/lib/lgn_ram_1r1w_cell.sv
+rtl/lib/lgn_ram_sp.sv
+rtl/lib/lgn_ram_1r1w.sv
+rtl/lgn_ingress_credit.sv
+rtl/lgn_ingress.sv
+rtl/lgn_repl_victim.sv
+rtl/lgn_repl_part.sv
+rtl/lgn_repl.sv
+rtl/lgn_tag_issue.sv
+rtl/lgn_tag_check.sv
+rtl/lgn_tag_outcome.sv
+rtl/lgn_tag_pipe.sv
+rtl/lgn_tracker_age.sv
+rtl/lgn_tracker_cam.sv
+rtl/lgn_tracker_slot.sv
+rtl/lgn_tracker_entry.sv
+rtl/lgn_tracker_err.sv
+rtl/lgn_tracker_issue.sv
+rtl/lgn_tracker.sv
+rtl/lgn_data_bank.sv
+rtl/lgn_data_array.sv
+rtl/lgn_line_buffer.sv
+rtl/lgn_axi_master.sv
+rtl/lgn_slice_resp.sv
+rtl/lgn_maint.sv
+rtl/lgn_slice.sv
+formal/slice/lgn_slice_env_fv.sv
+formal/slice/lgn_slice_fv.sv
+formal/slice/lgn_slice_own_fv.sv
+formal/slice/slice_fv.f
+formal/slice/lgn_slice_flow_fv.sv

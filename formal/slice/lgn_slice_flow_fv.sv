@@ -1,0 +1,399 @@
+// Request, credit and tracker checks of one slice, bound into lgn_slice.
+module lgn_slice_flow_fv
+  import lgn_pkg::*;
+#(
+    parameter int unsigned TRACKERS = NUM_TRK
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // DISTRIBUTOR
+    input logic                                            dist_slice_req_valid_i,
+    input logic                                            slice_dist_req_ready_o,
+    input lgn_slice_req_t                                  dist_slice_req_i,
+    input logic           [NUM_PORTS-1:0]                  slice_dist_rsp_valid_o,
+    input lgn_rsp_t       [NUM_PORTS-1:0]                  slice_dist_rsp_o,
+    input logic           [NUM_PORTS-1:0]                  dist_slice_rsp_pop_i,
+    input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_o,
+
+    // INGRESS AND TRACKERS
+    input logic                ing_trk_alloc_valid,
+    input logic [   TRK_W-1:0] ing_trk_alloc_trk,
+    input lgn_trk_attr_t       ing_trk_alloc_attr,
+    input logic                ing_mt_alloc_gnt,
+    input logic [TRACKERS-1:0] trk_ing_free,
+    input logic [     TRK_W:0] trk_ing_busy_read,
+    input logic [     TRK_W:0] trk_ing_busy_write,
+    input logic [     TRK_W:0] trk_ing_busy_maint
+);
+
+  localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
+  localparam int unsigned COUNT_W = 10;
+  localparam int unsigned GRANT_WAIT = 3;  // cycles a due grant may take to reach its port
+
+  // SYMBOLS
+  // Each symbol is drawn from a free value in the reset cycle and held after it. The
+  // anyconst attribute does not pass through read_slang, so the hold is explicit.
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [RID_W-1:0]  rid;
+    logic [TRK_W-1:0]  trk;
+  } symbols_t;
+
+  symbols_t symbols_free;  // left undriven, so free in every cycle
+  symbols_t symbols_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      symbols_q <= symbols_free;
+    end
+  end
+
+  logic [PORT_W-1:0] sym_port;
+  logic [RID_W-1:0]  sym_rid;
+  logic [TRK_W-1:0]  sym_trk;
+
+  assign sym_port = symbols_q.port;
+  assign sym_rid = symbols_q.rid;
+  assign sym_trk = symbols_q.trk;
+
+  // REQUEST FRAMING
+  // The slice takes a request as its header and, for a write of two beats, the next
+  // transfer. Longer requests are cut at the distributor.
+  logic           req_fire;
+  logic           req_complete;
+  logic           mid_q;
+  lgn_slice_req_t hdr_q;
+  lgn_slice_req_t header;
+  lgn_slice_req_t second;
+  logic           second_present;
+
+  assign req_fire = dist_slice_req_valid_i && slice_dist_req_ready_o;
+  assign req_complete = req_fire && (mid_q || dist_slice_req_i.req.last);
+  assign header = mid_q ? hdr_q : dist_slice_req_i;
+  assign second = dist_slice_req_i;
+  assign second_present = mid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mid_q <= 1'b0;
+    end else if (req_fire) begin
+      mid_q <= !mid_q && !dist_slice_req_i.req.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_fire && !mid_q) begin
+      hdr_q <= dist_slice_req_i;
+    end
+  end
+
+  // Header decode from the request fields, not from the distributor's decode
+  logic [OFFSET_W-1:0] hdr_offset;
+  logic [  OFFSET_W:0] hdr_end;
+  logic                hdr_legal;
+  logic                hdr_read;
+  logic                hdr_cls;
+  logic [NUM_BEATS-1:0] hdr_beats;
+  logic                hdr_two_transfers;
+  logic                hdr_framed;
+
+  assign hdr_offset = header.req.addr[OFFSET_W-1:0];
+  assign hdr_end = {1'b0, hdr_offset} + {1'b0, header.req.len};
+  assign hdr_read = header.req.opcode == OPC_READ;
+  assign hdr_cls = !hdr_read;
+  assign hdr_legal = (header.req.opcode <= OPC_STASH) && !hdr_end[OFFSET_W] &&
+      (header.req.part < PART_ID_W'(NUM_PARTS));
+  assign hdr_beats[0] = !hdr_offset[OFFSET_W-1];
+  assign hdr_beats[1] = hdr_end[OFFSET_W-1] || hdr_end[OFFSET_W];
+  assign hdr_two_transfers = !hdr_read && (&hdr_beats);
+  assign hdr_framed = second_present ? (hdr_two_transfers && second.req.last) :
+      !hdr_two_transfers;
+
+  // RESPONSES AT THE PORTS
+  logic [NUM_PORTS-1:0] rsp_fire;
+
+  assign rsp_fire = slice_dist_rsp_valid_o & dist_slice_rsp_pop_i;
+
+  // CREDIT REFERENCE
+  // Owed credits and reservations of every port and class, counted from the RETRY
+  // decisions, the grants and the credited requests. A grant is counted when the slice
+  // decides it, one cycle ahead of its output, so a credited request without a
+  // reservation cancels only a credit that the grant does not take.
+  logic [NUM_PAIRS-1:0][COUNT_W-1:0] owed_q;
+  logic [NUM_PAIRS-1:0][COUNT_W-1:0] rsv_q;
+  logic [NUM_PAIRS-1:0]              fire;
+  logic [NUM_PAIRS-1:0]              fire_q;
+  logic [NUM_PAIRS-1:0]              grant;
+  logic [NUM_PAIRS-1:0]              retry_event;
+  logic [NUM_PAIRS-1:0]              use_event;
+  logic [NUM_PAIRS-1:0]              cancel_event;
+  logic [NUM_PAIRS-1:0]              timeout_event;
+  logic                              retry_decided;
+  logic                              error_decided;
+  logic [$clog2(NUM_PAIRS)-1:0]      req_pair;
+
+  assign retry_decided = u_ingress.rsp_push && (u_ingress.rsp_entry.rsp.rtype == RSP_RETRY);
+  assign error_decided = u_ingress.rsp_push && (u_ingress.rsp_entry.rsp.rtype == RSP_ERROR);
+  assign req_pair = {header.port, hdr_cls};
+  assign fire = u_ingress.u_credit.fire_gnt;
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      grant[pair] = slice_dist_grant_o[pair/NUM_CLASSES][pair%NUM_CLASSES];
+      retry_event[pair] = retry_decided && (req_pair == pair) &&
+          (owed_q[pair] != COUNT_W'(OWED_MAX));
+      use_event[pair] = req_complete && header.req.credited && (req_pair == pair) &&
+          (rsv_q[pair] != '0);
+      cancel_event[pair] = req_complete && header.req.credited && (req_pair == pair) &&
+          (rsv_q[pair] == '0) && (owed_q[pair] > COUNT_W'(fire[pair]));
+      timeout_event[pair] = u_ingress.timeout_valid &&
+          ({u_ingress.timeout_port, u_ingress.timeout_cls} == pair);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      rsv_q  <= '0;
+      fire_q <= '0;
+    end else begin
+      fire_q <= fire;
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        owed_q[pair] <= owed_q[pair] + COUNT_W'(retry_event[pair]) - COUNT_W'(fire[pair]) -
+            COUNT_W'(cancel_event[pair]);
+        rsv_q[pair] <= rsv_q[pair] + COUNT_W'(fire[pair]) - COUNT_W'(use_event[pair]) -
+            COUNT_W'(timeout_event[pair]);
+      end
+    end
+  end
+
+  // Trackers the admission rule leaves to each class
+  localparam int unsigned SUM_W = COUNT_W + 4;
+  logic signed [SUM_W-1:0] rsv_total[NUM_CLASSES];
+  logic signed [SUM_W-1:0] pool_free;
+  logic signed [SUM_W-1:0] need[NUM_CLASSES];
+  logic signed [SUM_W-1:0] need_maint;
+  logic        [NUM_CLASSES-1:0] class_may_take;
+  logic        [NUM_CLASSES-1:0] class_owed;
+  logic                          grant_due;
+  logic        [3:0]             grant_wait_q;
+
+  always_comb begin
+    rsv_total[CLS_READ] = '0;
+    rsv_total[CLS_WRITE] = '0;
+    class_owed = '0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      rsv_total[pair%NUM_CLASSES] += SUM_W'(rsv_q[pair]);
+      class_owed[pair%NUM_CLASSES] |= owed_q[pair] != '0;
+    end
+    pool_free = SUM_W'(TRACKERS) - SUM_W'(trk_ing_busy_read) - SUM_W'(trk_ing_busy_write) -
+        SUM_W'(trk_ing_busy_maint) - rsv_total[CLS_READ] - rsv_total[CLS_WRITE];
+    need[CLS_READ] = SUM_W'(CLASS_RESERVE) - SUM_W'(trk_ing_busy_read) - rsv_total[CLS_READ];
+    need[CLS_WRITE] = SUM_W'(CLASS_RESERVE) - SUM_W'(trk_ing_busy_write) - rsv_total[CLS_WRITE];
+    need_maint = SUM_W'(MAINT_RESERVE) - SUM_W'(trk_ing_busy_maint);
+    if (need[CLS_READ] < 0) need[CLS_READ] = '0;
+    if (need[CLS_WRITE] < 0) need[CLS_WRITE] = '0;
+    if (need_maint < 0) need_maint = '0;
+    class_may_take[CLS_READ] = pool_free > need[CLS_WRITE] + need_maint;
+    class_may_take[CLS_WRITE] = pool_free > need[CLS_READ] + need_maint;
+  end
+
+  assign grant_due = |(class_owed & class_may_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_wait_q <= '0;
+    end else if (grant_due && !(|grant)) begin
+      grant_wait_q <= grant_wait_q + 1'b1;
+    end else begin
+      grant_wait_q <= '0;
+    end
+  end
+
+  // SYMBOLIC REQUEST
+  // One request, the only one with its port and rid, is followed to its response.
+  logic                 track_fire;
+  logic                 tracked_q;
+  logic                 rsp_done_q;
+  logic [NUM_BEATS-1:0] track_beats_q;
+  logic                 track_read_q;
+  logic                 track_legal_q;
+  logic                 track_cls_q;
+  logic [1:0]           data_beats_q;
+  logic                 sym_rsp;
+  lgn_rsp_t             sym_rsp_data;
+
+  assign track_fire = req_fire && !mid_q && (dist_slice_req_i.port == sym_port) &&
+      (dist_slice_req_i.req.rid == sym_rid);
+  assign sym_rsp = rsp_fire[sym_port] && (slice_dist_rsp_o[sym_port].rid == sym_rid);
+  assign sym_rsp_data = slice_dist_rsp_o[sym_port];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracked_q <= 1'b0;
+      rsp_done_q <= 1'b0;
+      data_beats_q <= '0;
+    end else begin
+      if (track_fire) begin
+        tracked_q <= 1'b1;
+      end
+      if (sym_rsp) begin
+        rsp_done_q <= sym_rsp_data.last;
+        if (sym_rsp_data.rtype == RSP_DATA) begin
+          data_beats_q <= data_beats_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (track_fire) begin
+      track_read_q <= dist_slice_req_i.req.opcode == OPC_READ;
+    end
+    if (req_complete && header.port == sym_port && header.req.rid == sym_rid) begin
+      track_beats_q <= hdr_beats;
+      track_legal_q <= hdr_legal && hdr_framed;
+      track_cls_q <= hdr_cls;
+    end
+  end
+
+  // Another transfer of the port between the beats of a DATA response
+  logic data_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_open_q <= 1'b0;
+    end else if (rsp_fire[sym_port]) begin
+      data_open_q <= sym_rsp && (sym_rsp_data.rtype == RSP_DATA) && !sym_rsp_data.last;
+    end
+  end
+
+  // SYMBOLIC TRACKER
+  logic trk_held_q;
+  logic trk_seen_busy_q;
+  logic trk_alloc;
+
+  assign trk_alloc = ing_trk_alloc_valid && (ing_trk_alloc_trk == sym_trk);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_held_q <= 1'b0;
+      trk_seen_busy_q <= 1'b0;
+    end else if (trk_alloc) begin
+      trk_held_q <= 1'b1;
+      trk_seen_busy_q <= 1'b0;
+    end else if (trk_held_q && int'(sym_trk) < TRACKERS) begin
+      if (!trk_ing_free[sym_trk]) begin
+        trk_seen_busy_q <= 1'b1;
+      end else if (trk_seen_busy_q) begin
+        trk_held_q <= 1'b0;
+      end
+    end
+  end
+
+  // ASSUMPTIONS
+  always_comb begin
+    if (rst_ni) begin
+`ifdef LGN_FV_FLOW_TRACK
+      // The symbolic request is the only one with its port and rid
+      if (tracked_q) assume (!track_fire);
+`endif
+    end
+  end
+
+  // PROPERTIES
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+`ifdef LGN_FV_FLOW_RSP
+      // Nothing answers the request before it is taken, and nothing after its last transfer
+      if (sym_rsp) begin
+        assert (tracked_q || track_fire);
+        assert (!rsp_done_q);
+      end
+      // Form of the response
+      if (sym_rsp && tracked_q) begin
+        assert (sym_rsp_data.rtype != RSP_DATA || track_read_q);
+        assert (sym_rsp_data.rtype != RSP_ACK || !track_read_q);
+        assert (sym_rsp_data.rtype == RSP_DATA || sym_rsp_data.last);
+        assert (sym_rsp_data.rtype == RSP_ERROR || sym_rsp_data.rtype == RSP_RETRY
+                || track_legal_q);
+        assert (sym_rsp_data.rtype != RSP_RETRY || sym_rsp_data.cls == track_cls_q);
+        assert (!(data_beats_q != '0 && sym_rsp_data.rtype != RSP_DATA));
+        if (sym_rsp_data.rtype == RSP_DATA) begin
+          assert (sym_rsp_data.last == (2'(data_beats_q) + 2'd1 == 2'(track_beats_q[0]) +
+                                        2'(track_beats_q[1])));
+        end
+      end
+      // The beats of one DATA response are contiguous on the port
+      if (data_open_q && rsp_fire[sym_port]) begin
+        assert (sym_rsp);
+      end
+`endif
+`ifdef LGN_FV_FLOW_GRANT
+      // An owed credit is granted once a tracker is free for its class, allowing a cycle
+      // for the registered tracker counts and one for the grant register
+      assert (grant_wait_q < 4'(GRANT_WAIT));
+`endif
+`ifdef LGN_FV_FLOW_CREDIT
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        // A grant answers an owed credit, and the slice's owed count and reservations
+        // follow the RETRYs, grants and credited requests
+        assert (!fire[pair] || owed_q[pair] != '0);
+        assert (grant[pair] == fire_q[pair]);
+        assert (u_ingress.u_credit.owed_q[pair] == OWED_W'(owed_q[pair]));
+        assert (u_ingress.u_credit.rsv_q[pair] == (TRK_W + 1)'(rsv_q[pair]));
+      end
+      // A credited request with a reservation is never retried
+      if (req_complete && header.req.credited && rsv_q[req_pair] != '0) begin
+        assert (!retry_decided);
+      end
+      // An admitted request takes exactly one free tracker, and a tracker holds one
+      // request or maintenance step at a time
+      if (ing_trk_alloc_valid) begin
+        assert (int'(ing_trk_alloc_trk) < TRACKERS);
+      end
+      if (req_complete) begin
+        assert ((ing_trk_alloc_valid && !ing_mt_alloc_gnt) == !(retry_decided || error_decided));
+        if (ing_trk_alloc_valid && !ing_mt_alloc_gnt) begin
+          assert (ing_trk_alloc_attr.port == header.port);
+          assert (ing_trk_alloc_attr.rid == header.req.rid);
+        end
+      end else begin
+        assert (!ing_trk_alloc_valid || ing_mt_alloc_gnt);
+      end
+      if (trk_alloc) begin
+        assert (!trk_held_q || (trk_seen_busy_q && trk_ing_free[sym_trk]));
+      end
+`endif
+    end
+  end
+
+  // COVERS
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+`ifdef LGN_FV_FLOW_RSP
+      cover (sym_port == 3'd5 && sym_rid == 8'd77);
+      cover (sym_rsp && sym_rsp_data.rtype == RSP_RETRY);
+      cover (sym_rsp && sym_rsp_data.rtype == RSP_ERROR && track_legal_q);
+`endif
+`ifdef LGN_FV_FLOW_GRANT
+      cover (grant_wait_q == 4'(GRANT_WAIT - 1) && (|grant));
+`endif
+`ifdef LGN_FV_FLOW_CREDIT
+      cover (|grant);
+      cover (req_complete && header.req.credited && rsv_q[req_pair] != '0 &&
+             ing_trk_alloc_valid);
+      cover (req_complete && header.req.credited && rsv_q[req_pair] == '0);
+      cover (trk_alloc && trk_seen_busy_q);
+`endif
+    end
+  end
+
+endmodule
+
+bind lgn_slice lgn_slice_flow_fv #(
+    .TRACKERS(TRACKERS)
+) u_flow_fv (
+    .*
+);

@@ -1,0 +1,245 @@
+// Assertions on credits, tracker allocation and response form at the slice boundary.
+// verilator lint_off UNUSEDSIGNAL
+// A checker takes whole channel structures and reads only some of their fields.
+module lgn_slice_flow_chk
+  import lgn_pkg::*;
+#(
+    parameter int unsigned TRACKERS = NUM_TRK
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // DISTRIBUTOR
+    input logic                                            dist_slice_req_valid_i,
+    input logic                                            slice_dist_req_ready_o,
+    input lgn_slice_req_t                                  dist_slice_req_i,
+    input logic           [NUM_PORTS-1:0]                  slice_dist_rsp_valid_o,
+    input lgn_rsp_t       [NUM_PORTS-1:0]                  slice_dist_rsp_o,
+    input logic           [NUM_PORTS-1:0]                  dist_slice_rsp_pop_i,
+    input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_o,
+
+    // INGRESS AND TRACKERS
+    input logic                                          ing_trk_alloc_valid,
+    input logic          [                  TRK_W-1:0]   ing_trk_alloc_trk,
+    input lgn_trk_attr_t                                 ing_trk_alloc_attr,
+    input logic                                          ing_mt_alloc_gnt,
+    input logic          [               TRACKERS-1:0]   trk_ing_free,
+
+    // INGRESS STATE
+    input logic                                          retry_decided,
+    input logic                                          error_decided,
+    input logic          [NUM_PORTS*NUM_CLASSES-1:0]     fire,
+    input logic                                          timeout_valid,
+    input logic          [                 PORT_W-1:0]   timeout_port,
+    input logic                                          timeout_cls,
+    input logic [NUM_PORTS*NUM_CLASSES-1:0][OWED_W-1:0] owed_design,
+    input logic [NUM_PORTS*NUM_CLASSES-1:0][   TRK_W:0] rsv_design
+);
+
+  localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
+  localparam int unsigned PAIR_W = $clog2(NUM_PAIRS);
+  localparam int unsigned COUNT_W = 10;
+
+  // REQUEST FRAMING
+  logic           req_fire;
+  logic           req_complete;
+  logic           mid_q;
+  lgn_slice_req_t hdr_q;
+  lgn_slice_req_t header;
+  logic           hdr_cls;
+  logic [PAIR_W-1:0] req_pair;
+
+  assign req_fire = dist_slice_req_valid_i && slice_dist_req_ready_o;
+  assign req_complete = req_fire && (mid_q || dist_slice_req_i.req.last);
+  assign header = mid_q ? hdr_q : dist_slice_req_i;
+  assign hdr_cls = header.req.opcode != OPC_READ;
+  assign req_pair = {header.port, hdr_cls};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mid_q <= 1'b0;
+    end else if (req_fire) begin
+      mid_q <= !mid_q && !dist_slice_req_i.req.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_fire && !mid_q) begin
+      hdr_q <= dist_slice_req_i;
+    end
+  end
+
+  // CREDIT REFERENCE
+  logic [NUM_PAIRS-1:0][COUNT_W-1:0] owed_q;
+  logic [NUM_PAIRS-1:0][COUNT_W-1:0] rsv_q;
+  logic [NUM_PAIRS-1:0]              fire_q;
+  logic [NUM_PAIRS-1:0]              grant;
+  logic [NUM_PAIRS-1:0]              retry_event;
+  logic [NUM_PAIRS-1:0]              use_event;
+  logic [NUM_PAIRS-1:0]              cancel_event;
+  logic [NUM_PAIRS-1:0]              timeout_event;
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      grant[pair] = slice_dist_grant_o[pair/NUM_CLASSES][pair%NUM_CLASSES];
+      retry_event[pair] = retry_decided && (req_pair == PAIR_W'(pair)) &&
+          (owed_q[pair] != COUNT_W'(OWED_MAX));
+      use_event[pair] = req_complete && header.req.credited && (req_pair == PAIR_W'(pair)) &&
+          (rsv_q[pair] != '0);
+      cancel_event[pair] = req_complete && header.req.credited &&
+          (req_pair == PAIR_W'(pair)) && (rsv_q[pair] == '0) &&
+          (owed_q[pair] > COUNT_W'(fire[pair]));
+      timeout_event[pair] = timeout_valid && ({timeout_port, timeout_cls} == PAIR_W'(pair));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      rsv_q  <= '0;
+      fire_q <= '0;
+    end else begin
+      fire_q <= fire;
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        owed_q[pair] <= owed_q[pair] + COUNT_W'(retry_event[pair]) - COUNT_W'(fire[pair]) -
+            COUNT_W'(cancel_event[pair]);
+        rsv_q[pair] <= rsv_q[pair] + COUNT_W'(fire[pair]) - COUNT_W'(use_event[pair]) -
+            COUNT_W'(timeout_event[pair]);
+      end
+    end
+  end
+
+  // TRACKERS HELD
+  // A tracker is held from its allocation until its free bit has fallen and risen again,
+  // because the free vector lags the allocation by a cycle.
+  logic [TRACKERS-1:0] held_q;
+  logic [TRACKERS-1:0] seen_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      seen_busy_q <= '0;
+    end else begin
+      for (int trk = 0; trk < TRACKERS; trk++) begin
+        if (ing_trk_alloc_valid && ing_trk_alloc_trk == TRK_W'(trk)) begin
+          held_q[trk] <= 1'b1;
+          seen_busy_q[trk] <= 1'b0;
+        end else if (held_q[trk] && !trk_ing_free[trk]) begin
+          seen_busy_q[trk] <= 1'b1;
+        end else if (held_q[trk] && seen_busy_q[trk]) begin
+          held_q[trk] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // RESPONSE FORM
+  logic [NUM_PORTS-1:0] rsp_fire;
+  logic [NUM_PORTS-1:0] data_open_q;
+  logic [NUM_PORTS-1:0][RID_W-1:0] data_rid_q;
+
+  assign rsp_fire = slice_dist_rsp_valid_o & dist_slice_rsp_pop_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_open_q <= '0;
+      data_rid_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (rsp_fire[port]) begin
+          data_open_q[port] <= slice_dist_rsp_o[port].rtype == RSP_DATA &&
+              !slice_dist_rsp_o[port].last;
+          data_rid_q[port] <= slice_dist_rsp_o[port].rid;
+        end
+      end
+    end
+  end
+
+  // CREDIT PROPERTIES
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
+    a_fire_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fire[pair] |-> owed_q[pair] != '0);
+
+    a_grant_fire :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) grant[pair] == fire_q[pair]);
+
+    a_owed_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        owed_design[pair] == OWED_W'(owed_q[pair]));
+
+    a_rsv_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rsv_design[pair] == (TRK_W + 1)'(rsv_q[pair]));
+  end
+
+  a_credited_admitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_complete && header.req.credited && rsv_q[req_pair] != '0 |-> !retry_decided);
+
+  // TRACKER PROPERTIES
+  a_alloc_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ing_trk_alloc_valid |-> int'(ing_trk_alloc_trk) < TRACKERS);
+
+  a_admit_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_complete |-> (ing_trk_alloc_valid && !ing_mt_alloc_gnt) ==
+      !(retry_decided || error_decided));
+
+  a_admit_attr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_complete && ing_trk_alloc_valid && !ing_mt_alloc_gnt |->
+      ing_trk_alloc_attr.port == header.port && ing_trk_alloc_attr.rid == header.req.rid);
+
+  a_alloc_only_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !req_complete && ing_trk_alloc_valid |-> ing_mt_alloc_gnt);
+
+  a_alloc_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ing_trk_alloc_valid && int'(ing_trk_alloc_trk) < TRACKERS |->
+      !trk_bit(NUM_TRK'(held_q), ing_trk_alloc_trk));
+
+  // RESPONSE PROPERTIES
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    a_single_last :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rsp_fire[port] && slice_dist_rsp_o[port].rtype != RSP_DATA |->
+        slice_dist_rsp_o[port].last);
+
+    a_data_together :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rsp_fire[port] && data_open_q[port] |->
+        slice_dist_rsp_o[port].rtype == RSP_DATA &&
+        slice_dist_rsp_o[port].rid == data_rid_q[port]);
+  end
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind lgn_slice lgn_slice_flow_chk #(
+    .TRACKERS(TRACKERS)
+) u_lgn_slice_flow_chk (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .dist_slice_req_valid_i(dist_slice_req_valid_i),
+    .slice_dist_req_ready_o(slice_dist_req_ready_o),
+    .dist_slice_req_i      (dist_slice_req_i),
+    .slice_dist_rsp_valid_o(slice_dist_rsp_valid_o),
+    .slice_dist_rsp_o      (slice_dist_rsp_o),
+    .dist_slice_rsp_pop_i  (dist_slice_rsp_pop_i),
+    .slice_dist_grant_o    (slice_dist_grant_o),
+    .ing_trk_alloc_valid   (ing_trk_alloc_valid),
+    .ing_trk_alloc_trk     (ing_trk_alloc_trk),
+    .ing_trk_alloc_attr    (ing_trk_alloc_attr),
+    .ing_mt_alloc_gnt      (ing_mt_alloc_gnt),
+    .trk_ing_free          (trk_ing_free),
+    .retry_decided         (u_ingress.rsp_push && u_ingress.rsp_entry.rsp.rtype == RSP_RETRY),
+    .error_decided         (u_ingress.rsp_push && u_ingress.rsp_entry.rsp.rtype == RSP_ERROR),
+    .fire                  (u_ingress.u_credit.fire_gnt),
+    .timeout_valid         (u_ingress.timeout_valid),
+    .timeout_port          (u_ingress.timeout_port),
+    .timeout_cls           (u_ingress.timeout_cls),
+    .owed_design           (u_ingress.u_credit.owed_q),
+    .rsv_design            (u_ingress.u_credit.rsv_q)
+);
