@@ -17,3 +17,4 @@ rtl/chk/lgn_rr_arb_chk.sv
 rtl/chk/lgn_slice_resp_chk.sv
 rtl/chk/lgn_tag_pipe_chk.sv
 rtl/chk/lgn_tracker_chk.sv
+rtl/chk/lgn_slice_flow_chk.sv

@@ -111,7 +111,8 @@ module lgn_slice_flow_chk
 
   // TRACKERS HELD
   // A tracker is held from its allocation until its free bit has fallen and risen again,
-  // because the free vector lags the allocation by a cycle.
+  // because the free vector lags the allocation by a cycle. It may be taken again in the
+  // cycle its free bit rises.
   logic [TRACKERS-1:0] held_q;
   logic [TRACKERS-1:0] seen_busy_q;
 
@@ -198,7 +199,7 @@ module lgn_slice_flow_chk
   a_alloc_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ing_trk_alloc_valid && int'(ing_trk_alloc_trk) < TRACKERS |->
-      !trk_bit(NUM_TRK'(held_q), ing_trk_alloc_trk));
+      !trk_bit(NUM_TRK'(held_q & ~(seen_busy_q & trk_ing_free)), ing_trk_alloc_trk));
 
   // RESPONSE PROPERTIES
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
