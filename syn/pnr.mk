@@ -4,9 +4,9 @@ PNR_THREADS ?= $(NUM_CORES)
 PNR_ORFS = env TMPDIR=/tmp NUM_CORES=$(PNR_THREADS) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_BUILD)
 
-# Smallest first. The trackers are last because their 64 entries are fixed by the package.
-PNR_UNITS ?= lgn_maint lgn_axi_master lgn_line_buffer lgn_ingress lgn_slice_resp \
-             lgn_tag_pipe lgn_data_array lgn_tracker
+# Smallest first, at the sizes set in syn/pnr/config.mk
+PNR_UNITS ?= lgn_maint lgn_axi_master lgn_ingress lgn_tracker lgn_tag_pipe lgn_line_buffer \
+             lgn_slice_resp lgn_data_array
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 
@@ -14,8 +14,11 @@ pnr:
 	$(MAKE) --no-print-directory $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) --no-print-directory pnr-report
 
-# Setup and hold are each read at both corners from the routed design and its extraction.
+# Every layout starts from synthesis, because the flow does not synthesize again when only
+# a unit's parameters in syn/pnr/config.mk have changed. Setup and hold are each read at
+# both corners from the routed design and its extraction.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	rm -rf $(foreach stage,logs objects reports results,$(PNR_BUILD)/$(stage)/asap7/$*/base)
 	$(PNR_ORFS) LGN_UNIT=$* finish
 	for corner in WC BC; do \
 	  LGN_CORNER=$$corner LGN_REPORT=$(PNR_BUILD)/reports/asap7/$*/base/signoff_$$corner.txt \
@@ -27,40 +30,59 @@ pnr-report:
 	python3 syn/pnr/report.py $(PNR_BUILD) $(PNR_UNITS)
 
 # NETLIST TESTS
-# Each unit netlist is the one its layout starts from. The slice netlist is the one that
-# synth-slice writes.
-NETLIST_UNITS ?= lgn_maint lgn_axi_master
+# Netlists are synthesized with each unit's layout settings and parameters, in their own
+# flow variant so that a layout is never overwritten. The slice is synthesized whole at the
+# reduced size given in syn/pnr/config.mk. Cells are mapped with the flow's area script,
+# because its timing script takes hours on the whole slice.
+NETLIST_UNITS ?= lgn_maint lgn_axi_master lgn_slice
 NETLIST_BUILD := $(abspath $(BUILD))/netlist
+NETLIST_ORFS = $(PNR_ORFS) FLOW_VARIANT=netlist ABC_AREA=1
+NETLIST_RTL := $(shell grep -v '^-f' rtl/lgn_slice.f)
+netlist_file = $(PNR_BUILD)/results/asap7/$(1)/netlist/1_2_yosys.v
 
 NETLIST_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-NETLIST_TOP_UNIT ?= lgn_maint
+NETLIST_TOP_UNIT ?= lgn_slice
 NETLIST_TOP_TEST ?= smoke_read_miss
+NETLIST_JOBS ?= 3
 
-.PHONY: netlist-test netlist-top netlist-xcheck-slice $(addprefix netlist-xcheck-,$(NETLIST_UNITS))
+.PHONY: netlist-test netlist-top $(addprefix netlist-xcheck-,$(NETLIST_UNITS))
 
-netlist-test: $(addprefix netlist-xcheck-,$(NETLIST_UNITS)) netlist-top
+netlist-test: $(addprefix netlist-xcheck-,$(NETLIST_UNITS))
+	$(MAKE) --no-print-directory netlist-top
 
-# One top-level test on the 512-set bench, with the unit's netlist in place of its RTL in all
-# eight slices. Its bound checker looks inside the RTL, so it is left out. The netlist module
-# has no SETS parameter and the cell models carry specify blocks and a timescale, which
-# Verilator reports and ignores.
-netlist-top:
-	$(PNR_ORFS) LGN_UNIT=$(NETLIST_TOP_UNIT) synth
-	mkdir -p $(NETLIST_BUILD)/top
-	{ echo -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-TIMESCALEMOD -Wno-DECLFILENAME; \
-	  grep -v 'rtl/$(NETLIST_TOP_UNIT)\.sv' rtl/lgn_slice.f; \
-	  echo $(PNR_BUILD)/results/asap7/$(NETLIST_TOP_UNIT)/base/1_2_yosys.v; \
-	  ls $(NETLIST_CELLS)/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_RVT_TT_201020.v \
-	    $(NETLIST_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v; \
-	  grep -v '^-f' rtl/lgn_llc.f; \
-	  grep -v 'rtl/chk/$(NETLIST_TOP_UNIT)_chk\.sv' rtl/lgn_sim.f; } > $(NETLIST_BUILD)/top/design.f
-	LGN_DESIGN_F=$(NETLIST_BUILD)/top/design.f bash dv/run_tests.sh $(NETLIST_BUILD)/top/test \
-	  '^$(NETLIST_TOP_TEST)$$' | tee $(NETLIST_BUILD)/top/result.log
-	grep -q '^1 passed, 0 failed$$' $(NETLIST_BUILD)/top/result.log
+# The flow does not synthesize again when only the parameters change, so every netlist is
+# synthesized from scratch once the configuration or the RTL is newer.
+$(call netlist_file,%): syn/pnr/config.mk $(NETLIST_RTL)
+	rm -rf $(foreach stage,logs objects reports results,$(PNR_BUILD)/$(stage)/asap7/$*/netlist)
+	$(NETLIST_ORFS) LGN_UNIT=$* $@
 
-$(addprefix netlist-xcheck-,$(NETLIST_UNITS)): netlist-xcheck-%:
-	$(PNR_ORFS) LGN_UNIT=$* synth
-	dv/netlist/xcheck.sh $(PNR_BUILD)/results/asap7/$*/base/1_2_yosys.v $* $(NETLIST_BUILD)/$*
+$(addprefix netlist-xcheck-,$(NETLIST_UNITS)): netlist-xcheck-%: $(call netlist_file,%)
+	dv/netlist/xcheck.sh $< $* $(NETLIST_BUILD)/$*
 
-netlist-xcheck-slice:
-	dv/netlist/xcheck.sh $(SYN_SLICE_NETLIST) lgn_slice $(NETLIST_BUILD)/lgn_slice
+# One top-level test on the 512-set bench, with the netlist of NETLIST_TOP_UNIT in place of
+# its RTL in all eight slices. The bound checkers of the units it holds are left out
+# because they look at RTL signals. The cell models carry specify blocks and a timescale,
+# which Verilator reports and ignores.
+NETLIST_SLICE_UNITS := $(patsubst rtl/%.sv,%,$(filter-out rtl/lgn_pkg.sv,$(filter rtl/lgn_%.sv,$(NETLIST_RTL))))
+NETLIST_TOP_DIR = $(NETLIST_BUILD)/top_$(NETLIST_TOP_UNIT)
+NETLIST_INNER = $(if $(filter lgn_slice,$(NETLIST_TOP_UNIT)),$(NETLIST_SLICE_UNITS),$(NETLIST_TOP_UNIT))
+
+# The bench builds lgn_slice as a hierarchical block, and Verilator fails on a block that
+# lacks a parameter its instance sets. A copy of the slice netlist therefore declares the
+# parameters that lgn_llc passes, and leaves them unused.
+netlist-top: $(call netlist_file,$(NETLIST_TOP_UNIT))
+	mkdir -p $(NETLIST_TOP_DIR)
+	sed 's/^module lgn_slice(/module lgn_slice #(parameter SETS = 0, WAYS = 0, TRACKERS = 0) (/' \
+	  $< > $(NETLIST_TOP_DIR)/netlist.v
+	printf '%s\n' -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-TIMESCALEMOD -Wno-DECLFILENAME \
+	  $(filter-out $(NETLIST_INNER:%=rtl/%.sv),$(NETLIST_RTL)) $(NETLIST_TOP_DIR)/netlist.v \
+	  dv/netlist/lgn_macro_models.v \
+	  $(NETLIST_CELLS)/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_RVT_TT_201020.v \
+	  $(NETLIST_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+	  $(filter-out -f rtl/lgn_slice.f,$(file <rtl/lgn_llc.f)) \
+	  $(filter-out $(NETLIST_INNER:%=rtl/chk/%_chk.sv),$(file <rtl/lgn_sim.f)) \
+	  > $(NETLIST_TOP_DIR)/design.f
+	LGN_DESIGN_F=$(NETLIST_TOP_DIR)/design.f LGN_JOBS=$(NETLIST_JOBS) \
+	  bash dv/run_tests.sh $(NETLIST_TOP_DIR)/test '^$(NETLIST_TOP_TEST)$$' \
+	  | tee $(NETLIST_TOP_DIR)/result.log
+	grep -q '^1 passed, 0 failed$$' $(NETLIST_TOP_DIR)/result.log

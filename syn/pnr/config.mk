@@ -9,11 +9,21 @@ export DESIGN_NAME = $(LGN_UNIT)
 export DESIGN_NICKNAME = $(LGN_UNIT)
 export SDC_FILE = $(LGN_ROOT)/syn/pnr/lgn_unit.sdc
 
+# UNIT SIZES
+# Every unit is laid out at 512 sets. The units that would not route here in reasonable
+# time are laid out with fewer ways, trackers or queue entries, set here and nowhere else.
+# The line buffer keeps 64 trackers, because with fewer its line RAMs fall back to flops
+# and the unit grows. lgn_slice is synthesized whole only for the netlist tests.
 LGN_SETS := 512
-LGN_PARAMS_lgn_maint := SETS $(LGN_SETS)
-LGN_PARAMS_lgn_tag_pipe := SETS $(LGN_SETS)
-LGN_PARAMS_lgn_tracker := SETS $(LGN_SETS)
-LGN_PARAMS_lgn_data_array := SETS $(LGN_SETS)
+LGN_PARAMS_lgn_maint ?= SETS $(LGN_SETS)
+LGN_PARAMS_lgn_axi_master ?=
+LGN_PARAMS_lgn_line_buffer ?=
+LGN_PARAMS_lgn_ingress ?= TRACKERS 9
+LGN_PARAMS_lgn_slice_resp ?= DEPTH 4
+LGN_PARAMS_lgn_tag_pipe ?= SETS $(LGN_SETS) WAYS 4
+LGN_PARAMS_lgn_data_array ?= SETS $(LGN_SETS) WAYS 4
+LGN_PARAMS_lgn_tracker ?= SETS $(LGN_SETS) TRACKERS 9
+LGN_PARAMS_lgn_slice ?= SETS $(LGN_SETS) WAYS 4 TRACKERS 9
 
 LGN_MACROS := fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
               fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 \

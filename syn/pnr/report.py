@@ -37,6 +37,21 @@ def figures(path, lines, title, names):
     return values
 
 
+def parameters(path, lines):
+    """Lines 'NAME value' under '== parameters', the unit's parameters as synthesized."""
+    if "== parameters" not in lines:
+        fail(f"{path}: no section 'parameters'")
+    values = {}
+    for line in lines[lines.index("== parameters") + 1:]:
+        if line.startswith("=="):
+            break
+        match = re.match(r"^([A-Z_]+) (\d+)$", line)
+        if not match or match[1] in values:
+            fail(f"{path}: cannot parse '{line}'")
+        values[match[1]] = match[2]
+    return " ".join(f"{name}={value}" for name, value in values.items()) or "defaults"
+
+
 def drc_count(path):
     """Violations in the detailed router's DRC report. The router leaves it empty when clean."""
     count = 0
@@ -56,11 +71,16 @@ def main():
     failures = []
     for unit in sys.argv[2:]:
         reports = build / "reports" / "asap7" / unit / "base"
+        if not any((reports / f"signoff_{corner}.txt").exists() for corner in CORNERS):
+            print(f"{unit:16} not run")
+            failures.append(f"{unit}: no signoff report")
+            continue
         timing = {}
         for corner in CORNERS:
             path = reports / f"signoff_{corner}.txt"
             lines = read(path)
             layout = figures(path, lines, f"layout {unit}", LAYOUT)
+            size = parameters(path, lines)
             timing[corner] = figures(path, lines, f"timing {corner}", TIMING)
             if "== end" not in lines:
                 fail(f"{path}: no section 'end'")
@@ -73,6 +93,7 @@ def main():
               f"{layout['die area']:9.1f} {layout['utilization']:6.1f} {unrouted:8.0f} "
               f"{drc:5d}" + "".join(f" {timing[c]['worst slack max']:9.1f}"
                                     f" {timing[c]['worst slack min']:8.1f}" for c in CORNERS))
+        print(f"  parameters: {size}")
         for corner in CORNERS:
             print(f"  {corner}: setup TNS {timing[corner]['tns max']:.1f} ps, "
                   f"hold TNS {timing[corner]['tns min']:.1f} ps")

@@ -73,6 +73,12 @@ puts $file [format "core area %.1f" $core_area]
 puts $file [format "utilization %.1f" [expr 100.0 * ($cell_area + $macro_area) / $core_area]]
 puts $file "nets $nets"
 puts $file "routed nets $routed"
+puts $file "== parameters"
+if { [info exists ::env(VERILOG_TOP_PARAMS)] } {
+  foreach {name value} $::env(VERILOG_TOP_PARAMS) {
+    puts $file "$name $value"
+  }
+}
 puts $file "== timing $corner"
 close $file
 
