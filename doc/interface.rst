@@ -358,13 +358,24 @@ after its R or B, and its tracker is held for that cycle.
 - An uncredited request that is not admitted, or that arrives while its slice owes any
   credit for its class, gets RETRY with its slice and class. The slice then owes its
   port one credit for that class.
-- Grants come before admission. In every cycle in which a tracker is free that a class
+- Grants come before admission. The grant decision of a cycle reads the tracker counts
+  of the cycle before, which hold the allocations up to two cycles before, and takes one
+  tracker off for an allocation outside a reservation and one for a grant made in the
+  cycle before, whatever their class. When that view shows a tracker free that a class
   with credits owed may take under the reserves, the slice reserves it for one owed
   (port, class) and pulses the grant bit slice*2+class of that port for one cycle,
   whatever made the tracker free (a completion, an expired reservation, or a reserve
-  that stopped binding). Uncredited requests admitted in that cycle see only the
-  trackers left over, so a request of the other class cannot take a tracker that a
-  grant should have reserved. A slice makes at most one grant per cycle.
+  that stopped binding). A slice makes at most one grant per cycle.
+- The view is never optimistic, so a grant never takes a tracker that the reserves keep
+  for another class. It is pessimistic by one tracker for each allocation of the cycle
+  before, so a grant can come up to two cycles after its tracker became free, later
+  while allocations go on, and within two cycles of the first cycle with no allocation.
+  Uncredited requests admitted in a cycle see only the trackers left after that cycle's
+  grant, but because the view lags, a request of the other class can be admitted while
+  a grant that exact counts would already have made is still hidden. The view is
+  pessimistic only after an allocation that the other class or maintenance takes from
+  its own reserve, so at most CLASS_RESERVE + MAINT_RESERVE allocations can go ahead of a
+  due grant this way.
 - The owed count falls by one with each grant and the port holds one more reservation
   there.
 - Each class has its own round-robin pointer over the ports, and a class pointer
@@ -1308,7 +1319,7 @@ the register unchanged and logs ``ERR_REG_REFUSED`` in the request error record,
 
 - ``CTRL`` with ``INTERVAL_LOG2`` below 4 or above 24 (``INTERVAL_LOG2_MIN``,
   ``INTERVAL_LOG2_MAX``). The aging mode bit of that write is not taken either.
-- ``WAYMASK[p]`` with bits 15 to 0 all zero.
+- ``WAYMASK[p]`` with bits WAYS-1 to 0 all zero (bits 15 to 0 at the default 16 ways).
 - ``QUOTA[p]`` with bit 31 set.
 - ``MAINT_CMD`` with an ``OP`` other than 1 or 2, a ``SCOPE`` of 3, or while
   ``MAINT_STATUS.BUSY`` is 1.

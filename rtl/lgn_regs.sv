@@ -233,7 +233,7 @@ module lgn_regs
       SEL_CTRL: begin
         refuse = (wdata[12:8] < 5'(INTERVAL_LOG2_MIN)) || (wdata[12:8] > 5'(INTERVAL_LOG2_MAX));
       end
-      SEL_WAYMASK: refuse = wdata[15:0] == '0;
+      SEL_WAYMASK: refuse = wdata[WAYS-1:0] == '0;
       SEL_QUOTA: refuse = wdata[31];
       SEL_MAINT_CMD: begin
         refuse = !(wdata[1:0] inside {MT_OP_CLEAN, MT_OP_INVAL}) || (wdata[5:4] == 2'd3) ||
