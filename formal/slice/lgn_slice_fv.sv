@@ -67,8 +67,8 @@ module lgn_slice_fv
 `endif
 
   // REDUCED STIMULUS
-  // With LGN_FV_LINES the ownership and occupancy tasks fold state that their properties do
-  // not read, and each restriction below is stated with its reason.
+  // With LGN_FV_LINES the ownership, occupancy and quota tasks narrow the stimulus, each
+  // restriction below with its reason.
   // - Requests and commands by address use tags below 2^TAG_BITS and partitions below
   //   2^PART_BITS. Other lines and partitions behave alike, and illegal partition numbers of
   //   16 or more still come.
@@ -79,6 +79,8 @@ module lgn_slice_fv
   // - The patrol scrubber is off and no counter is read. Neither changes a tag entry or an
   //   occupancy.
   // - R and B IDs are below 16. Any ID at or above TRACKERS is stray alike.
+  // - Request and R data are zero. The tasks cut the data array and line buffer RAMs, so
+  //   written data is never read back.
   // - Requests come from ports below 2^PORT_BITS, which behave alike, and their IDs are
   //   zero, because an ID is only returned with the responses.
   logic           dist_req_valid;
