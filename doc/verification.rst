@@ -1427,6 +1427,98 @@ equal to the tag array's count of valid lines per owner, memory holding the late
 after a clean of every line, and nothing lost or duplicated between the ingress and the
 trackers.
 
+Slice flow proofs
+~~~~~~~~~~~~~~~~~
+
+The tasks of ``formal/slice/flow.sby`` follow credits and trackers through one
+``lgn_slice`` at 4 sets, 4 ways and 9 trackers, in the environment of the slice proofs
+(``lgn_slice_env_fv``) with its warm start, so each depth counts cycles of traffic after
+the reset sweep. The checker ``lgn_slice_flow_fv`` is bound into the slice. Its symbolic
+tracker is drawn from a free value in the reset cycle and held, so one run covers every
+tracker. The ``anyconst`` attribute does not pass through ``read_slang``, so the hold is
+written out. The tasks are bounded runs with ``smtbmc`` and yices, and each has a cover
+task at the same depth. The times below are from one run of each task beside other
+work, at a load average of 20 to 30 on the 8-core build machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 52 34
+
+   * - Task
+     - Properties
+     - Result
+   * - ``flow_credit``
+     - A reference counts the owed credits and reservations of every port and class from
+       the RETRY decisions, the grants and the credited requests (a use when one is
+       held, else a cancel when one is owed after the grant of that cycle). A grant goes
+       only to an owed pair and reaches the port one cycle after the slice decides it,
+       and the slice's owed and reserved counts equal the reference. A credited request
+       with a reservation is never retried. A request is admitted exactly when it gets
+       no RETRY or ERROR, and then takes one tracker with its port and rid. No
+       allocation takes a tracker that still holds a request or a maintenance step.
+     - bounded, 12 cycles of traffic, 424 s (184 s of CPU)
+   * - ``flow_credit_cover``
+     - A grant is made (step 6), a credited request with a reservation is admitted
+       (step 6), a credited request comes without one (step 1), and a tracker is
+       allocated again after it was freed (step 11).
+     - every cover reached, 362 s (132 s of CPU)
+   * - ``flow_grant``
+     - Once a class is owed a credit and the admission rule lets it take a tracker, a
+       grant reaches some port within two cycles, one for the registered tracker counts
+       and one for the grant register.
+     - fails at step 10, known, not in ``make formal``
+
+``flow_credit`` adds no assumption to the environment. Stray R and B beats, RRESP and
+RUSER errors, maintenance commands, the scrub period, counter reads and any legal
+configuration stay free. It cuts the read data of the data array and line buffer RAMs
+(``cutpoint`` on their read registers), so every read returns free data with any ECC
+outcome. The properties must hold whatever the data, and the two arrays hold most of the
+state bits of the slice.
+
+``flow_grant`` fails. After a grant and its use, port 0 is still owed a WRITE credit from
+step 6 on, and the admission rule holds at steps 6, 7 and 8 (F = 6 with R = 1, W = 2,
+M = 0, then F = 5 with M = 1). The slice allocates a maintenance step at step 6, fires
+the grant at step 8 and puts it on the port at step 9, one cycle later than the rule
+with one cycle of count lag allows. The credit block decides on the previous cycle's
+counts and then holds back one tracker for the previous allocation of any kind, so an
+allocation of maintenance or of the other class, which lowers that class's own reserve
+by the same one, hides a due grant for a further cycle. An earlier run showed two
+uncredited WRITE admissions delaying a due READ grant by three cycles. The grant is late,
+not lost. The task stays in ``flow.sby`` and is run by hand (``sby -f
+formal/slice/flow.sby grant``).
+
+What the slice flow tasks do not show:
+
+- one response to every request. A checker that follows one symbolic request (the only
+  one with its port and rid) to its response, and checks the form of each response type,
+  was written, but neither engine got past the fifth cycle of traffic within ten minutes
+  (yices, and ``abc bmc3`` at its sixth frame), so no task is kept. In a cover run at 12
+  cycles the symbolic request got RETRY at step 6 and no DATA or ACK, because a request
+  to an empty cache needs a fill or an install before it answers;
+- a response within the interface's time bound. At 9 trackers and a memory latency of 6
+  cycles that bound is 9 * (2 * 6 + 128) = 1,260 cycles, far beyond any depth that
+  finishes;
+- memory holding the latest data after a clean of every line. A checker that follows
+  one byte of one line through writes, fills, write-backs and the clean was written, but
+  a clean needs about 25 cycles of traffic after a write, and no run came near that
+  depth, so no task is kept;
+- reservation time-outs and owed-count saturation, which need 4,096 cycles and 256
+  RETRYs. The reference follows both rules, but the runs never reach them;
+- anything after the first 12 cycles of traffic.
+
+``lgn_slice_flow_chk`` carries the properties of ``flow_credit`` for every port, class
+and tracker as concurrent assertions in every Verilator test that builds the slice
+(``a_fire_owed``, ``a_grant_fire``, ``a_owed_count``, ``a_rsv_count``,
+``a_credited_admitted``, ``a_alloc_range``, ``a_admit_one``, ``a_admit_attr``,
+``a_alloc_only_complete``, ``a_alloc_not_held``), with two response-form checks at every
+port (``a_single_last``, ``a_data_together``). There it also sees reservation time-outs,
+owed-count saturation, DATA and ACK responses and long runs. The grant timing of
+``flow_grant`` is left out, because it fails. With the checker bound, 16 top-level tests
+at 512 sets passed (the six ``smoke_*`` tests, ``rand_mix``, ``rand_flush``,
+``rand_backpressure``, ``rand_malformed``, ``rand_axi_errors``, ``rand_reset``,
+``retry_credit``, ``retry_one_set``, ``faulty_port`` and ``malformed``). The other tests
+and the 2048-set build were not run with it.
+
 Not tested yet
 --------------
 

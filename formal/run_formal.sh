@@ -39,6 +39,8 @@ tasks=(
   "formal/credit/credit.sby owed proved"
   "formal/credit/credit.sby reserve proved"
   "formal/credit/credit.sby bounded bounded"
+  "formal/slice/flow.sby credit bounded"
+  "formal/slice/flow.sby credit_cover covered"
 )
 
 run_task() {

@@ -1,18 +1,12 @@
 [tasks]
-rsp
 credit
 grant
-rsp_cover
 credit_cover
 grant_cover
 
 [options]
-rsp: mode bmc
-rsp: depth 10
 credit: mode bmc
 credit: depth 12
-rsp_cover: mode cover
-rsp_cover: depth 10
 credit_cover: mode cover
 credit_cover: depth 12
 grant: mode bmc
@@ -21,23 +15,17 @@ grant_cover: mode cover
 grant_cover: depth 12
 
 [engines]
-rsp: smtbmc yices
 credit: smtbmc yices
 grant: smtbmc yices
-rsp_cover: smtbmc yices
 credit_cover: smtbmc yices
 grant_cover: smtbmc yices
 
 [script]
-rsp: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_RSP -D LGN_FV_FLOW_TRACK -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
-rsp_cover: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_RSP -D LGN_FV_FLOW_TRACK -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
 credit: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_CREDIT -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
 credit_cover: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_CREDIT -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
 grant: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_GRANT -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
 grant_cover: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_GRANT -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
 prep -top lgn_slice_fv
-rsp: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
-rsp_cover: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
 credit: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
 credit_cover: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
 grant: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q

@@ -1,4 +1,4 @@
-// Request, credit and tracker checks of one slice, bound into lgn_slice.
+// Credit and tracker checks of one slice, bound into lgn_slice.
 module lgn_slice_flow_fv
   import lgn_pkg::*;
 #(
@@ -11,9 +11,6 @@ module lgn_slice_flow_fv
     input logic                                            dist_slice_req_valid_i,
     input logic                                            slice_dist_req_ready_o,
     input lgn_slice_req_t                                  dist_slice_req_i,
-    input logic           [NUM_PORTS-1:0]                  slice_dist_rsp_valid_o,
-    input lgn_rsp_t       [NUM_PORTS-1:0]                  slice_dist_rsp_o,
-    input logic           [NUM_PORTS-1:0]                  dist_slice_rsp_pop_i,
     input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_o,
 
     // INGRESS AND TRACKERS
@@ -31,31 +28,17 @@ module lgn_slice_flow_fv
   localparam int unsigned COUNT_W = 10;
   localparam int unsigned GRANT_WAIT = 3;  // cycles a due grant may take to reach its port
 
-  // SYMBOLS
-  // Each symbol is drawn from a free value in the reset cycle and held after it. The
+  // SYMBOLIC TRACKER
+  // The tracker is drawn from a free value in the reset cycle and held after it. The
   // anyconst attribute does not pass through read_slang, so the hold is explicit.
-  typedef struct packed {
-    logic [PORT_W-1:0] port;
-    logic [RID_W-1:0]  rid;
-    logic [TRK_W-1:0]  trk;
-  } symbols_t;
-
-  symbols_t symbols_free;  // left undriven, so free in every cycle
-  symbols_t symbols_q;
+  logic [TRK_W-1:0] sym_trk_free;  // left undriven, so free in every cycle
+  logic [TRK_W-1:0] sym_trk;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      symbols_q <= symbols_free;
+      sym_trk <= sym_trk_free;
     end
   end
-
-  logic [PORT_W-1:0] sym_port;
-  logic [RID_W-1:0]  sym_rid;
-  logic [TRK_W-1:0]  sym_trk;
-
-  assign sym_port = symbols_q.port;
-  assign sym_rid = symbols_q.rid;
-  assign sym_trk = symbols_q.trk;
 
   // REQUEST FRAMING
   // The slice takes a request as its header and, for a write of two beats, the next
@@ -65,14 +48,10 @@ module lgn_slice_flow_fv
   logic           mid_q;
   lgn_slice_req_t hdr_q;
   lgn_slice_req_t header;
-  lgn_slice_req_t second;
-  logic           second_present;
 
   assign req_fire = dist_slice_req_valid_i && slice_dist_req_ready_o;
   assign req_complete = req_fire && (mid_q || dist_slice_req_i.req.last);
   assign header = mid_q ? hdr_q : dist_slice_req_i;
-  assign second = dist_slice_req_i;
-  assign second_present = mid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,32 +67,9 @@ module lgn_slice_flow_fv
     end
   end
 
-  // Header decode from the request fields, not from the distributor's decode
-  logic [OFFSET_W-1:0] hdr_offset;
-  logic [  OFFSET_W:0] hdr_end;
-  logic                hdr_legal;
-  logic                hdr_read;
-  logic                hdr_cls;
-  logic [NUM_BEATS-1:0] hdr_beats;
-  logic                hdr_two_transfers;
-  logic                hdr_framed;
+  logic hdr_cls;
 
-  assign hdr_offset = header.req.addr[OFFSET_W-1:0];
-  assign hdr_end = {1'b0, hdr_offset} + {1'b0, header.req.len};
-  assign hdr_read = header.req.opcode == OPC_READ;
-  assign hdr_cls = !hdr_read;
-  assign hdr_legal = (header.req.opcode <= OPC_STASH) && !hdr_end[OFFSET_W] &&
-      (header.req.part < PART_ID_W'(NUM_PARTS));
-  assign hdr_beats[0] = !hdr_offset[OFFSET_W-1];
-  assign hdr_beats[1] = hdr_end[OFFSET_W-1] || hdr_end[OFFSET_W];
-  assign hdr_two_transfers = !hdr_read && (&hdr_beats);
-  assign hdr_framed = second_present ? (hdr_two_transfers && second.req.last) :
-      !hdr_two_transfers;
-
-  // RESPONSES AT THE PORTS
-  logic [NUM_PORTS-1:0] rsp_fire;
-
-  assign rsp_fire = slice_dist_rsp_valid_o & dist_slice_rsp_pop_i;
+  assign hdr_cls = header.req.opcode != OPC_READ;
 
   // CREDIT REFERENCE
   // Owed credits and reservations of every port and class, counted from the RETRY
@@ -211,65 +167,7 @@ module lgn_slice_flow_fv
     end
   end
 
-  // SYMBOLIC REQUEST
-  // One request, the only one with its port and rid, is followed to its response.
-  logic                 track_fire;
-  logic                 tracked_q;
-  logic                 rsp_done_q;
-  logic [NUM_BEATS-1:0] track_beats_q;
-  logic                 track_read_q;
-  logic                 track_legal_q;
-  logic                 track_cls_q;
-  logic [1:0]           data_beats_q;
-  logic                 sym_rsp;
-  lgn_rsp_t             sym_rsp_data;
-
-  assign track_fire = req_fire && !mid_q && (dist_slice_req_i.port == sym_port) &&
-      (dist_slice_req_i.req.rid == sym_rid);
-  assign sym_rsp = rsp_fire[sym_port] && (slice_dist_rsp_o[sym_port].rid == sym_rid);
-  assign sym_rsp_data = slice_dist_rsp_o[sym_port];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tracked_q <= 1'b0;
-      rsp_done_q <= 1'b0;
-      data_beats_q <= '0;
-    end else begin
-      if (track_fire) begin
-        tracked_q <= 1'b1;
-      end
-      if (sym_rsp) begin
-        rsp_done_q <= sym_rsp_data.last;
-        if (sym_rsp_data.rtype == RSP_DATA) begin
-          data_beats_q <= data_beats_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (track_fire) begin
-      track_read_q <= dist_slice_req_i.req.opcode == OPC_READ;
-    end
-    if (req_complete && header.port == sym_port && header.req.rid == sym_rid) begin
-      track_beats_q <= hdr_beats;
-      track_legal_q <= hdr_legal && hdr_framed;
-      track_cls_q <= hdr_cls;
-    end
-  end
-
-  // Another transfer of the port between the beats of a DATA response
-  logic data_open_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      data_open_q <= 1'b0;
-    end else if (rsp_fire[sym_port]) begin
-      data_open_q <= sym_rsp && (sym_rsp_data.rtype == RSP_DATA) && !sym_rsp_data.last;
-    end
-  end
-
-  // SYMBOLIC TRACKER
+  // TRACKER HELD
   logic trk_held_q;
   logic trk_seen_busy_q;
   logic trk_alloc;
@@ -292,44 +190,9 @@ module lgn_slice_flow_fv
     end
   end
 
-  // ASSUMPTIONS
-  always_comb begin
-    if (rst_ni) begin
-`ifdef LGN_FV_FLOW_TRACK
-      // The symbolic request is the only one with its port and rid
-      if (tracked_q) assume (!track_fire);
-`endif
-    end
-  end
-
   // PROPERTIES
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-`ifdef LGN_FV_FLOW_RSP
-      // Nothing answers the request before it is taken, and nothing after its last transfer
-      if (sym_rsp) begin
-        assert (tracked_q || track_fire);
-        assert (!rsp_done_q);
-      end
-      // Form of the response
-      if (sym_rsp && tracked_q) begin
-        assert (sym_rsp_data.rtype != RSP_DATA || track_read_q);
-        assert (sym_rsp_data.rtype != RSP_ACK || !track_read_q);
-        assert (sym_rsp_data.rtype == RSP_DATA || sym_rsp_data.last);
-        assert (sym_rsp_data.rtype == RSP_ERROR || sym_rsp_data.rtype == RSP_RETRY
-                || track_legal_q);
-        assert (sym_rsp_data.rtype != RSP_RETRY || sym_rsp_data.cls == track_cls_q);
-        assert (!(data_beats_q != '0 && sym_rsp_data.rtype != RSP_DATA));
-        if (sym_rsp_data.rtype == RSP_DATA) begin
-          assert (sym_rsp_data.last == (2'(data_beats_q) + 2'd1 == 2'(track_beats_q[0]) +
-                                        2'(track_beats_q[1])));
-        end
-      end
-      // The beats of one DATA response are contiguous on the port
-      if (data_open_q && rsp_fire[sym_port]) begin
-        assert (sym_rsp);
-      end
-`endif
 `ifdef LGN_FV_FLOW_GRANT
       // An owed credit is granted once a tracker is free for its class, allowing a cycle
       // for the registered tracker counts and one for the grant register
@@ -372,11 +235,6 @@ module lgn_slice_flow_fv
   // COVERS
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-`ifdef LGN_FV_FLOW_RSP
-      cover (sym_port == 3'd5 && sym_rid == 8'd77);
-      cover (sym_rsp && sym_rsp_data.rtype == RSP_RETRY);
-      cover (sym_rsp && sym_rsp_data.rtype == RSP_ERROR && track_legal_q);
-`endif
 `ifdef LGN_FV_FLOW_GRANT
       cover (grant_wait_q == 4'(GRANT_WAIT - 1) && (|grant));
 `endif

@@ -115,6 +115,9 @@ module lgn_slice_flow_chk
   // cycle its free bit rises.
   logic [TRACKERS-1:0] held_q;
   logic [TRACKERS-1:0] seen_busy_q;
+  logic [TRACKERS-1:0] held_now;
+
+  assign held_now = held_q & ~(seen_busy_q & trk_ing_free);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,7 +202,7 @@ module lgn_slice_flow_chk
   a_alloc_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ing_trk_alloc_valid && int'(ing_trk_alloc_trk) < TRACKERS |->
-      !trk_bit(NUM_TRK'(held_q & ~(seen_busy_q & trk_ing_free)), ing_trk_alloc_trk));
+      !trk_bit(NUM_TRK'(held_now), ing_trk_alloc_trk));
 
   // RESPONSE PROPERTIES
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
