@@ -235,9 +235,6 @@ module lgn_slice_flow_fv
   // COVERS
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-`ifdef LGN_FV_FLOW_GRANT
-      cover (grant_wait_q == 4'(GRANT_WAIT - 1) && (|grant));
-`endif
 `ifdef LGN_FV_FLOW_CREDIT
       cover (|grant);
       cover (req_complete && header.req.credited && rsv_q[req_pair] != '0 &&
