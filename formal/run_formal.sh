@@ -43,6 +43,8 @@ tasks=(
   "formal/slice/slice.sby occ bounded"
   "formal/slice/slice.sby quota bounded"
   "formal/slice/slice.sby cover covered"
+  "formal/slice/flow.sby credit bounded"
+  "formal/slice/flow.sby credit_cover covered"
 )
 
 run_task() {
