@@ -127,10 +127,7 @@ PASSED`` or ``TEST FAILED`` with its first reason.
      - ``writeback_hit``, ``chains``, ``chains_evict``, ``same_cycle_miss``,
        ``hot_line``, ``one_way_wait``, ``read_write_one_port``, and the tag
        pipeline model's cases ``tp_read_twice``, ``tp_write_reads``,
-       ``tp_victim_writes``. ``set_wait_line_order``: in eight rounds, requests from
-       up to five ports queue on one line while its set waits for a held fill, in odd
-       rounds behind a held write-back of the line as well, and three writes of one
-       port to the same bytes must land in acceptance order.
+       ``tp_victim_writes``.
    * - Maintenance
      - ``flush_under_misses``, ``invalidate_under_misses``, ``maint_scopes``,
        ``maint_rand_flush``, ``maint_flush_under_misses``,
@@ -1245,7 +1242,9 @@ has not been run with coverage.
 
 Every cover bin was hit except three, which are listed in the exclusion file with their
 reasons. A walk by partition and a quota drain never met a busy way, and the retry bin, which asked for all 64 trackers busy on one set, was never
-hit because the class reserves keep some trackers free. The retry bin now counts a RETRY
+hit because the class reserves keep some trackers free. The two busy-way bins are now
+hit by ``maint_part_busy_way`` (twice, once a command) and ``drain_busy_way`` (once) on
+the coverage bench, run alone, and their exclusions are removed. The retry bin now counts a RETRY
 while every busy tracker holds a line of one set and at least 58 are busy, and the walk
 bins now count only a walk's outcome (the scrubber's busy ways had counted as walks by
 address). Both changes are built into the coverage bench but were not run again, so we

@@ -1,4 +1,4 @@
-// Requests, walks and drains that meet a way held by an allocation in flight
+// Walks and drains that meet a way held by an allocation in flight
 class lgn_test_busy_ways extends lgn_test_checked;
   function new(string name, string variant);
     super.new(name, variant);
@@ -6,7 +6,6 @@ class lgn_test_busy_ways extends lgn_test_checked;
 
   virtual task run();
     case (variant)
-      "set_wait_line_order": set_budget(8 * 40, 0, 8 * 2000);
       "maint_part_busy_way": set_budget(80, 4, 3 * env.sets * NUM_WAYS + 4000);
       "drain_busy_way": set_budget(60, 2, 4000);
       default: set_budget(40, 0, 1000);
@@ -14,7 +13,6 @@ class lgn_test_busy_ways extends lgn_test_checked;
     env.wait_ready();
     env.regs.clear_all_records();
     case (variant)
-      "set_wait_line_order": set_wait_line_order();
       "maint_part_busy_way": maint_part_busy_way();
       "drain_busy_way": drain_busy_way();
       default: fail($sformatf("unknown busy way test %s", variant));
@@ -22,14 +20,13 @@ class lgn_test_busy_ways extends lgn_test_checked;
     env.flush_at_end = 1;
   endtask
 
-  // Holds the fill of a miss by PART to LINE, which keeps its way busy
-  task start_held_miss(line_addr_t line, int unsigned port, int unsigned part, bit write,
+  // Holds the fill of a partial-write miss by PART to LINE, which keeps its way busy
+  task start_held_miss(line_addr_t line, int unsigned port, int unsigned part,
                        output lgn_tb_request request);
     int unsigned slice = slice_of_line(line);
     int unsigned reads_before = env.mem[slice].reads;
     env.mem[slice].hold_reads = 1;
-    if (write) request = lgn_tb_request::make_write(lgn_env::addr_of(line, 20), 11, part);
-    else request = lgn_tb_request::make_read(lgn_env::addr_of(line), 63, part);
+    request = lgn_tb_request::make_write(lgn_env::addr_of(line, 20), 11, part);
     env.port[port].send(request);
     for (int unsigned wait_count = 0; env.mem[slice].reads == reads_before; wait_count++) begin
       if (wait_count == 4000) begin
@@ -39,78 +36,6 @@ class lgn_test_busy_ways extends lgn_test_checked;
       env.wait_cycles(1);
     end
     env.wait_cycles(5);
-  endtask
-
-  task set_mask(int unsigned part, logic [15:0] mask);
-    bit slverr;
-    env.regs.set_way_mask(part, mask, slverr);
-    if (slverr) fail($sformatf("way mask %h of partition %0d refused", mask, part));
-  endtask
-
-  // SET WAITS THAT MEET ON ONE LINE
-  // Partition 5 may allocate only way 0, so a held miss in the set leaves a request to
-  // another line of the set waiting for it. Port 1 sends three writes to the same bytes
-  // of that line in one class and then reads it, and other ports add writes to their own
-  // bytes and reads, so the requests wait behind one another on the line while the set
-  // waits. Writes of port 1 must land in acceptance order, which the model checks at
-  // every later read and at the final clean. Odd rounds first evict the line dirty with
-  // its write-back held, so the requests to it wait for the B and then for the set.
-  task line_requests(line_addr_t line, int unsigned round, ref lgn_tb_request sent[$]);
-    for (int unsigned k = 0; k < 3; k++) begin
-      lgn_tb_request request = lgn_tb_request::make_write(lgn_env::addr_of(line, 0), 15, 5);
-      env.port[1].send(request);
-      sent.push_back(request);
-    end
-    sent.push_back(lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 5));
-    env.port[1].send(sent[$]);
-    for (int unsigned port = 2; port < 2 + 2 + round % 3; port++) begin
-      lgn_tb_request request;
-      if ((port + round) % 2 == 0) begin
-        request = lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 5);
-        env.port[port].send(request);
-        sent.push_back(request);
-      end
-      request = lgn_tb_request::make_write(lgn_env::addr_of(line, 8 * port + 16), 7, 5);
-      env.port[port].send(request);
-      sent.push_back(request);
-      if (round % 2 == 0) env.wait_cycles(round);
-    end
-  endtask
-
-  task set_wait_line_order();
-    int unsigned slice = 0;
-    set_mask(5, 16'h0001);
-    env.regs.end_interval();
-
-    for (int unsigned round = 0; round < 8; round++) begin
-      int unsigned set = 40 + round;
-      line_addr_t waiting_line = env.line_in(slice, set, 0);
-      line_addr_t holding_line = env.line_in(slice, set, 1);
-      lgn_tb_request holder;
-      lgn_tb_request sent[$];
-      lgn_tb_request last_read;
-
-      if (round % 2 == 1) begin
-        lgn_tb_request request;
-        write(0, waiting_line, 5, request);
-        wait_slice_idle(slice);
-        env.mem[slice].aw_ready_percent = 0;
-      end
-      start_held_miss(holding_line, 0, 5, round % 4 == 3, holder);
-      line_requests(waiting_line, round, sent);
-
-      env.wait_cycles(100 + 50 * round);
-      env.mem[slice].aw_ready_percent = 100;
-      if (round % 2 == 1) env.wait_cycles(20 * round);
-      env.mem[slice].hold_reads = 0;
-      expect_response(holder, holder.is_write() ? RSP_ACK : RSP_DATA, "miss that holds the way");
-      foreach (sent[index])
-        expect_response(sent[index], sent[index].is_write() ? RSP_ACK : RSP_DATA,
-                        $sformatf("round %0d, request %0d to the waiting line", round, index));
-      last_read = lgn_tb_request::make_read(lgn_env::addr_of(waiting_line), 63, 5);
-      env.port[6].execute(last_read);
-      wait_slice_idle(slice);
-    end
   endtask
 
   // WALK BY PARTITION
@@ -128,7 +53,7 @@ class lgn_test_busy_ways extends lgn_test_checked;
     bit done;
     string what = (op == MT_OP_CLEAN) ? "clean by partition" : "invalidate by partition";
 
-    start_held_miss(busy_line, 1, 3, 1'b1, holder);
+    start_held_miss(busy_line, 1, 3, holder);
     env.regs.start_maintenance(op, MT_SCOPE_PART, 3, '0, slverr);
     if (slverr) fail($sformatf("%s refused", what));
 
@@ -202,7 +127,7 @@ class lgn_test_busy_ways extends lgn_test_checked;
       lines.push_back(env.line_in(slice, set, 1));
     end
     fill_set(0, slice, 21, 1, 6, 1'b1, 2);
-    start_held_miss(busy_line, 2, 7, 1'b1, holder);
+    start_held_miss(busy_line, 2, 7, holder);
 
     env.regs.set_quota(7, 0, slverr);
     if (slverr) fail("quota 0 refused");

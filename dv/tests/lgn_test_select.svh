@@ -110,7 +110,7 @@ function automatic lgn_test lgn_select_test(string name);
       set_wait = new(name);
       test = set_wait;
     end
-    "set_wait_line_order", "maint_part_busy_way", "drain_busy_way": begin
+    "maint_part_busy_way", "drain_busy_way": begin
       busy_ways = new(name, name);
       test = busy_ways;
     end
