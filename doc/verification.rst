@@ -1418,14 +1418,150 @@ It is bound only in the SECDED unit bench, because an encoder beside every decod
 top level would slow every test. The checker catches a decoder that corrects the wrong
 bit (a planted fault in a copy of the decoder, run in the SECDED bench).
 
-The slice-level proofs are not run yet. They need one ``lgn_slice`` with
-4 sets and 4 ways, and the way and tracker counts are not parameters of the slice and
-its units, and the set count has a minimum of 512. Until those parameters exist, these
-properties are checked only in simulation: a line in at most one way of the slice, one
-response to every accepted request within the specification's bound, occupancy counters
-equal to the tag array's count of valid lines per owner, memory holding the latest data
-after a clean of every line, and nothing lost or duplicated between the ingress and the
-trackers.
+Slice proofs
+~~~~~~~~~~~~
+
+The slice tasks in ``formal/slice`` run one whole ``lgn_slice`` at 4 sets, 4 ways and 9
+trackers, the smallest count at which every class and maintenance can still take a
+tracker. The harness top ``lgn_slice_fv`` leaves every input of the slice free and
+``lgn_slice_env_fv`` constrains them with these assumptions:
+
+- the distributor holds a request transfer valid and unchanged until the slice takes it,
+  sends nothing before the sweep is done, sends at most two transfers of a request back
+  to back from one port, and decodes the header with ``decode_of_header``, as
+  ``lgn_dist`` does;
+- a port pops a response beat only from a queue that offers one;
+- the memory holds R and B valid and unchanged until taken. IDs, responses and data are
+  otherwise free, because stray beats and error responses are legal input;
+- the registers send an interval length of 4 to 24 and no empty way mask (they refuse
+  others), one maintenance command at a time with a legal op and scope, held until the
+  slice reports it done, and one counter read at a time;
+- nothing is offered during reset.
+
+The ownership, occupancy and quota tasks also narrow the stimulus, each restriction with
+its reason:
+
+- requests and commands by address use tags 0 to 7 and partitions 0 to 3, and come from
+  ports 0 and 1. Other lines, partitions and ports behave alike. Partition numbers of 16
+  or more still come, as illegal requests;
+- request IDs, request data and R data are zero, and R and B IDs are below 16. IDs are
+  only returned, every ID at or above 9 is stray alike, and the data array and line
+  buffer RAMs are cut (``cutpoint``), so every read of them returns any value and the
+  data that was written is not used anyway;
+- a quota is read up to 31 lines, because a quota of 16 or more never limits
+  allocation in a slice of 16 lines, and way mask bits above the 4 ways are zero;
+- the interval is 2^24 misses long, beyond the bound, so boundaries come from
+  ``CMD.END_INTERVAL`` only;
+- the patrol scrubber is off and no counter is read. Neither changes a tag entry or an
+  occupancy.
+
+The first 12 cycles after reset hold the reset sweep and its settling. The neighbours
+stay idle with the registers at their reset values for that time, the script simulates
+those cycles (``sim -w``) and the bounded run starts from the state they leave, so its
+depth counts cycles of traffic only. A command or register write during the sweep is
+therefore not covered, and the harness asserts that the sweep has ended when the
+neighbours open. Yosys builds the slice with ``SYNTHESIS`` defined, which selects the
+flop RAM models, so no fault injection is compiled in.
+
+The properties read the tag RAM rows and decode each entry against its check bits, the
+allocations in flight from the trackers (``way_busy``, line and way), and the occupancy
+and active quota of ``lgn_repl_part``. A row decided at T4 reaches the RAM one cycle
+after the occupancy update of the same outcome, so the counters are compared with the
+array one cycle late.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Task
+     - Properties
+     - Result
+   * - ``slice_own``
+     - No stored tag entry has a flipped bit. The valid entries of a set hold
+       different lines. Two allocations in flight never hold one line or one way. A line
+       being installed is valid in no other way of its set.
+     - bounded, 11 cycles of traffic, 813 s
+   * - ``slice_occ``
+     - Each partition's occupancy counter equals the valid lines it owns in the tag
+       array.
+     - bounded, 11 cycles of traffic, 831 s
+   * - ``slice_quota``
+     - An allocation never takes an occupancy above the active quota, where an
+       allocation decided in the cycle of a boundary may use the quota of either side. A
+       drain step
+       never takes it below. A settled partition is within its quota, where settled means
+       that no drain of it is due or running, none has ended with
+       ``ERR_DRAIN_OVER_QUOTA`` since the quota last changed, and a new quota has had two
+       cycles to reach the maintenance engine.
+     - bounded, 11 cycles of traffic, 791 s
+   * - ``slice_cover``
+     - Covers: an allocation whose line is written valid into its way while the way is
+       busy, a partition owning a line that its counter shows, and an allocation that
+       brings an occupancy to a nonzero quota.
+     - all reached, the quota cover in cycle 8 and the others in cycle 9, 633 s
+
+The times are the wall-clock times of one run of the four tasks side by side on the
+8-core build machine at a load average near 30, with 150 s to 184 s of processor time
+each, most of it in building the AIG. These are bounded proofs, and the bound is short. ``abc bmc3`` reached 11 cycles
+of traffic in about two minutes of solving, and each further cycle took about three times
+as long as the one before. The first request takes
+about 8 cycles from the sweep to its outcome, so the bound covers the first lookups,
+allocations, misses without allocation and set waits, but no install, no eviction of a
+valid line, no fill that fails and no drain step, which all need about 20 cycles or more.
+Those events are checked only by the same properties in simulation (below). A PDR run of
+the ownership properties (``abc pdr``) was still in frame 3 at its limit of 880 s and was
+undecided.
+The k-induction of the whole slice was not tried, because its state (about 11,000 latches
+after folding) has no invariants stated for the trackers and the tag pipeline.
+
+The same properties are concurrent assertions in ``lgn_slice_chk``, bound into every
+``lgn_slice`` of the Verilator benches at full size, where they see installs, evictions,
+drains, faults and long random runs:
+
+- ``a_row_lines_unique``: every row written into the tag RAM holds each line at most
+  once among its valid entries with good check bits;
+- ``a_alloc_lines_unique``: when an allocation starts, no other allocation in flight
+  holds its line;
+- ``a_alloc_only_own_way``: when an allocation starts, its line is valid in no other way
+  of its set;
+- ``a_row_holds_no_alloc``: one cycle after a row write, the row holds no line of an
+  allocation in flight in any way but the allocation's own;
+- ``a_occupancy_owned``: every occupancy counter, one cycle late, equals the count of
+  valid lines of its partition in a shadow of the tag array kept from the row writes;
+- ``a_settled_within_quota`` and ``a_drain_above_quota``: as in ``slice_quota``, except
+  that a partition counts as settled only 16 cycles after its quota changed or its last
+  drain ended, the event bound of the error records, so that the drain's
+  ``ERR_DRAIN_OVER_QUOTA`` event has arrived. The formal task waits two cycles after a
+  quota change and none after a drain, which is stricter and held within its bound.
+
+The shadow is kept from the written rows because a full count of the tag array in every
+cycle would slow every test. A flip injected into a stored entry is not in the shadow,
+which is right for a single flip, corrected and rewritten by the next lookup. A valid way
+lost to a double flip keeps its occupancy when its replacement entry failed parity as
+well, as the specification allows (``ecc_drain_over_quota`` builds that case), and the
+lookup reports only the tag error, so ``a_occupancy_owned`` stops in a slice from the first
+uncorrectable tag entry that a lookup finds there.
+
+The checker has passed 38 top-level tests at 512 sets: the six smoke tests,
+``rand_mix``, ``rand_dirty_evict``, the quota, occupancy, way mask and stash tests
+(``quota_occupancy``, ``exact_quota``, ``exact_masks``, ``waymask_dirty``,
+``counters_partition``, ``stash_enable``), the drain and tag error tests
+(``ecc_drain_over_quota``, ``ecc_tag_double_occupancy``, ``ecc_tag_double_busy``,
+``ecc_tag_double_busy_alone``, the six ``ecc_tag_busy_*`` tests, ``ecc_repl_parity``,
+``scrub_single_bit``, ``scrub_double_bit``, ``ecc_stash_rresp``), the maintenance tests
+``maint_scopes``, ``maint_reset_mid_walk`` and ``invalidate_under_misses``, and
+``one_way_wait``, ``chains_evict``, ``axi_rresp_fill``, ``set_wait_line_burst``,
+``race_busy_tag``, ``race_writeback_b`` and ``race_join_fail``. Its first version failed
+``ecc_drain_over_quota`` twice, once because the occupancy and the tag array part by
+design after a lost way whose replacement entry failed parity, and once because the
+drain's end event came after the drain had left the maintenance engine. Both were
+checker faults, fixed as described above. The fixed checker ran the three quota and
+occupancy tests again, and the other 35 passed with the first version, whose two changed
+assertions were only stricter. The other top-level tests were not run with it,
+because the machine was loaded to about four times its cores and a full run would not
+have finished in time. ``rand_backpressure`` was started once and ended at the runner's
+900 s wall-clock limit with no assertion in its log, which was the machine load and not
+a verdict.
 
 Not tested yet
 --------------

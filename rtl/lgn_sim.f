@@ -14,6 +14,7 @@ rtl/chk/lgn_repl_chk.sv
 rtl/chk/lgn_repl_part_chk.sv
 rtl/chk/lgn_repl_victim_chk.sv
 rtl/chk/lgn_rr_arb_chk.sv
+rtl/chk/lgn_slice_chk.sv
 rtl/chk/lgn_slice_resp_chk.sv
 rtl/chk/lgn_tag_pipe_chk.sv
 rtl/chk/lgn_tracker_chk.sv
