@@ -1437,8 +1437,9 @@ the reset sweep. The checker ``lgn_slice_flow_fv`` is bound into the slice. Its 
 tracker is drawn from a free value in the reset cycle and held, so one run covers every
 tracker. The ``anyconst`` attribute does not pass through ``read_slang``, so the hold is
 written out. The tasks are bounded runs with ``smtbmc`` and yices, and each has a cover
-task at the same depth. The times below are from one run of each task beside other
-work, at a load average of 20 to 30 on the 8-core build machine.
+task at the same depth. The times below are from one run of ``formal/run_formal.sh`` with
+its task list cut down to these two lines, beside other work at a load average of about
+10 on the 8-core build machine. At a load average of 20 to 30 they took 424 s and 362 s.
 
 .. list-table::
    :header-rows: 1
@@ -1456,17 +1457,17 @@ work, at a load average of 20 to 30 on the 8-core build machine.
        with a reservation is never retried. A request is admitted exactly when it gets
        no RETRY or ERROR, and then takes one tracker with its port and rid. No
        allocation takes a tracker that still holds a request or a maintenance step.
-     - bounded, 12 cycles of traffic, 424 s (184 s of CPU)
+     - bounded, 12 cycles of traffic, 240 s
    * - ``flow_credit_cover``
      - A grant is made (step 6), a credited request with a reservation is admitted
        (step 6), a credited request comes without one (step 1), and a tracker is
        allocated again after it was freed (step 11).
-     - every cover reached, 362 s (132 s of CPU)
+     - every cover reached, 173 s
    * - ``flow_grant``
      - Once a class is owed a credit and the admission rule lets it take a tracker, a
        grant reaches some port within two cycles, one for the registered tracker counts
        and one for the grant register.
-     - fails at step 10, known, not in ``make formal``
+     - fails at step 10 (127 s), known, not in ``make formal``
 
 ``flow_credit`` adds no assumption to the environment. Stray R and B beats, RRESP and
 RUSER errors, maintenance commands, the scrub period, counter reads and any legal
