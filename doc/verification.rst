@@ -1436,8 +1436,8 @@ The tasks of ``formal/slice/flow.sby`` follow credits and trackers through one
 the reset sweep. The checker ``lgn_slice_flow_fv`` is bound into the slice. Its symbolic
 tracker is drawn from a free value in the reset cycle and held, so one run covers every
 tracker. The ``anyconst`` attribute does not pass through ``read_slang``, so the hold is
-written out. The tasks are bounded runs with ``smtbmc`` and yices, and each has a cover
-task at the same depth. The times below are from one run of ``formal/run_formal.sh`` with
+written out. The tasks are bounded runs with ``smtbmc`` and yices, and ``flow_credit``
+has a cover task at its own depth. The times below are from one run of ``formal/run_formal.sh`` with
 its task list cut down to these two lines, beside other work at a load average of about
 10 on the 8-core build machine. At a load average of 20 to 30 they took 424 s and 362 s.
 
