@@ -359,3 +359,173 @@ pairwise compare and the pick.
      - Those rows record each fix as it was first made. The architecture document
        describes the current stages, and the tag pipeline model follows them.
      - ``make model`` (tag pipeline model)
+
+Review of the reduced sizes
+---------------------------
+
+The ``WAYS`` and ``TRACKERS`` parameters and set counts below 512 were added so that the
+proofs run on one slice of 4 sets, 4 ways and 9 trackers. The new sentences were
+reviewed against the rest of the specification (admission and reserves, victim choice,
+way masks, monitor sets, register refusals and array layouts) by working the tracker
+counts from the admission formulas, and the change of the grant wording that followed
+was reviewed the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - PR-1
+     - At 4 ways a write of 0x0010 to ``WAYMASK[p]`` was accepted, because the refusal
+       looked at bits 15 to 0, and left partition p with no eligible way in any set.
+     - spec violation (reduced builds)
+     - A mask whose bits WAYS-1 to 0 are all zero is refused.
+     - none yet at 4 ways. ``apb_registers`` covers the 16-way rule
+   * - PR-2
+     - At 9 trackers READ and WRITE each hold at most 3 trackers, so the read limit of 6
+       never binds, and maintenance never holds more than one tracker, so two drain
+       steps or a scrub step beside a walk step never meet.
+     - minor (proof coverage)
+     - None. 9 is the smallest count that lets maintenance take a tracker. The proofs at
+       that size leave these cases to simulation. 10 trackers would reach the read
+       limit and 12 the walk's four steps.
+     - simulation at 64 trackers
+   * - PR-3
+     - The array layouts, the quota limit of SETS times 16 and the parameter ranges were
+       written for 16 ways, so a bit flip at bit 160 of a replacement row at 4 ways
+       missed the recency list.
+     - minor
+     - Layouts, the quota sentence and one parameter table are given in terms of
+       ``WAYS``. The ``GEOMETRY`` reset value is still given for 2048 and 512 sets
+       only.
+     - none
+   * - PR-4
+     - Below 16 sets some partitions have no monitor set, and a thrashing partition
+       without one can stay thrashing, against two unscoped sentences.
+     - minor
+     - Both sentences apply to 512 sets and more, and the specification says that
+       smaller builds serve the proofs.
+     - none
+   * - PR-5
+     - At 4 sets the tag entry has 50 data bits, a size that no SECDED proof covered.
+     - minor
+     - A SECDED task at 50 data bits was added.
+     - ``secded_tag_reduced`` (``make formal``)
+   * - PR-6
+     - The grant decision reads lagged counts, so after an allocation that the other
+       class takes from its own reserve a due grant is hidden for a cycle and a second
+       request of that class takes its tracker, against the sentence that it cannot.
+     - spec violation, bounded
+     - The interface states the lagged view and that a grant comes within two cycles of
+       the first cycle without an allocation. Whether at most CLASS_RESERVE +
+       MAINT_RESERVE allocations can go ahead of it while the other class's count moves
+       around its reserve is not settled.
+     - ``flow_grant`` (known failing, run by hand)
+
+Review of the slice proof environment
+-------------------------------------
+
+The slice proof environment was reviewed assumption by assumption against the
+specification, for assumptions that the outside world does not guarantee and for
+properties that the depth or the assumptions make vacuous. No proof was run for the
+review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - FR-1
+     - The occupancy property compares the counters with the tag array one cycle late,
+       and the drain property aligns a drain step with the counter one cycle after T4.
+       Registering the occupancy update one stage later moves both by a cycle.
+     - false failure, missed fault (after that change)
+     - Open. Both offsets must move with the occupancy timing.
+     - ``slice_occ``, ``slice_quota``
+   * - FR-2
+     - An allocation by the lookup that ends an interval uses the old quota and lands
+       when the new, lower quota is active, which the quota property counted as a
+       violation.
+     - false failure
+     - An allocation in the cycle of a boundary may use the quota of either side.
+     - ``slice_quota``
+   * - FR-3
+     - "Settled" is read from the maintenance engine's own drain state and its
+       ``ERR_DRAIN_OVER_QUOTA``, so a drain that never starts or stops early leaves the
+       partition unsettled and the property silent.
+     - missed fault
+     - Open. Without bit flips a drain cannot end over its quota, so that can be
+       asserted instead.
+     - ``slice_quota``, ``lgn_slice_chk``
+   * - FR-4
+     - Covers ran deeper than the assertions they supported, and the drain assertion
+       cannot be reached within the proof depth.
+     - vacuous property
+     - Covers run at the proof depth. The plan says that no drain step is within the
+       bound.
+     - ``slice_cover``
+   * - FR-5
+     - The environment assumed a way mask with a bit below ``WAYS``, which the register
+       block did not guarantee at 4 ways.
+     - over-constraint
+     - Fixed with PR-1.
+     - ``slice_own``
+   * - FR-6
+     - The request decode is assumed equal to the design's own ``decode_of_header``, so
+       a fault in it cannot be seen by the slice proofs.
+     - minor
+     - Stated in the plan as the distributor's part.
+     - none
+   * - FR-7
+     - A tag entry holding the poison pattern is counted as no line, although the
+       specification never writes one without a bit flip.
+     - minor
+     - Open. Every entry after the sweep can be asserted to be a good code word.
+     - ``slice_own``
+   * - FR-8
+     - The data check after a clean allowed one write to its line at a time, which hides
+       the order of two writes to one line from one port and class.
+     - over-constraint
+     - The task was dropped before it reached a useful depth. The plan lists the data
+       check after a clean as not shown.
+     - simulation (``rand_flush``)
+   * - FR-9
+     - The same task assumed no poison on any request.
+     - minor
+     - Dropped with FR-8.
+     - simulation
+   * - FR-10
+     - The response-bound task asserted 40 cycles at a depth of 30, so it could not
+       fail, and 40 cycles is not the specification's bound.
+     - vacuous property
+     - The task was dropped. The plan gives the specification's bound and says it is
+       not shown.
+     - simulation watchdog
+   * - FR-11
+     - With the warm start and a depth of 11 cycles of traffic, no install, eviction,
+       failed fill or drain step is within the bound.
+     - minor (claim)
+     - The plan states the depth and what falls outside it, and simulation carries
+       those cases.
+     - ``lgn_slice_chk`` in simulation
+   * - FR-12
+     - The scrubber is off because it "changes no tag entry", which is what the
+       ownership property should show, so a scrub step writing a stale row would go
+       unseen.
+     - over-constraint
+     - Open. The scrub period can be left free or small in the ownership task.
+     - none
+   * - FR-13
+     - The data check after a clean of every line could not be reached, because 16 walk
+       steps with one maintenance tracker take longer than the depth.
+     - vacuous property
+     - Dropped with FR-8. A clean by address is one step and would fit a bounded task.
+     - simulation (``rand_flush``)
