@@ -367,15 +367,14 @@ after its R or B, and its tracker is held for that cycle.
   whatever made the tracker free (a completion, an expired reservation, or a reserve
   that stopped binding). A slice makes at most one grant per cycle.
 - The view is never optimistic, so a grant never takes a tracker that the reserves keep
-  for another class. It is pessimistic by one tracker for each allocation of the cycle
-  before, so a grant can come up to two cycles after its tracker became free, later
-  while allocations go on, and within two cycles of the first cycle with no allocation.
-  Uncredited requests admitted in a cycle see only the trackers left after that cycle's
-  grant, but because the view lags, a request of the other class can be admitted while
-  a grant that exact counts would already have made is still hidden. The view is
-  pessimistic only after an allocation that the other class or maintenance takes from
-  its own reserve, so at most CLASS_RESERVE + MAINT_RESERVE allocations can go ahead of a
-  due grant this way.
+  for another class. The tracker taken off for an allocation of the cycle before is
+  exact when that allocation came from the trackers that no reserve needs, and
+  pessimistic by one when it came from the other class's or maintenance's own reserve.
+  A grant therefore comes up to two cycles after its tracker became free, or later while
+  such allocations go on. Uncredited requests admitted in a cycle see only the trackers
+  left after that cycle's grant, but because the view lags, a request of the other class
+  can be admitted while a grant that exact counts would already have made is still
+  hidden.
 - The owed count falls by one with each grant and the port holds one more reservation
   there.
 - Each class has its own round-robin pointer over the ports, and a class pointer
