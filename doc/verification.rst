@@ -1542,22 +1542,23 @@ well, as the specification allows (``ecc_drain_over_quota`` builds that case), a
 lookup reports only the tag error, so ``a_occupancy_owned`` stops in a slice from the first
 uncorrectable tag entry that a lookup finds there.
 
-The checker has passed 38 top-level tests at 512 sets: the six smoke tests,
+The checker has passed 47 top-level tests at 512 sets: the six smoke tests,
 ``rand_mix``, ``rand_dirty_evict``, the quota, occupancy, way mask and stash tests
 (``quota_occupancy``, ``exact_quota``, ``exact_masks``, ``waymask_dirty``,
 ``counters_partition``, ``stash_enable``), the drain and tag error tests
 (``ecc_drain_over_quota``, ``ecc_tag_double_occupancy``, ``ecc_tag_double_busy``,
 ``ecc_tag_double_busy_alone``, the six ``ecc_tag_busy_*`` tests, ``ecc_repl_parity``,
 ``scrub_single_bit``, ``scrub_double_bit``, ``ecc_stash_rresp``), the maintenance tests
-``maint_scopes``, ``maint_reset_mid_walk`` and ``invalidate_under_misses``, and
-``one_way_wait``, ``chains_evict``, ``axi_rresp_fill``, ``set_wait_line_burst``,
+``maint_scopes``, ``maint_scope_commands``, ``maint_reset_mid_walk``,
+``invalidate_under_misses`` and ``flush_under_misses``, and ``exact_access``,
+``exact_miss``, ``chains``, ``hot_line``, ``writeback_hit``, ``race_same_line``,
+``race_set_wait``, ``one_way_wait``, ``chains_evict``, ``axi_rresp_fill``, ``set_wait_line_burst``,
 ``race_busy_tag``, ``race_writeback_b`` and ``race_join_fail``. Its first version failed
 ``ecc_drain_over_quota`` twice, once because the occupancy and the tag array part by
 design after a lost way whose replacement entry failed parity, and once because the
 drain's end event came after the drain had left the maintenance engine. Both were
-checker faults, fixed as described above. The fixed checker ran the three quota and
-occupancy tests again, and the other 35 passed with the first version, whose two changed
-assertions were only stricter. The other top-level tests were not run with it,
+checker faults, fixed as described above. The fixed checker ran 12 of these tests, and the other 35
+passed with the first version, whose two changed assertions were only stricter. The other top-level tests were not run with it,
 because the machine was loaded to about four times its cores and a full run would not
 have finished in time. ``rand_backpressure`` was started once and ended at the runner's
 900 s wall-clock limit with no assertion in its log, which was the machine load and not
