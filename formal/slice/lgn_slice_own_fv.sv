@@ -98,21 +98,24 @@ module lgn_slice_own_fv
   end
 
   // PAST VALUES
-  // A row decided at T4 is written into the tag RAM one cycle after the occupancy update,
-  // so the counters are compared with the array one cycle late.
+  // The occupancy change of a row decided at T4 is applied at T5, in the cycle in which the
+  // row is written into the tag RAM, so each counter equals the array's count one cycle
+  // later. A drain step is seen in the counter two cycles after T4.
   logic                              swept_q;
   logic                              checked_q;
   logic [NUM_PARTS-1:0][OCC_W-1:0]   occ_q;
   logic [NUM_PARTS-1:0][QUOTA_W-1:0] quota_q;
   logic                              drain_step_q;
+  logic                              drain_step_q2;
+  logic [NUM_PARTS-1:0][QUOTA_W-1:0] quota_q2;
   logic [NUM_PARTS-1:0][1:0]         since_change_q;
   logic [NUM_PARTS-1:0]              drain_failed_q;
   logic [NUM_PARTS-1:0]              drain_over;
   logic [NUM_PARTS-1:0]              settled;
 
   // A partition is settled when no drain of it is due or running, none has ended over the
-  // quota since the quota last changed, and the flags of a new quota have had two cycles to
-  // reach the maintenance engine.
+  // quota since the quota last changed, and the flags of a new quota have had three cycles
+  // to reach the maintenance engine.
   always_comb begin
     for (int part = 0; part < NUM_PARTS; part++) begin
       drain_over[part] = u_slice.slice_regs_err_o[ERR_SRC_MT].valid &&
@@ -121,7 +124,7 @@ module lgn_slice_own_fv
       settled[part] = !u_slice.u_maint.drain_pending_q[part] &&
           !(u_slice.u_maint.job_q.drain && u_slice.u_maint.job_q.part == PART_W'(part) &&
             u_slice.u_maint.phase_q inside {MAINT_WALK, MAINT_WAIT_B}) &&
-          since_change_q[part] == 2'd2 && quota[part] == quota_q[part] && !drain_failed_q[part];
+          since_change_q[part] == 2'd3 && quota[part] == quota_q[part] && !drain_failed_q[part];
     end
   end
 
@@ -132,6 +135,8 @@ module lgn_slice_own_fv
       occ_q          <= '0;
       quota_q        <= '0;
       drain_step_q   <= 1'b0;
+      drain_step_q2  <= 1'b0;
+      quota_q2       <= '0;
       since_change_q <= '0;
       drain_failed_q <= '0;
     end else begin
@@ -140,12 +145,14 @@ module lgn_slice_own_fv
       occ_q        <= occ;
       quota_q      <= quota;
       drain_step_q <= u_slice.u_tag_pipe.s4_q.valid && u_slice.u_tag_pipe.s4_q.mt_drain;
+      drain_step_q2 <= drain_step_q;
+      quota_q2     <= quota_q;
       for (int part = 0; part < NUM_PARTS; part++) begin
         if (quota[part] != quota_q[part]) begin
           since_change_q[part] <= '0;
           drain_failed_q[part] <= 1'b0;
         end else begin
-          if (since_change_q[part] != 2'd2) begin
+          if (since_change_q[part] != 2'd3) begin
             since_change_q[part] <= since_change_q[part] + 2'd1;
           end
           if (drain_over[part]) begin
@@ -205,13 +212,14 @@ module lgn_slice_own_fv
     end
     for (int part = 0; part < NUM_PARTS; part++) begin
       // Each occupancy counter equals the valid lines that its partition owns
-      owned_match[part] = OCC_W'(lines_owned[part]) == occ_q[part];
-      // An allocation never takes the occupancy above the quota. An allocation decided in
-      // the cycle of a boundary may use the quota on either side of it.
+      owned_match[part] = OCC_W'(lines_owned[part]) == occ[part];
+      // An allocation never takes the occupancy above the quota. An allocation decided
+      // next to a boundary may use the quota on either side of it.
       alloc_within_quota[part] = !(occ[part] > occ_q[part] && occ[part] > OCC_W'(quota[part]) &&
-                                   occ[part] > OCC_W'(quota_q[part]));
+                                   occ[part] > OCC_W'(quota_q[part]) &&
+                                   occ[part] > OCC_W'(quota_q2[part]));
       // A drain step never takes the occupancy below the quota
-      drain_above_quota[part] = !(drain_step_q && occ[part] < occ_q[part] &&
+      drain_above_quota[part] = !(drain_step_q2 && occ[part] < occ_q[part] &&
                                   occ[part] < OCC_W'(quota[part]));
       // A settled partition is within its quota
       settled_within_quota[part] = !settled[part] || occ[part] <= OCC_W'(quota[part]);
@@ -267,7 +275,7 @@ module lgn_slice_own_fv
       cover (alloc_written);
 `endif
 `ifdef LGN_FV_OCC
-      cover (lines_owned[0] != '0 && OCC_W'(lines_owned[0]) == occ_q[0]);
+      cover (lines_owned[0] != '0 && OCC_W'(lines_owned[0]) == occ[0]);
 `endif
 `ifdef LGN_FV_QUOTA
       cover (occ[0] > occ_q[0] && occ[0] == OCC_W'(quota[0]));

@@ -82,7 +82,7 @@ module lgn_slice_chk
 
   // SHADOW OF THE TAG ARRAY
   // Lines and owners as written, and the lines each partition owns. A row write lands in
-  // the RAM one cycle after the occupancy update of its outcome.
+  // the RAM in the cycle in which the occupancy change of its outcome is applied (T5).
   logic [WAYS-1:0]                        shadow_line [SETS];
   logic [WAYS-1:0][PART_W-1:0]            shadow_owner[SETS];
   logic [WAYS-1:0][TAG_W-1:0]             shadow_tag  [SETS];
@@ -94,6 +94,7 @@ module lgn_slice_chk
   logic [1:0]                             swept_q;
   logic [TRACKERS-1:0]                    alloc_busy_q;
   logic                                   drain_step_q;
+  logic                                   drain_step_q2;
   logic                                   tag_lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -135,6 +136,7 @@ module lgn_slice_chk
       swept_q      <= '0;
       alloc_busy_q <= '0;
       drain_step_q <= 1'b0;
+      drain_step_q2 <= 1'b0;
       tag_lost_q   <= 1'b0;
     end else begin
       occ_q        <= occ;
@@ -142,6 +144,7 @@ module lgn_slice_chk
       swept_q      <= {swept_q[0], sweep_done};
       alloc_busy_q <= alloc_busy;
       drain_step_q <= drain_step;
+      drain_step_q2 <= drain_step_q;
       tag_lost_q   <= tag_lost_q || tag_lost;
     end
   end
@@ -212,9 +215,9 @@ module lgn_slice_chk
       settled[part] = !drain_pending[part] && !(drain_running && drain_part == PART_W'(part)) &&
           since_change_q[part] == SETTLE_CYCLES && quota[part] == quota_q[part] &&
           !drain_failed_q[part];
-      owned_match[part] = OCC_W'(owned_q[part]) == occ_q[part];
+      owned_match[part] = OCC_W'(owned_q[part]) == occ[part];
       within_quota[part] = !settled[part] || occ[part] <= OCC_W'(quota[part]);
-      drain_floor[part] = !(drain_step_q && occ[part] < occ_q[part] &&
+      drain_floor[part] = !(drain_step_q2 && occ[part] < occ_q[part] &&
                             occ[part] < OCC_W'(quota[part]));
     end
   end
