@@ -41,6 +41,8 @@ tasks=(
   "formal/credit/credit.sby bounded bounded"
   "formal/slice/flow.sby credit bounded"
   "formal/slice/flow.sby credit_cover covered"
+  "formal/slice/flow.sby grant bounded"
+  "formal/slice/flow.sby grant_cover covered"
 )
 
 run_task() {

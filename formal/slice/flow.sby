@@ -2,12 +2,15 @@
 credit
 grant
 credit_cover
+grant_cover
 
 [options]
 credit: mode bmc
 credit: depth 12
 credit_cover: mode cover
 credit_cover: depth 12
+grant_cover: mode cover
+grant_cover: depth 12
 grant: mode bmc
 grant: depth 12
 
@@ -15,15 +18,18 @@ grant: depth 12
 credit: smtbmc yices
 grant: smtbmc yices
 credit_cover: smtbmc yices
+grant_cover: smtbmc yices
 
 [script]
 credit: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_CREDIT -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
 credit_cover: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_CREDIT -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
 grant: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_GRANT -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
+grant_cover: read_slang -D SYNTHESIS -D LGN_FV_WARM -D LGN_FV_FLOW_GRANT -f slice_fv.f lgn_slice_flow_fv.sv --top lgn_slice_fv
 prep -top lgn_slice_fv
 credit: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
 credit_cover: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
 grant: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
+grant_cover: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
 async2sync
 chformal -lower
 sim -clock clk_i -n 12 -w

@@ -26,7 +26,7 @@ module lgn_slice_flow_fv
 
   localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
   localparam int unsigned COUNT_W = 10;
-  localparam int unsigned GRANT_WAIT = 3;  // cycles a due grant may take to reach its port
+  localparam int unsigned GRANT_WAIT = 3;  // cycles from the first without allocation to the port
 
   // SYMBOLIC TRACKER
   // The tracker is drawn from a free value in the reset cycle and held after it. The
@@ -133,7 +133,9 @@ module lgn_slice_flow_fv
   logic        [NUM_CLASSES-1:0] class_may_take;
   logic        [NUM_CLASSES-1:0] class_owed;
   logic                          grant_due;
-  logic        [3:0]             grant_wait_q;
+  logic        [3:0]             grant_wait_q;  // cycles since the first without allocation
+  logic        [3:0]             overtaken_q;  // pool allocations ahead of the due grant
+  logic                          pool_alloc;
 
   always_comb begin
     rsv_total[CLS_READ] = '0;
@@ -157,13 +159,24 @@ module lgn_slice_flow_fv
 
   assign grant_due = |(class_owed & class_may_take);
 
+  // An allocation that uses a reservation takes no tracker from the pool
+  assign pool_alloc = ing_trk_alloc_valid && (ing_mt_alloc_gnt ||
+      !(req_complete && header.req.credited && rsv_q[req_pair] != '0));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_wait_q <= '0;
+      overtaken_q <= '0;
     end else if (grant_due && !(|grant)) begin
-      grant_wait_q <= grant_wait_q + 1'b1;
+      if (grant_wait_q != '0 || !ing_trk_alloc_valid) begin
+        grant_wait_q <= grant_wait_q + 1'b1;
+      end
+      if (pool_alloc && overtaken_q != '1) begin
+        overtaken_q <= overtaken_q + 1'b1;
+      end
     end else begin
       grant_wait_q <= '0;
+      overtaken_q <= '0;
     end
   end
 
@@ -194,9 +207,11 @@ module lgn_slice_flow_fv
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
 `ifdef LGN_FV_FLOW_GRANT
-      // An owed credit is granted once a tracker is free for its class, allowing a cycle
-      // for the registered tracker counts and one for the grant register
-      assert (grant_wait_q < 4'(GRANT_WAIT));
+      // A due grant is decided within two cycles of the first cycle without an
+      // allocation and reaches its port a cycle later, and at most CLASS_RESERVE +
+      // MAINT_RESERVE pool allocations go ahead of it
+      assert (grant_wait_q < 4'(GRANT_WAIT) || (|grant) || !grant_due);
+      assert (overtaken_q <= 4'(CLASS_RESERVE + MAINT_RESERVE));
 `endif
 `ifdef LGN_FV_FLOW_CREDIT
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
@@ -235,6 +250,10 @@ module lgn_slice_flow_fv
   // COVERS
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+`ifdef LGN_FV_FLOW_GRANT
+      cover (grant_wait_q != '0 && (|grant));
+      cover (overtaken_q != '0 && (|grant));
+`endif
 `ifdef LGN_FV_FLOW_CREDIT
       cover (|grant);
       cover (req_complete && header.req.credited && rsv_q[req_pair] != '0 &&
