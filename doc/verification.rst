@@ -1437,9 +1437,10 @@ the reset sweep. The checker ``lgn_slice_flow_fv`` is bound into the slice. Its 
 tracker is drawn from a free value in the reset cycle and held, so one run covers every
 tracker. The ``anyconst`` attribute does not pass through ``read_slang``, so the hold is
 written out. The tasks are bounded runs with ``smtbmc`` and yices, and each has a cover
-task at its own depth. The times below are from one run of ``formal/run_formal.sh`` with
-its task list cut down to these lines, beside other work at a load average of about
-10 on the 8-core build machine. At a load average of 20 to 30 they took 424 s and 362 s.
+task at its own depth. The times are wall times of single runs beside other work on the
+8-core build machine at a load average of 7 to 10: the credit tasks through
+``formal/run_formal.sh`` with its task list cut down to them, the grant tasks with
+``sby`` alone. At a load average of 20 to 30 the credit tasks took 424 s and 362 s.
 
 .. list-table::
    :header-rows: 1
@@ -1472,7 +1473,7 @@ its task list cut down to these lines, beside other work at a load average of ab
    * - ``flow_grant_cover``
      - A grant comes after a due cycle without an allocation (step 6), and one comes
        after an allocation went ahead of it (step 6).
-     - every cover reached, 101 s
+     - every cover reached, 111 s
 
 ``flow_credit`` adds no assumption to the environment. Stray R and B beats, RRESP and
 RUSER errors, maintenance commands, the scrub period, counter reads and any legal
