@@ -1437,10 +1437,10 @@ the reset sweep. The checker ``lgn_slice_flow_fv`` is bound into the slice. Its 
 tracker is drawn from a free value in the reset cycle and held, so one run covers every
 tracker. The ``anyconst`` attribute does not pass through ``read_slang``, so the hold is
 written out. The tasks are bounded runs with ``smtbmc`` and yices, and each has a cover
-task at its own depth. The times are wall times of single runs beside other work on the
-8-core build machine at a load average of 7 to 10: the credit tasks through
-``formal/run_formal.sh`` with its task list cut down to them, the grant tasks with
-``sby`` alone. At a load average of 20 to 30 the credit tasks took 424 s and 362 s.
+task at its own depth. The times are from one run of ``formal/run_formal.sh`` with its task
+list cut down to these four tasks, beside other work on the 8-core build machine at a
+load average of 7 to 10. At a load average of 20 to 30 the credit tasks took 424 s and
+362 s.
 
 .. list-table::
    :header-rows: 1
@@ -1458,22 +1458,22 @@ task at its own depth. The times are wall times of single runs beside other work
        with a reservation is never retried. A request is admitted exactly when it gets
        no RETRY or ERROR, and then takes one tracker with its port and rid. No
        allocation takes a tracker that still holds a request or a maintenance step.
-     - bounded, 12 cycles of traffic, 240 s
+     - bounded, 12 cycles of traffic, 213 s
    * - ``flow_credit_cover``
      - A grant is made (step 6), a credited request with a reservation is admitted
        (step 6), a credited request comes without one (step 1), and a tracker is
        allocated again after it was freed (step 11).
-     - every cover reached, 173 s
+     - every cover reached, 153 s
    * - ``flow_grant``
      - While a class is owed a credit and the admission rule lets it take a tracker, the
        grant is decided within two cycles of the first cycle without an allocation and
        is on the port a cycle later, and at most CLASS_RESERVE + MAINT_RESERVE (6)
        allocations from the pool go ahead of it.
-     - bounded, 12 cycles of traffic, 154 s
+     - bounded, 12 cycles of traffic, 155 s
    * - ``flow_grant_cover``
      - A grant comes after a due cycle without an allocation (step 6), and one comes
        after an allocation went ahead of it (step 6).
-     - every cover reached, 111 s
+     - every cover reached, 103 s
 
 ``flow_credit`` adds no assumption to the environment. Stray R and B beats, RRESP and
 RUSER errors, maintenance commands, the scrub period, counter reads and any legal
