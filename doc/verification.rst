@@ -1496,10 +1496,11 @@ What the slice flow tasks do not show:
 
 - one response to every request. A checker that follows one symbolic request (the only
   one with its port and rid) to its response, and checks the form of each response type,
-  was written, but neither engine got past the fifth cycle of traffic within ten minutes
-  (yices, and ``abc bmc3`` at its sixth frame), so no task is kept. In a cover run at 12
-  cycles the symbolic request got RETRY at step 6 and no DATA or ACK, because a request
-  to an empty cache needs a fill or an install before it answers;
+  was written, but no run finished more than seven cycles of traffic (yices stayed over
+  five minutes on the sixth cycle, ``abc bmc3`` as long on its eighth frame), so no task
+  is kept. In cover runs to 8 and 11 cycles the symbolic request got ERROR (step 3) and
+  RETRY (step 6) but no DATA or ACK, because a request to an empty cache needs a fill or
+  an install before it answers;
 - a response within the interface's time bound. At 9 trackers and a memory latency of 6
   cycles that bound is 9 * (2 * 6 + 128) = 1,260 cycles, far beyond any depth that
   finishes;
