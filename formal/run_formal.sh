@@ -45,6 +45,8 @@ tasks=(
   "formal/slice/slice.sby cover covered"
   "formal/slice/flow.sby credit bounded"
   "formal/slice/flow.sby credit_cover covered"
+  "formal/slice/flow.sby grant bounded"
+  "formal/slice/flow.sby grant_cover covered"
 )
 
 run_task() {
