@@ -1329,9 +1329,10 @@ a minute of it in ``repl_least``.
      - Unit and size
      - Properties
      - Result
-   * - ``secded_data``, ``secded_strobe``, ``secded_tag_large``, ``secded_tag_small``
-     - ``lgn_secded_enc`` into ``lgn_secded_dec`` at 64, 32, 41 and 43 data bits
-       (8, 7, 7 and 7 check bits), every size that the design uses
+   * - ``secded_data``, ``secded_strobe``, ``secded_tag_large``, ``secded_tag_small``,
+       ``secded_tag_reduced``
+     - ``lgn_secded_enc`` into ``lgn_secded_dec`` at 64, 32, 41, 43 and 50 data bits
+       (8, 7, 7, 7 and 7 check bits), every size that the design uses down to 4 sets
      - Without a flip the data, poison and flags come back as sent. Every single flip of
        any code bit is corrected and flagged correctable only. Every double flip is
        flagged uncorrectable only. One flip on a poisoned word never reads as

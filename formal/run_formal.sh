@@ -33,6 +33,7 @@ tasks=(
   "formal/secded/secded.sby strobe proved"
   "formal/secded/secded.sby tag_large proved"
   "formal/secded/secded.sby tag_small proved"
+  "formal/secded/secded.sby tag_reduced proved"
   "formal/repl/repl.sby part proved"
   "formal/repl/repl.sby victim proved"
   "formal/repl/repl.sby least proved"
