@@ -41,7 +41,10 @@ NETLIST_RTL := $(shell grep -v '^-f' rtl/lgn_slice.f)
 netlist_file = $(PNR_BUILD)/results/asap7/$(1)/netlist/1_2_yosys.v
 
 NETLIST_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-NETLIST_TOP_UNIT ?= lgn_slice
+# The bench with the reduced slice netlist in all eight slices took more than 19 GB to build
+# and was stopped, so the top-level test runs with the maintenance engine's netlist unless
+# NETLIST_TOP_UNIT=lgn_slice is given.
+NETLIST_TOP_UNIT ?= lgn_maint
 NETLIST_TOP_TEST ?= smoke_read_miss
 NETLIST_JOBS ?= 3
 
