@@ -258,6 +258,19 @@ buffer, SECDED, the registers and the trackers against models of their own. The 
 run on the design are in the README, with every test that does not pass yet listed as a
 known issue.
 
+Two benches run at reduced sizes, so that the parameters are exercised in simulation
+beside the proofs: ``dv/unit/tracker_small`` builds the tracker bench with 9 trackers and
+runs six of its tests there (``tracker_small_chains``, ``tracker_small_memory``, which
+reaches the read limit of 6, ``tracker_small_errors`` and ``tracker_small_random_1`` to
+``3``), and ``dv/unit/data_array_small``
+builds the data array bench with 4 ways (its three error-storm runs miss the bench's own
+stimulus thresholds at that size and are marked known). ``repl_quota_lag`` in the
+replacement bench places allocations one and two lookups apart across a partition's
+quota, so that the replay of a lookup whose quota flags went stale is checked against the
+bench's model. ``make lint`` also lints one ``lgn_slice`` at 4 sets, 4 ways and 9
+trackers, with and without its checkers (``lint-small``, ``lint-small-sim``,
+``lint-slang-small``).
+
 Tracker unit bench
 ~~~~~~~~~~~~~~~~~~
 
