@@ -143,24 +143,24 @@ points, which changes no cycle count).
 
 | Target (per slice) | Requirement | Measured | Make target |
 |---|---|---|---|
-| Unloaded hit latency | at most 16 cycles | {{LAT}} | `make test` (perf_hit_latency) |
-| Hit bandwidth, uniform full-line reads from eight ports | at least 0.90 beats per cycle | {{BWU}} | `make test` (perf_hit_bandwidth_uniform) |
-| Hit bandwidth, one-beat reads into one slice | at least 0.90 beats per cycle | {{BW1}} | `make test` (perf_hit_bandwidth_one_slice) |
-| Miss throughput, 160-cycle memory, clean victims | one fill every 4 cycles (0.25) | {{MTC}} | `make test` (perf_miss_throughput_clean) |
-| Miss throughput, dirty victims | one fill every 4 cycles (0.25) | {{MTD}} | `make test` (perf_miss_throughput_dirty) |
-| Isolation beside a full-rate streamer, no way masks | at least 90% of solo hit rate | {{ISO}} | `make test` (perf_isolation, perf_isolation_512) |
-| Isolation with a pause in the reuse partition | at least 90% of solo hit rate | {{ISOP}} | `make test` (perf_isolation_pause) |
+| Unloaded hit latency | at most 16 cycles | 14 cycles worst, 192 hits (2048 sets) | `make test` (perf_hit_latency) |
+| Hit bandwidth, uniform full-line reads from eight ports | at least 0.90 beats per cycle | 0.946 on the lowest slice, 0.969 mean (2048 sets) | `make test` (perf_hit_bandwidth_uniform) |
+| Hit bandwidth, one-beat reads into one slice | at least 0.90 beats per cycle | 1.000 (2048 sets) | `make test` (perf_hit_bandwidth_one_slice) |
+| Miss throughput, 160-cycle memory, clean victims | one fill every 4 cycles (0.25) | 0.267 fills per cycle on the lowest slice, 0.274 mean (2048 sets) | `make test` (perf_miss_throughput_clean) |
+| Miss throughput, dirty victims | one fill every 4 cycles (0.25) | 0.268 fills per cycle on the lowest slice, 0.273 mean (2048 sets) | `make test` (perf_miss_throughput_dirty) |
+| Isolation beside a full-rate streamer, no way masks | at least 90% of solo hit rate | 100% at 2048 sets, 90.6% at 512 sets | `make test` (perf_isolation, perf_isolation_512) |
+| Isolation with a pause in the reuse partition | at least 90% of solo hit rate | 98.4% (2048 sets) | `make test` (perf_isolation_pause) |
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint | {{LINT}} | `make lint` |
-| Elaboration | {{ELAB}} | `make elab` |
-| Tests | {{TESTS}} | `make test` (run as `make test COVERAGE=1`) |
-| Code coverage of the shipped RTL (target 90%) | {{COV}} | `make test COVERAGE=1`, `make coverage` |
-| Cover points (covergroups) | {{COVPTS}} | `make test COVERAGE=1`, `make coverage` |
-| Mutants (deliberate test bugs), 30 rows | {{MUT}} | `make mutants` |
-| Proofs | {{FORMAL}} | `make formal` |
-| CI | {{CI}} | `.ci/run` |
+| Lint | passed: Verilator `-Wall` and slang on the full top, the 512-set simulation build and the 4-set, 4-way, 9-tracker slice, no warning outside the listed waivers | `make lint` |
+| Elaboration | passed: no latch, combinational loop, undriven or multiply driven net in the full top | `make elab` |
+| Tests | 206 of 210 pass: top level 136 of 137 (136 at 512 sets, `rand_long` at 2048), performance 8 of 8 (2048 sets, one at 512), unit benches 62 of 65 (replacement 19, trackers 17 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 2 of 5 at 4 ways, SECDED 1); the 4 failures are the known `data_ce_ue_beside` and `data_array_small_errors_1` to `3` | `make test` (run as `make test COVERAGE=1`) |
+| Code coverage of the shipped RTL (target 90%) | 99.8% of lines (1,782 of 1,786) and 99.1% of branches (1,019 of 1,028) over all 210 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
+| Cover points (covergroups) | every bin hit (45 bins), the busy way met by a walk by partition and by a quota drain included | `make test COVERAGE=1`, `make coverage` |
+| Mutants (deliberate test bugs), 30 rows | 26 killed, 3 proved equivalent by eqy (M3, M34 and M36, each under the assumptions in its row), M23 waived, none surviving and none without a check; 1,678 s with four jobs beside the tests (M36's proof 780 s) | `make mutants` |
+| Proofs | 19 tasks passed in 1,513 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4). Bounded: credit totals (10 cycles), slice line ownership, occupancy and quota (11 cycles of traffic), slice credits and grant timing (12 cycles); every cover of the slice tasks reached | `make formal` |
+| CI | run on a fresh clone with an unwritable HOME: lint, elaboration, proofs, mutants and tests passed; `make coverage` failed on two exclusions whose lines the occupancy change had rewritten, and passed on the same databases once they named the new lines (the landed version). 3,099 s, with layouts and other builds on the machine for its first half (see known issues) | `.ci/run` |
 | Protocol models | the tag pipeline model with the T5 stage: 6 runs, the longest 77 s, no error, on the previous version; neither model was run again on this version, and the credit model does not have the lagged grant decision (`doc/models.rst`) | `make model` |
 
 The proofs are listed task by task, with their depth and assumptions, in
@@ -369,7 +369,7 @@ their list.
   set-wait and write-back-wait outcomes in `lgn_tracker_entry` can never be taken; they
   were left in the RTL. M36's proof took 1,219 s on a loaded machine against the
   runner's 1,800 s limit, so it may time out on a slow machine.
-- {{CITIME}}
+- CI time: `.ci/run` took 3,099 s on this eight-core machine against the aim of 30 minutes, with a layout and other builds beside it for its first 20 minutes (its Verilator lint runs took 915 s of wall time for 110 s of CPU time). The coverage build of the two top-level benches took 32 minutes of it. It was not measured on a quiet machine, and a two-core machine may not finish inside CI's two-hour limit.
 - Code coverage holes without a test are listed in `doc/verification.rst` and in the
   report of `make coverage`.
 - The coverage build replaces Verilator's `vl_finish` to write the database at
