@@ -494,8 +494,10 @@ review.
        and the drain property aligns a drain step with the counter one cycle after T4.
        Registering the occupancy update one stage later moves both by a cycle.
      - false failure, missed fault (after that change)
-     - Open. Both offsets must move with the occupancy timing.
-     - ``slice_occ``, ``slice_quota``
+     - Both offsets moved with the occupancy change at T5, in the proof and in
+       ``lgn_slice_chk``; an allocation next to a boundary may use the quota of either of
+       the two cycles before.
+     - ``slice_occ``, ``slice_quota``, ``lgn_slice_chk`` in every simulation
    * - FR-2
      - An allocation by the lookup that ends an interval uses the old quota and lands
        when the new, lower quota is active, which the quota property counted as a

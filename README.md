@@ -321,12 +321,12 @@ their list.
   reach a DATA or ACK response or a finished clean. They rest on simulation (the cycle
   watchdog, the model's compare of every response, and the memory compare after every
   random test's flush). The specification's response bound is reasoned, not proved.
-- The slice proof environment's review left four findings open (`doc/design_review.rst`):
+- The slice proof environment's review left three findings open (`doc/design_review.rst`):
   settled occupancy is taken from the maintenance engine's own drain state, tag entries
-  holding the poison code are accepted by the ownership check, the scrubber is off in
-  the ownership task, and the occupancy and drain offsets were moved by one cycle for the
-  occupancy change at T5 after the proofs' authors had run them (the moved checks passed
-  in `.ci/run`).
+  holding the poison code are accepted by the ownership check, and the scrubber is off in
+  the ownership task. The occupancy and drain offsets were moved by one cycle for the
+  occupancy change at T5 after the proofs were first run, and the moved checks passed in
+  `.ci/run`.
 - At 9 trackers neither class can fill its 4-tracker reserve (each holds at most 3), the
   memory read limit never binds and maintenance never holds two trackers, so the proofs
   reach none of these.
