@@ -89,3 +89,36 @@ netlist-top: $(call netlist_file,$(NETLIST_TOP_UNIT))
 	  bash dv/run_tests.sh $(NETLIST_TOP_DIR)/test '^$(NETLIST_TOP_TEST)$$' \
 	  | tee $(NETLIST_TOP_DIR)/result.log
 	grep -q '^1 passed, 0 failed$$' $(NETLIST_TOP_DIR)/result.log
+
+# UNIT TIMING
+# One unit synthesized alone, buffered and timed at both corners with the layout's unit
+# SDC, without a layout. The size is the layout's unless LGN_PARAMS_<unit> is given on the
+# command line (for example LGN_PARAMS_lgn_tracker="SETS 512" for the full tracker count).
+# Paths that cross two units are bounded only by the port budgets of syn/pnr/lgn_unit.sdc.
+UNIT_BUILD = $(PNR_BUILD)/unit/$*
+UNIT_ORFS = $(PNR_ORFS) FLOW_VARIANT=unit
+unit_libs = $(shell $(UNIT_ORFS) print-$(1)_LIB_FILES | sed -n 's/^$(1)_LIB_FILES: //p')
+
+.PHONY: $(addprefix synth-unit-,$(PNR_UNITS))
+
+$(addprefix synth-unit-,$(PNR_UNITS)): synth-unit-%:
+	rm -rf $(foreach stage,logs objects reports results,$(PNR_BUILD)/$(stage)/asap7/$*/unit)
+	mkdir -p $(UNIT_BUILD)
+	$(UNIT_ORFS) LGN_UNIT=$* $(PNR_BUILD)/results/asap7/$*/unit/1_2_yosys.v
+	LGN_NETLISTS=$(PNR_BUILD)/results/asap7/$*/unit/1_2_yosys.v LGN_DESIGN=$* \
+	  LGN_SDC=$(abspath syn/pnr/lgn_unit.sdc) LGN_BUFFERED=$(UNIT_BUILD)/buffered.v \
+	  $(UNIT_ORFS) LGN_UNIT=$* run RUN_SCRIPT=$(abspath syn/buffer.tcl) RUN_LOG_NAME_STEM=buffer \
+	  > $(UNIT_BUILD)/buffer.log 2>&1
+	wc_libs="$(call unit_libs,WC)"; bc_libs="$(call unit_libs,BC)"; \
+	for run in max:WC:setup_wc min:BC:hold_bc; do \
+	  IFS=: read -r delay corner name <<< "$$run"; \
+	  libs=$$wc_libs; [ $$corner = WC ] || libs=$$bc_libs; \
+	  for netlist in unbuffered:$(PNR_BUILD)/results/asap7/$*/unit/1_2_yosys.v buffered:$(UNIT_BUILD)/buffered.v; do \
+	    LGN_LIBS="$$libs" LGN_NETLISTS=$${netlist#*:} LGN_DESIGN=$* \
+	    LGN_SDC=$(abspath syn/pnr/lgn_unit.sdc) LGN_DELAY=$$delay \
+	    LGN_REPORT=$(UNIT_BUILD)/$${name}_$${netlist%%:*}.rpt \
+	    LGN_PATHS=$(UNIT_BUILD)/$${name}_$${netlist%%:*}_paths.rpt LGN_PATH_COUNT=30 \
+	    $(STA) -no_init -no_splash -exit syn/sta.tcl > $(UNIT_BUILD)/$${name}_$${netlist%%:*}.log 2>&1 || exit 1; \
+	  done; \
+	done
+	head -n 4 $(UNIT_BUILD)/*_buffered.rpt $(UNIT_BUILD)/*_unbuffered.rpt
