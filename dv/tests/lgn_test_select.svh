@@ -15,6 +15,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_credit_balance credit_balance;
   lgn_test_set_wait set_wait;
   lgn_test_busy_ways busy_ways;
+  lgn_test_tag_rebuild tag_rebuild;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -113,6 +114,10 @@ function automatic lgn_test lgn_select_test(string name);
     "maint_part_busy_way", "drain_busy_way": begin
       busy_ways = new(name, name);
       test = busy_ways;
+    end
+    "ecc_tag_busy_rebuilt_join", "ecc_tag_busy_join_alone": begin
+      tag_rebuild = new(name);
+      test = tag_rebuild;
     end
     default: test = null;
   endcase
