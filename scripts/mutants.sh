@@ -1,12 +1,7 @@
 #!/usr/bin/env bash
-# Mutant table: draw one-line RTL faults, replace a row whose line is gone, or run the
-# drawn faults against their checks.
+# Mutant table: draw one-line RTL faults, or run the drawn faults against their checks.
 #
 #   scripts/mutants.sh draw COUNT   append COUNT new rows to dv/mutants.tsv
-#   scripts/mutants.sh replace ID [unbuildable]
-#                                   remove row ID, whose line is gone or whose mutant does
-#                                   not build, and draw one row in its place from the same
-#                                   file and of the same kind
 #   scripts/mutants.sh run DIR [ID] apply each row (or the rows whose id matches the
 #                                   pattern ID) to a copy under DIR and run its check,
 #                                   keeping the top-level benches when MUTANT_KEEP is set
@@ -19,6 +14,8 @@
 #   eqy:NAME  an equivalence proof by dv/eqy/NAME.eqy between the design and the mutant
 #   waived    not run, with the reason in the notes (at most two rows)
 #   -         no test yet, with the reason in the notes
+# A row is never removed or drawn again. When the design rewrites its line, the same fault
+# moves to the line that now does that job, and until then the row counts as gone.
 # A row whose notes begin with "known:" is a survivor that no test kills yet. It is still
 # run and reported, and does not fail the run, like a test marked known in a list.
 # MUTANT_JOBS rows run at once (one per core by default). MUTANT_TOP_JOBS limits the
@@ -63,7 +60,6 @@ table_rows() {
 
 draw() {
   local count=$1
-  local only_file=${2:-} only_kind=${3:-} seed_text=${4:-$SEED_TEXT} exclude=${5:-}
   local next_id=1
   if [ -f "$TABLE" ]; then
     next_id=$(($(table_rows | cut -f1 | tr -d M | sort -n | tail -n1) + 1))
@@ -75,14 +71,12 @@ draw() {
   candidates=$(mktemp)
   for file in rtl/lgn_*.sv rtl/lib/lgn_*.sv; do
     case "$file" in rtl/lgn_pkg.sv | rtl/lib/lgn_fault_pkg.sv) continue ;; esac
-    [ -z "$only_file" ] || [ "$file" = "$only_file" ] || continue
     grep -nE "(assign|<=|=).*(==|!=|&&|\|\||<|>|1'b[01]|\+ 1|- 1| & | \| | \^ |\(!| ~)" "$file" |
       grep -vE '^\s*[0-9]+:\s*(//|for |localparam )' |
       while IFS=: read -r number text; do
         local kind=data
         control_line "$text" && kind=control
-        # A line that a row already holds, or whose mutant did not build, is not drawn again
-        [ "$(sed 's/^\s*//' <<<"$text")" != "$exclude" ] || continue
+        # A line that a row already holds is not drawn again
         if ! table_rows | awk -F'\t' -v file="$file" -v old="$(sed 's/^\s*//' <<<"$text")" \
           '$2 == file && $5 == old { found = 1 } END { exit !found }'; then
           printf '%s\t%s\t%s\n' "$file" "$number" "$kind"
@@ -92,12 +86,8 @@ draw() {
 
   local half=$((count / 2))
   {
-    if [ -n "$only_kind" ]; then
-      grep -P "\t$only_kind\$" "$candidates" | shuf -n "$count" --random-source=<(yes "$seed_text")
-    else
-      grep -P '\tcontrol$' "$candidates" | shuf -n "$half" --random-source=<(yes "$seed_text")
-      grep -P '\tdata$' "$candidates" | shuf -n "$((count - half))" --random-source=<(yes "$seed_text")
-    fi
+    grep -P '\tcontrol$' "$candidates" | shuf -n "$half" --random-source=<(yes "$SEED_TEXT")
+    grep -P '\tdata$' "$candidates" | shuf -n "$((count - half))" --random-source=<(yes "$SEED_TEXT")
   } | while IFS=$'\t' read -r file number kind; do
     local text old new
     text=$(sed -n "${number}p" "$file")
@@ -126,29 +116,6 @@ find_line() {
     squeeze($0) == want { distance = NR > drawn ? NR - drawn : drawn - NR
                           if (best == "" || distance < best) { best = distance; found = NR } }
     END { print found }' "$file"
-}
-
-# REPLACE
-replace() {
-  local id=$1 reason=${2:-gone}
-  local row file number kind old
-  row=$(table_rows | awk -F'\t' -v id="$id" '$1 == id')
-  if [ -z "$row" ]; then
-    echo "no row $id"
-    return 1
-  fi
-  IFS=$'\t' read -r _ file number kind old _ <<<"$row"
-  if [ "$reason" != unbuildable ] && [ -f "$file" ] && [ -n "$(find_line "$file" "$old" "$number")" ]; then
-    echo "$id: $file still holds its line, so the row stays"
-    return 1
-  fi
-  awk -F'\t' -v id="$id" '$1 != id' "$TABLE" >"$TABLE.new"
-  mv "$TABLE.new" "$TABLE"
-  local exclude=""
-  [ "$reason" != unbuildable ] || exclude=$old
-  draw 1 "$file" "$kind" "$SEED_TEXT $id" "$exclude"
-  echo "$id removed, drawn in its place:"
-  tail -n1 "$TABLE"
 }
 
 # RUN
@@ -580,7 +547,6 @@ run() {
 
 case "${1:-}" in
   draw) draw "${2:-30}" ;;
-  replace) replace "${2:?usage: $0 replace ID [unbuildable]}" "${3:-gone}" ;;
   run) run "${2:-build/mutants}" "${3:-.*}" ;;
   # Steps that MUTANT_BUILD_WRAPPER runs
   build)
@@ -589,7 +555,7 @@ case "${1:-}" in
   build-tops) build_tops "$2" ;;
   build-one) build_one "$2" "$3" "$4" ;;
   *)
-    echo "usage: $0 draw COUNT | replace ID [unbuildable] | run DIR [ID]"
+    echo "usage: $0 draw COUNT | run DIR [ID]"
     exit 2
     ;;
 esac
