@@ -13,6 +13,8 @@
 #             watchdog or a bound assertion
 #   eqy:NAME  an equivalence proof by dv/eqy/NAME.eqy between the design and the mutant
 #   waived    not run, with the reason in the notes (at most two rows)
+#   retired   not run, because the job of its line has left the design; the notes name the
+#             commit that removed it and what took its place
 #   -         no test yet, with the reason in the notes
 # A row is never removed or drawn again. When the design rewrites its line, the same fault
 # moves to the line that now does that job, and until then the row counts as gone.
@@ -333,7 +335,7 @@ run() {
     notes[index]=${note:-}
     states[index]=pending
     case "$test" in
-      - | waived)
+      - | waived | retired)
         states[index]=$test
         index=$((index + 1))
         continue
@@ -458,7 +460,7 @@ run() {
   }
 
   # REPORT
-  local killed=0 proved=0 survived=0 known=0 waived=0 gone=0 untested=0
+  local killed=0 proved=0 survived=0 known=0 waived=0 retired=0 gone=0 untested=0
   for ((index = 0; index < ${#ids[@]}; index++)); do
     local id=${ids[index]} test=${tests[index]} where="${files[index]}:${numbers[index]:-}"
     case "${states[index]}" in
@@ -470,6 +472,11 @@ run() {
       waived)
         echo "$id WAIVED ${notes[index]}"
         waived=$((waived + 1))
+        continue
+        ;;
+      retired)
+        echo "$id RETIRED ${notes[index]}"
+        retired=$((retired + 1))
         continue
         ;;
       gone)
@@ -533,7 +540,7 @@ run() {
   done
 
   local status=0
-  echo "$waived waived, $gone gone, $untested without a test, $((SECONDS - start)) s"
+  echo "$waived waived, $retired retired, $gone gone, $untested without a test, $((SECONDS - start)) s"
   if [ "$waived" -gt "$WAIVER_LIMIT" ]; then
     echo "more than $WAIVER_LIMIT rows waived"
     status=1
