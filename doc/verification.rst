@@ -755,8 +755,10 @@ The rows were drawn by ``scripts/mutants.sh draw`` from a fixed seed, half on li
 carry control (valid, ready, state and the like) and half on data, each with the first
 operator swap of a fixed list that applies to the line. A row's line is found by its
 text with runs of blanks squeezed, so a reformatted or moved line keeps its row. A row
-leaves the table only when its line is gone from the design, and ``scripts/mutants.sh
-replace ID`` then draws one row in its place from the same file and of the same kind.
+never leaves the table. When the design rewrites its line, the same fault is put on the
+line that now does that job, and until then the row counts as gone and fails the run. A
+row whose job has left the design altogether is kept as retired, with the commit that
+removed the job named in its notes.
 
 A row names the check that runs it: a unit test, a top-level test, or an equivalence
 proof (``eqy:NAME`` for ``dv/eqy/NAME.eqy``). A row is killed when its test, which must
@@ -826,13 +828,46 @@ also a register of the entry. Both designs start from their reset state, as for 
   that keeps the tail bit when another request joins behind the entry fails the same
   proof at the CAM's response register.
 
-M31 to M33 were drawn in place of M4, M5 and M8, whose lines left the data bank, and
-M34 and M35 in place of M22 and M25, whose lines left the tracker entry. M36, M37 and
-M38 were drawn in place of M21, M26 and M28, whose lines left the tracker entry, the age
-matrix and the tag pipeline, and M39 in place of M37, whose mutant does not elaborate
-(a replication count of -1). M40 and M41 were drawn in place of M6 and M31, whose lines
-left the ingress credit unit and the data bank. The line of M15 was reformatted and is
-still found. With M26 gone, M23 is the only waiver.
+The proof of M23 compares one full-size data bank with its mutant. The bank's RAM is
+replaced by open pins (``dv/eqy/lgn_data_bank_ram.sv``): the read data is a free input
+shared by both designs, and the RAM's request, write enable, address and write data are
+compared as outputs, so the proof holds for any RAM behind those pins. After a simulated
+reset every input, the reset included, is free, so nothing is assumed about how the
+slice drives the bank. Registers are matched by name apart from ``c_valid_q`` and
+``c_log_ue_q``, which lets the induction see that stage C is never valid while the
+reset value is held. As a check of the setup, the same proof fails on a bank whose
+``c_valid_q`` resets to one and on one whose ``c_log_ue_q`` loads the correctable flags.
+
+Earlier versions of the table broke that rule. Rows whose lines had been rewritten were
+removed and new rows drawn in their place: M31 to M33 for M4, M5 and M8 (data bank), M34
+and M35 for M22 and M25 (tracker entry), M36 to M38 for M21, M26 and M28 (tracker entry,
+age matrix and tag pipeline), M39 for M37, whose mutant did not elaborate, and M40 and
+M41 for M6 and M31 (ingress credit unit and data bank). M21 and M31 had survived their
+tests when they were removed, and M26 had been waived. Every removed row is now back
+under its own id with its first fault, on the line that does the job of its first line
+today, and every drawn row stays:
+
+- M4 and M5 sit on the data bank's C-stage suppress and fill wait, each beside a term for
+  the R register added later, and M8 on the write port select, whose valid term is now
+  carried by ``c_write_q``, so the first fault reads ``c_valid_q || c_write_q`` again.
+- M6 sits on the pair's cancel condition. The ingress stopped driving the cancel input,
+  and the pair hit and the cancel condition now meet on that line.
+- M21 sits on the join branch of a set wait, which is the line of M34, so the proof of
+  M34 covers it under the same assumption.
+- M22 clears the issued flag at the end of a fill (another copy of M35's text), and M25
+  keeps its expression with the memory read state now a field of the entry.
+- M26 sits on the zero fill of the age matrix rows, which the pick now reads, so the
+  fault is no longer equivalent and its waiver is gone.
+- M28 sits on the zero value of the tag outcome's own-way mask, which replaced the failed
+  fill flag of the first draw. Its reach is wider than the first fault's: it stops the
+  rebuild of unreadable busy tag entries for every lookup.
+- M31 is retired. Its line counted reads in flight toward the room of the bank's error
+  queue, which was removed together with that count in f64f8e5. Error events now leave
+  the bank from stage C on the array's two event ports.
+- M37 never entered a run, because its mutant did not elaborate, and is not kept.
+
+M23, waived before on reasoning alone, is now proved equivalent by eqy
+(``dv/eqy/data_bank_log.eqy``), so no row of the table is waived.
 
 Several rows have old text that occurs more than once in their file (M19, M34, M35 and
 M36). The runner takes the copy nearest to the drawn line number, and for each of these
