@@ -108,6 +108,8 @@ module lgn_slice
   // TAG PIPELINE
   logic                                           tp_out_valid;
   lgn_tp_out_t                                    tp_out;
+  logic              [LINE_ADDR_W-1:0]            tp_trk_look_line;
+  logic              [      TRK_W-1:0]            tp_trk_vic_link;
   logic                                           tp_da_req_valid;
   lgn_da_req_t                                    tp_da_req;
   logic                                           tp_rsp_rsv_valid;
@@ -241,6 +243,8 @@ module lgn_slice
       .trk_tp_busy_trk_i     (trk_tp_busy_trk),
       .tp_out_valid_o        (tp_out_valid),
       .tp_out_o              (tp_out),
+      .tp_trk_look_line_t4_o (tp_trk_look_line),
+      .tp_trk_vic_link_t4_o  (tp_trk_vic_link),
       .tp_da_req_valid_o     (tp_da_req_valid),
       .tp_da_req_o           (tp_da_req),
       .da_tp_full_i          (da_tp_full),
@@ -287,6 +291,8 @@ module lgn_slice
       .trk_tp_busy_trk_o         (trk_tp_busy_trk),
       .tp_out_valid_i            (tp_out_valid),
       .tp_out_i                  (tp_out),
+      .tp_trk_look_line_t4_i     (tp_trk_look_line),
+      .tp_trk_vic_link_t4_i      (tp_trk_vic_link),
       .trk_axi_rd_valid_o        (trk_axi_rd_valid),
       .axi_trk_rd_ready_i        (axi_trk_rd_ready),
       .trk_axi_rd_o              (trk_axi_rd),

@@ -51,6 +51,10 @@ module lgn_tag_pipe
     output logic        [   PORT_W-1:0] tp_rsp_rel_port_o,
     output logic        [          1:0] tp_rsp_rel_count_o,
 
+    // SEARCH KEYS FOR THE TRACKERS AT T4
+    output logic [LINE_ADDR_W-1:0] tp_trk_look_line_t4_o,
+    output logic [      TRK_W-1:0] tp_trk_vic_link_t4_o,
+
     // REGISTERS
     input  lgn_part_cfg_t             regs_tp_cfg_i,
     input  logic                      regs_tp_end_interval_i,
@@ -753,6 +757,11 @@ module lgn_tag_pipe
     end
     next_row.bad = next_bad;
   end
+
+  // The trackers search their write-backs with the lookup's line and victim holder straight
+  // from these registers. The outcome's own line and link are chosen late in T4.
+  assign tp_trk_look_line_t4_o = s4_q.attr.line;
+  assign tp_trk_vic_link_t4_o  = t4_hazard.victim_link;
 
   // RESULT REGISTER
 

@@ -36,6 +36,8 @@ module lgn_tracker
     output logic          [   NUM_WAYS-1:0][TRK_W-1:0] trk_tp_busy_trk_o,
     input  logic                                       tp_out_valid_i,
     input  lgn_tp_out_t                                tp_out_i,
+    input  logic          [LINE_ADDR_W-1:0]            tp_trk_look_line_t4_i,  // lookup's line
+    input  logic          [      TRK_W-1:0]            tp_trk_vic_link_t4_i,   // victim holder
 
     // AXI MASTER
     output logic          trk_axi_rd_valid_o,
@@ -149,6 +151,7 @@ module lgn_tracker
   logic          [     TRACKERS-1:0]                  out_sel_d;
   logic          [     TRACKERS-1:0]                  lose_tail_d;
   logic          [     TRACKERS-1:0]                  reader_inc_d;
+  logic          [     TRACKERS-1:0]                  vic_link_sel;
 
   // OUTCOME AT T5
   out_stage_t                                         out_q;
@@ -294,6 +297,9 @@ module lgn_tracker
   // so an entry's next state reads flops only: the outcome's one-hot select, the old
   // tail's and the victim holder's selects, the kind bits and the search results. The
   // tag pipeline has already decided the join and named the link.
+  // The holder check and the own-line order search compare the lookup's line and victim
+  // holder, which the tag pipeline gives straight from its T4 registers. The outcome's line
+  // and link are the same for every outcome that reads those results, but they arrive late.
   always_comb begin
     out_d               = '0;
     out_d.valid         = tp_out_valid_i;
@@ -308,8 +314,9 @@ module lgn_tracker
 
   assign out_sel_d = tp_out_valid_i ? (TRACKERS'(1) << tp_out_i.trk) : '0;
   assign lose_tail_d = (tp_out_valid_i && tp_out_i.joins) ? (TRACKERS'(1) << tp_out_i.link) : '0;
+  assign vic_link_sel = TRACKERS'(1) << tp_trk_vic_link_t4_i;
   assign reader_inc_d = (tp_out_valid_i && (tp_out_i.kind == TP_OUT_VIC_HIT) && link_vic_ok) ?
-      (TRACKERS'(1) << tp_out_i.link) : '0;
+      vic_link_sel : '0;
 
   // OUTCOME REGISTER (T5)
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -463,10 +470,10 @@ module lgn_tracker
       .busy_line_i      (tp_trk_busy_line_i),
       .busy_ways_o      (trk_tp_busy_ways_o),
       .busy_trk_o       (trk_tp_busy_trk_o),
-      .out_line_i        (tp_out_i.line),
+      .out_line_i        (tp_trk_look_line_t4_i),
       .out_victim_line_i (tp_out_i.victim_line),
       .out_trk_i         (tp_out_i.trk),
-      .out_link_i        (tp_out_i.link),
+      .out_link_i        (tp_trk_vic_link_t4_i),
       .pend_victim_i     (out_q.valid && out_q.out.victim_wb),
       .pend_victim_line_i(out_q.out.victim_line),
       .pend_trk_i        (out_q.out.trk),

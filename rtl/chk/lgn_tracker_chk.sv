@@ -45,6 +45,10 @@ module lgn_tracker_chk
     input logic                          rsp_trk_ready_i,
     input lgn_slice_rsp_t                trk_rsp_o,
 
+    // SEARCH KEYS AT T4
+    input logic [LINE_ADDR_W-1:0] tp_trk_look_line_t4_i,
+    input logic [      TRK_W-1:0] tp_trk_vic_link_t4_i,
+
     // INTERNAL STATE
     input logic [TRACKERS-1:0]                  free,
     input logic [TRACKERS-1:0]                  lentry,
@@ -221,6 +225,19 @@ module lgn_tracker_chk
 
   // ADDRESS ENTRIES AND BUSY WAYS
   // OUTCOME REGISTER
+  // The write-back searches take the lookup's line and victim holder from the tag pipeline's
+  // T4 registers, and their results are read only for the outcomes below.
+  a_look_line_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (tp_out_valid_i && (tp_out_i.kind inside {TP_OUT_MISS, TP_OUT_NO_ALLOC, TP_OUT_VIC_HIT,
+                                                 TP_OUT_VIC_WAIT})) |->
+      (tp_trk_look_line_t4_i == tp_out_i.line));
+
+  a_vic_link_holder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (tp_out_valid_i && (tp_out_i.kind inside {TP_OUT_VIC_HIT, TP_OUT_VIC_WAIT})) |->
+      (tp_trk_vic_link_t4_i == tp_out_i.link));
+
   // A reader is counted on the holder at T5, while the holder still has its victim entry
   a_reader_holder_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -380,6 +397,8 @@ bind lgn_tracker lgn_tracker_chk #(
     .tp_trk_wake_pop_i         (tp_trk_wake_pop_i),
     .tp_out_valid_i            (tp_out_valid_i),
     .tp_out_i                  (tp_out_i),
+    .tp_trk_look_line_t4_i     (tp_trk_look_line_t4_i),
+    .tp_trk_vic_link_t4_i      (tp_trk_vic_link_t4_i),
     .trk_axi_rd_valid_o        (trk_axi_rd_valid_o),
     .axi_trk_rd_ready_i        (axi_trk_rd_ready_i),
     .trk_axi_rd_o              (trk_axi_rd_o),

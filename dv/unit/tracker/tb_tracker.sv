@@ -45,6 +45,8 @@ module tb_tracker
   logic              [   NUM_WAYS-1:0][TRK_W-1:0] trk_tp_busy_trk_o;
   logic                                           tp_out_valid_i;
   lgn_tp_out_t                                    tp_out_i;
+  logic              [LINE_ADDR_W-1:0]            tp_trk_look_line_t4_i;
+  logic              [      TRK_W-1:0]            tp_trk_vic_link_t4_i;
   logic                                           trk_axi_rd_valid_o;
   logic                                           axi_trk_rd_ready_i;
   lgn_mem_rd_t                                    trk_axi_rd_o;
@@ -104,6 +106,8 @@ module tb_tracker
       .trk_tp_busy_trk_o         (trk_tp_busy_trk_o),
       .tp_out_valid_i            (tp_out_valid_i),
       .tp_out_i                  (tp_out_i),
+      .tp_trk_look_line_t4_i     (tp_trk_look_line_t4_i),
+      .tp_trk_vic_link_t4_i      (tp_trk_vic_link_t4_i),
       .trk_axi_rd_valid_o        (trk_axi_rd_valid_o),
       .axi_trk_rd_ready_i        (axi_trk_rd_ready_i),
       .trk_axi_rd_o              (trk_axi_rd_o),

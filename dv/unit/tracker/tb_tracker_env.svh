@@ -20,6 +20,7 @@ logic [NUM_WAYS-1:0] eligible[NUM_PARTS];
 logic ready_phases;  // readies in stretches of stall, pulses and full rate
 longint reset_at;  // second reset in the middle of the run, -1 when none
 longint alloc_from;  // no allocation before this cycle
+int unsigned key_state;  // own random stream for the search keys, so the other draws stay as they were
 
 // OUTPUT CHANNELS
 typedef enum int {
@@ -249,6 +250,7 @@ longint free_late[NUM_TRK];
 longint free_early[NUM_TRK];
 
 function automatic void env_reset();
+  key_state = seed | 32'h8000_0000;
   ready_phases = 1'b0;
   reset_at = -1;
   alloc_from = 0;
@@ -327,6 +329,8 @@ function automatic void env_clear();
   tp_trk_busy_line_i = '0;
   tp_out_valid_i = 1'b0;
   tp_out_i = '0;
+  tp_trk_look_line_t4_i = '0;
+  tp_trk_vic_link_t4_i = '0;
   axi_trk_rd_ready_i = 1'b0;
   axi_trk_wr_ready_i = 1'b0;
   axi_trk_bdone_valid_i = 1'b0;
@@ -442,6 +446,8 @@ function automatic void drive_inputs();
   tp_trk_busy_line_i = pipe[4].valid ? pipe[4].line : '0;
   tp_out_valid_i = 1'b0;
   tp_out_i = '0;
+  tp_trk_look_line_t4_i = '0;
+  tp_trk_vic_link_t4_i = '0;
 
   // Memory completions in any order
   fill_now = 1'b0;
@@ -858,6 +864,57 @@ function automatic void decide_outcome();
   end
   tp_out_valid_i = out_valid_now;
   tp_out_i = out_valid_now ? out_now : '0;
+  drive_search_keys();
+endfunction
+
+// SEARCH KEYS AT T4
+// The tag pipeline gives the lookup's line and its victim holder from its T4 registers.
+// The trackers read the line only for MISS, NO_ALLOC and the two victim outcomes, and the
+// holder only for the victim outcomes. The other outcomes get keys that name a live
+// write-back (line and holder agree), so that a key read for the wrong outcome counts a
+// reader or a wait that the model does not expect.
+// Xorshift, because the simulator's seeded $random shares the bench's stream
+function automatic int unsigned key_below(input int unsigned limit);
+  key_state ^= key_state << 13;
+  key_state ^= key_state >> 17;
+  key_state ^= key_state << 5;
+  return (limit == 0) ? 0 : key_state % limit;
+endfunction
+
+function automatic int decoy_holder(input logic [LINE_ADDR_W-1:0] line);
+  int holders[$];
+  for (int t = 0; t < trackers; t++) begin
+    if (state[t] != ST_FREE && wb_need[t] && !wb_done[t] && vic_line[t] != line) begin
+      holders.push_back(t);
+    end
+  end
+  if (holders.size() == 0) return -1;
+  return holders[key_below(holders.size())];
+endfunction
+
+function automatic void drive_search_keys();
+  logic reads_line;
+  logic reads_link;
+  int decoy;
+  tp_trk_look_line_t4_i = '0;
+  tp_trk_vic_link_t4_i = TRK_W'(key_below(trackers));
+  if (!out_valid_now) return;
+  reads_line = out_now.kind inside {TP_OUT_MISS, TP_OUT_NO_ALLOC, TP_OUT_VIC_HIT, TP_OUT_VIC_WAIT};
+  reads_link = out_now.kind inside {TP_OUT_VIC_HIT, TP_OUT_VIC_WAIT};
+  tp_trk_look_line_t4_i = pipe[4].line;
+  if (reads_link) begin
+    tp_trk_vic_link_t4_i = out_now.link;
+    return;
+  end
+
+  // A miss or a no-allocation read keeps its own line, and its holder key names the
+  // write-back of that line when there is one
+  decoy = reads_line ? victim_holder(pipe[4].line) : -1;
+  if (decoy < 0) decoy = decoy_holder(pipe[4].line);
+  if (decoy < 0) return;
+  if (!reads_line) tp_trk_look_line_t4_i = vic_line[decoy];
+  tp_trk_vic_link_t4_i = TRK_W'(decoy);
+  cover_decoy_keys++;
 endfunction
 
 // OBSERVE, JUST BEFORE THE RISING EDGE
@@ -926,6 +983,14 @@ endfunction
 
 function automatic void observe();
   int unsigned latency;
+
+  // Search results in the outcome register, counted to show that the compared cases occur
+  if (u_dut.out_q.valid && (u_dut.out_q.kind[TP_OUT_VIC_HIT] || u_dut.out_q.kind[TP_OUT_VIC_WAIT]) &&
+      !u_dut.out_q.link_vic_ok)
+    cover_holder_gone++;
+  if (u_dut.out_q.valid && (u_dut.out_q.kind[TP_OUT_MISS] || u_dut.out_q.kind[TP_OUT_NO_ALLOC]) &&
+      u_dut.out_q.mo_hit)
+    cover_own_write_back++;
 
   // Output slots
   check_slot(CH_AXI_RD, trk_axi_rd_valid_o, axi_trk_rd_ready_i, payload_t'(trk_axi_rd_o));
@@ -1096,6 +1161,9 @@ function automatic void print_summary();
   $display("victim reads decided within two cycles of the B %0d, heads going again with a joiner %0d",
            cover_vic_b_near, cover_head_reissue);
   $display("write-back buffer reads %0d, error events %0d", cover_vic_hit_served, cover_err_events);
+  $display("outcomes with search keys naming another write-back %0d", cover_decoy_keys);
+  $display("victim outcomes whose holder had ended %0d, misses behind a write-back of their line %0d",
+           cover_holder_gone, cover_own_write_back);
   $display("wakes %0d, cycles of a wake not taken %0d, set waiters ahead of a younger one %0d",
            cover_wakes, cover_wake_held, cover_set_order);
   $display("trackers in use at the second reset %0d, victim hit latest %0d cycles after its B",

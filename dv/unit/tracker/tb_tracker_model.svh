@@ -123,6 +123,9 @@ int unsigned cover_wake_held;  // cycles with a wake request not taken
 int unsigned cover_set_order;  // set waiters woken ahead of a younger one of the same cause
 int unsigned cover_vic_b_near;  // victim reads decided within two cycles of the holder's B
 int unsigned cover_head_reissue;  // lookups by a head holding its entry, joiner behind it
+int unsigned cover_decoy_keys;  // outcomes given search keys that name another write-back
+int unsigned cover_holder_gone;  // victim outcomes whose holder check failed at T4
+int unsigned cover_own_write_back;  // misses whose memory access waits for a write-back
 
 function automatic void model_reset();
   alloc_seq = 0;

@@ -28,6 +28,8 @@ int unsigned need_wake_held;
 int unsigned need_long_stalls;
 int unsigned need_vic_b_near;
 int unsigned need_head_reissue;
+int unsigned need_decoy_keys;
+int unsigned need_holder_gone;
 int unsigned per_request;  // cycles of budget for each request
 
 function automatic void need(input lgn_tp_out_e kind, input int unsigned least);
@@ -66,6 +68,11 @@ function automatic void configure_test(input string name);
   need_long_stalls = 0;
   need_vic_b_near = 0;
   need_head_reissue = 0;
+  need_decoy_keys = 0;
+  need_holder_gone = 0;
+  cover_decoy_keys = 0;
+  cover_holder_gone = 0;
+  cover_own_write_back = 0;
   cover_vic_b_near = 0;
   cover_head_reissue = 0;
   per_request = 16;
@@ -343,6 +350,48 @@ function automatic void configure_test(input string name);
       stim.sort() with (item.release_at);
       need_vic_b_near = 20;
       need(TP_OUT_VIC_HIT, 30);
+    end
+
+    // Victim reads and writes, chains on other lines and misses of a line still being
+    // written back, close together while other trackers hold write-backs. The outcomes
+    // that do not read the search keys are given keys that name one of those write-backs.
+    "tracker_search_keys": begin
+      issue_pct = 100;
+      alloc_pct = 100;
+      rresp_err_pct = 0;
+      bresp_err_pct = 0;
+      eligible[12] = 16'h00f0;
+      read_lat_min = 40;
+      read_lat_max = 90;
+      write_lat_min = 10;
+      write_lat_max = 50;
+      for (int set = 8; set < 12; set++) preload_set(set, 200, 16'h0001);
+      for (int round = 0; round < 64; round++) begin
+        int unsigned set;
+        longint base;
+        logic [LINE_ADDR_W-1:0] victim;
+        logic [LINE_ADDR_W-1:0] chain_line;
+        set = 8 + round % 4;
+        base = 100 + round * 70;
+        victim = tag_get(set, 0).line;
+        chain_line = make_line(600 + round % 5, 20 + round % 5);
+        add_request(KIND_WRITE, round % 8, 14, make_line(2400 + round, set), 0, 31, base);
+        for (int k = 0; k < 5; k++) begin
+          add_request(chance(70) ? KIND_READ : KIND_WRITE, rand_below(NUM_PORTS), 12, victim, 0,
+                      63, base + 10 + rand_below(50));
+        end
+        for (int k = 0; k < 3; k++) begin
+          add_random(chance(50) ? KIND_READ : KIND_WRITE, 0, chain_line, base + rand_below(30));
+        end
+        tag_preload(set, 0, make_line(2400 + round, set), 1'b1);
+      end
+      for (int set = 8; set < 12; set++) preload_set(set, 200, 16'h0001);
+      stim.sort() with (item.release_at);
+      need(TP_OUT_VIC_HIT, 30);
+      need(TP_OUT_VIC_WAIT, 10);
+      need(TP_OUT_PARKED, 30);
+      need_decoy_keys = 300;
+      need_holder_gone = 5;
     end
 
     // Heads that hold their line entry go again with a joiner behind them: replayed
@@ -633,6 +682,18 @@ function automatic void check_cover();
          "case not reached: %0d lookups by a head that holds its entry with a joiner behind it, %0d needed",
          cover_head_reissue,
          need_head_reissue
+         ));
+  if (cover_decoy_keys < need_decoy_keys)
+    fail($sformatf(
+         "case not reached: %0d outcomes with search keys naming another write-back, %0d needed",
+         cover_decoy_keys,
+         need_decoy_keys
+         ));
+  if (cover_holder_gone < need_holder_gone)
+    fail($sformatf(
+         "case not reached: %0d victim outcomes whose holder had ended, %0d needed",
+         cover_holder_gone,
+         need_holder_gone
          ));
   if (cover_set_order < need_set_order)
     fail($sformatf(
