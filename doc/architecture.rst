@@ -172,8 +172,15 @@ result is registered (T5) before it reaches the 64 entries:
   tail at T4;
 - the old tail's select (it loses its tail bit) and the victim holder's select (it
   gains a reader) are decoded from that link;
-- the write-back order searches compare the outcome's line and its victim line with
-  the 64 victim entries, as described below.
+- the write-back order searches compare the operation's own line, taken from the tag
+  pipeline's T4 register, and its victim line with the 64 victim entries, as described
+  below.
+
+The holder check of a victim read or wait and the own-line order search take the request's
+line and the victim holder from the tag pipeline's T4 registers, not from the outcome,
+whose line and link are chosen late in T4. The two are the same for every outcome that
+reads those results (MISS, NO_ALLOC, VIC_HIT and VIC_WAIT, all of them lookups), so the
+outcome kind only gates the results before the T5 register.
 
 An entry's next state then depends on the registered selects, the registered outcome
 fields and its own flops. The outcome kind is decoded once to one-hot bits in the T5
