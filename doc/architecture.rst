@@ -95,7 +95,9 @@ three or more transfers. An illegal request, and a legal one whose transfer coun
 not the expected one (one for a read, one per touched beat for a write or stash), is
 answered with ERROR on the spot and takes no tracker. A legal one gets a free tracker,
 its write beats go into the tracker's request line, and the tracker index is pushed
-into its class queue after the last beat.
+into its class queue after the last beat. Each class queue keeps its oldest tracker in a
+head register in front of a FIFO, so the issue arbiter and the tracker attribute lookup
+start from flops. A tracker pushed into an empty queue is its head in the next cycle.
 
 Admission must not wait on the trackers' class counts, which include the allocations
 up to the previous cycle. The credit block computes the spare trackers of each pool a
@@ -109,7 +111,10 @@ priority: tag row writes, woken trackers, the two class queue heads in round-rob
 and the maintenance engine, which gets at least one slot in 16 while it has work. The
 tag RAM is single-port and its macros have no write mask, so every tag row write (a new
 line, a dirty bit, a correction, an invalidation) is a whole row, built from the
-corrected row that the operation read, and takes an issue slot of its own.
+corrected row that the operation read, and takes an issue slot of its own. A busy entry
+that cannot be read is rebuilt from its holder's line, partition and kind. The tag
+pipeline reads them at T4 through a tracker attribute port of its own and registers them
+with the outcome, so the row encoder and the T1 and T2 forwarding start from flops.
 
 .. list-table::
    :header-rows: 1

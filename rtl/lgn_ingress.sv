@@ -53,7 +53,8 @@ module lgn_ingress
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned LINE_BYTES = 1 << OFFSET_W;
   localparam int unsigned BEAT_BYTES = STRB_W;
-  localparam int unsigned QUEUE_COUNT_W = $clog2(TRACKERS + 1);
+  localparam int unsigned BODY_DEPTH = TRACKERS - 1;
+  localparam int unsigned BODY_COUNT_W = $clog2(BODY_DEPTH + 1);
 
   typedef enum logic [1:0] {
     OUT_ADMIT = 2'd0,
@@ -141,7 +142,15 @@ module lgn_ingress
   logic [NUM_CLASSES-1:0] queue_push;
   logic [NUM_CLASSES-1:0][TRK_W-1:0] queue_trk;
   logic [NUM_CLASSES-1:0] queue_ready;
-  logic [NUM_CLASSES-1:0][QUEUE_COUNT_W-1:0] queue_count;
+  logic [NUM_CLASSES-1:0] head_valid_q;
+  logic [NUM_CLASSES-1:0][TRK_W-1:0] head_trk_q;
+  logic [NUM_CLASSES-1:0] head_take;
+  logic [NUM_CLASSES-1:0] body_push;
+  logic [NUM_CLASSES-1:0] body_pop;
+  logic [NUM_CLASSES-1:0] body_valid;
+  logic [NUM_CLASSES-1:0] body_ready;
+  logic [NUM_CLASSES-1:0][TRK_W-1:0] body_trk;
+  logic [NUM_CLASSES-1:0][BODY_COUNT_W-1:0] body_count;
 
   // FRAMING
   // A request ends at last or at its second transfer, because the distributor drops the
@@ -465,25 +474,53 @@ module lgn_ingress
   assign queue_push[CLS_WRITE] = slot0_valid_q && slot0_final_q;
   assign queue_trk[CLS_WRITE] = slot0_q.trk;
 
+  // Each queue keeps its oldest tracker in a head register and the rest in a FIFO behind
+  // it. The issue arbiter and the tracker attribute lookup then start from flops, not from
+  // the FIFO's read select. A tracker pushed into an empty queue is the head in the next
+  // cycle, as it would be in a plain FIFO.
   for (genvar queue = 0; queue < NUM_CLASSES; queue++) begin : g_queue
+    assign head_take[queue] = !head_valid_q[queue] || tp_ing_head_pop_i[queue];
+    assign body_pop[queue] = head_take[queue] && body_valid[queue];
+    assign body_push[queue] = queue_push[queue] && !(head_take[queue] && !body_valid[queue]);
+    assign queue_ready[queue] = body_ready[queue] || (head_take[queue] && !body_valid[queue]);
+
     lgn_fifo #(
         .WIDTH(TRK_W),
-        .DEPTH(TRACKERS)
+        .DEPTH(BODY_DEPTH)
     ) u_class_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (queue_push[queue]),
-        .in_ready_o (queue_ready[queue]),
+        .in_valid_i (body_push[queue]),
+        .in_ready_o (body_ready[queue]),
         .in_data_i  (queue_trk[queue]),
-        .out_valid_o(ing_tp_head_valid_o[queue]),
-        .out_ready_i(tp_ing_head_pop_i[queue]),
-        .out_data_o (ing_tp_head_trk_o[queue]),
-        .count_o    (queue_count[queue])
+        .out_valid_o(body_valid[queue]),
+        .out_ready_i(body_pop[queue]),
+        .out_data_o (body_trk[queue]),
+        .count_o    (body_count[queue])
     );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q[queue] <= 1'b0;
+      end else if (head_take[queue]) begin
+        head_valid_q[queue] <= body_valid[queue] || queue_push[queue];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_trk_q[queue] <= '0;
+      end else if (head_take[queue] && (body_valid[queue] || queue_push[queue])) begin
+        head_trk_q[queue] <= body_valid[queue] ? body_trk[queue] : queue_trk[queue];
+      end
+    end
   end
+
+  assign ing_tp_head_valid_o = head_valid_q;
+  assign ing_tp_head_trk_o   = head_trk_q;
 
   // Checked by the bound checker: the response queue and the class queues never refuse.
   logic unused_ready;
-  assign unused_ready = rsp_fifo_ready ^ (^queue_ready) ^ (^queue_count);
+  assign unused_ready = rsp_fifo_ready ^ (^queue_ready) ^ (^body_count);
 
 endmodule

@@ -78,6 +78,8 @@ module lgn_slice
   logic                                           tp_trk_wake_pop;
   logic              [      TRK_W-1:0]            tp_trk_attr_trk;
   lgn_trk_attr_t                                  trk_tp_attr;
+  logic              [      TRK_W-1:0]            tp_trk_repair_trk;
+  lgn_trk_attr_t                                  trk_tp_repair_attr;
   logic                                           tp_trk_cam_valid;
   logic              [LINE_ADDR_W-1:0]            tp_trk_cam_line;
   logic              [      TRK_W-1:0]            tp_trk_cam_trk;
@@ -228,6 +230,8 @@ module lgn_slice
       .tp_trk_wake_pop_o     (tp_trk_wake_pop),
       .tp_trk_attr_trk_o     (tp_trk_attr_trk),
       .trk_tp_attr_i         (trk_tp_attr),
+      .tp_trk_repair_trk_o   (tp_trk_repair_trk),
+      .trk_tp_repair_attr_i  (trk_tp_repair_attr),
       .mt_tp_req_valid_i     (mt_tp_req_valid),
       .tp_mt_req_ready_o     (tp_mt_req_ready),
       .mt_tp_req_i           (mt_tp_req),
@@ -278,6 +282,8 @@ module lgn_slice
       .tp_trk_wake_pop_i         (tp_trk_wake_pop),
       .tp_trk_attr_trk_i         (tp_trk_attr_trk),
       .trk_tp_attr_o             (trk_tp_attr),
+      .tp_trk_repair_trk_i       (tp_trk_repair_trk),
+      .trk_tp_repair_attr_o      (trk_tp_repair_attr),
       .tp_trk_cam_valid_i        (tp_trk_cam_valid),
       .tp_trk_cam_line_i         (tp_trk_cam_line),
       .tp_trk_cam_trk_i          (tp_trk_cam_trk),

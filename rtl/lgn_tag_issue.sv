@@ -7,7 +7,6 @@ module lgn_tag_issue
 
     // SOURCES
     input  logic                                     hold_i,
-    input  logic        [      TRK_W-1:0]            write_repair_trk_i,
     input  logic        [NUM_CLASSES-1:0]            ing_tp_head_valid_i,
     input  logic        [NUM_CLASSES-1:0][TRK_W-1:0] ing_tp_head_trk_i,
     output logic        [NUM_CLASSES-1:0]            tp_ing_head_pop_o,
@@ -38,8 +37,7 @@ module lgn_tag_issue
     output logic                      issue_mt_by_addr_o,
     output logic                      issue_mt_by_part_o,
     output logic                      issue_mt_drain_o,
-    output logic                      issue_rsv_o,         // two response entries reserved
-    output lgn_trk_attr_t             repair_attr_o
+    output logic                      issue_rsv_o          // two response entries reserved
 );
 
   localparam int unsigned STARVE_W = 4;
@@ -99,15 +97,9 @@ module lgn_tag_issue
   end
 
   // ATTRIBUTES
-  always_comb begin
-    unique case (source)
-      SRC_WAKE: tp_trk_attr_trk_o = trk_tp_wake_trk_i;
-      SRC_HEAD: tp_trk_attr_trk_o = ing_tp_head_trk_i[head_idx];
-      default:  tp_trk_attr_trk_o = write_repair_trk_i;
-    endcase
-  end
-
-  assign repair_attr_o = trk_tp_attr_i;
+  // A repair row write reads its holder through a port of its own, so this port serves
+  // only the issue.
+  assign tp_trk_attr_trk_o = (source == SRC_WAKE) ? trk_tp_wake_trk_i : ing_tp_head_trk_i[head_idx];
 
   // A read needs two entries of its port's response queue before it may issue.
   logic needs_rsv;

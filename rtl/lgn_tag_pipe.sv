@@ -18,6 +18,11 @@ module lgn_tag_pipe
     output logic                                       tp_trk_wake_pop_o,
     output logic          [      TRK_W-1:0]            tp_trk_attr_trk_o,
     input  lgn_trk_attr_t                              trk_tp_attr_i,
+    output logic          [      TRK_W-1:0]            tp_trk_repair_trk_o,
+    // Only the line, partition and kind of a repair holder are needed
+    // verilator lint_off UNUSEDSIGNAL
+    input  lgn_trk_attr_t                              trk_tp_repair_attr_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                                       mt_tp_req_valid_i,
     output logic                                       tp_mt_req_ready_o,
     input  lgn_mt_req_t                                mt_tp_req_i,
@@ -191,16 +196,11 @@ module lgn_tag_pipe
   logic                      issue_mt_by_part;
   logic                      issue_mt_drain;
   logic                      issue_rsv;
-  // Only the line, partition and kind of a repair holder are needed
-  // verilator lint_off UNUSEDSIGNAL
-  lgn_trk_attr_t             repair_attr;
-  // verilator lint_on UNUSEDSIGNAL
 
   lgn_tag_issue u_issue (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .hold_i             (issue_hold),
-      .write_repair_trk_i (result_q.repair_trk),
       .ing_tp_head_valid_i(ing_tp_head_valid_i),
       .ing_tp_head_trk_i  (ing_tp_head_trk_i),
       .tp_ing_head_pop_o  (tp_ing_head_pop_o),
@@ -225,15 +225,15 @@ module lgn_tag_pipe
       .issue_mt_by_addr_o (issue_mt_by_addr),
       .issue_mt_by_part_o (issue_mt_by_part),
       .issue_mt_drain_o   (issue_mt_drain),
-      .issue_rsv_o        (issue_rsv),
-      .repair_attr_o      (repair_attr)
+      .issue_rsv_o        (issue_rsv)
   );
 
   // ISSUE REGISTER
   // The chosen operation is registered before it addresses the tag RAM, the replacement
   // RAM and the CAM, which keeps the bank queue counts and the attribute lookup out of
   // the RAM address. A row write takes the RAM first and holds the registered op. The
-  // arbiter also waits while a repair write reads its holder through the attribute port.
+  // arbiter also waits for a repair write, although the repair no longer reads its holder
+  // through the attribute port, so that the issue cycles stay as they were.
   op_t  issue_stage;
   op_t  req_q;
   logic t0_valid;
@@ -293,6 +293,9 @@ module lgn_tag_pipe
   // poison so that they stay unusable.
   logic [WAYS-1:0][TAG_CODE_W-1:0] write_code;
   logic [WAYS-1:0][TAG_CODE_W-1:0] read_code;
+  logic [LINE_ADDR_W-1:0] repair_line_q;  // repair holder, registered with the result
+  logic [PART_W-1:0] repair_part_q;
+  lgn_kind_e repair_kind_q;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_encode
     entry_t entry;
@@ -304,9 +307,9 @@ module lgn_tag_pipe
       entry = result_q.row.entry[way];
       if (repair) begin
         entry.valid = 1'b1;
-        entry.dirty = repair_attr.kind != KIND_READ;
-        entry.owner = repair_attr.part;
-        entry.tag   = tag_of(repair_attr.line);
+        entry.dirty = repair_kind_q != KIND_READ;
+        entry.owner = repair_part_q;
+        entry.tag   = tag_of(repair_line_q);
       end
     end
 
@@ -755,6 +758,21 @@ module lgn_tag_pipe
   end
 
   // RESULT REGISTER
+  // The repair holder's attributes are read at T4 through a port of their own and
+  // registered with the result, so the row encoder starts from flops.
+  assign tp_trk_repair_trk_o = result.repair_trk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_line_q <= '0;
+      repair_part_q <= '0;
+      repair_kind_q <= KIND_READ;
+    end else if (s4_q.valid && result.repair) begin
+      repair_line_q <= trk_tp_repair_attr_i.line;
+      repair_part_q <= trk_tp_repair_attr_i.part;
+      repair_kind_q <= trk_tp_repair_attr_i.kind;
+    end
+  end
 
   always_comb begin
     result = '0;

@@ -27,6 +27,8 @@ module lgn_tracker
     input  logic                                       tp_trk_wake_pop_i,
     input  logic          [      TRK_W-1:0]            tp_trk_attr_trk_i,
     output lgn_trk_attr_t                              trk_tp_attr_o,
+    input  logic          [      TRK_W-1:0]            tp_trk_repair_trk_i,
+    output lgn_trk_attr_t                              trk_tp_repair_attr_o,
     input  logic                                       tp_trk_cam_valid_i,
     input  logic          [LINE_ADDR_W-1:0]            tp_trk_cam_line_i,
     input  logic          [      TRK_W-1:0]            tp_trk_cam_trk_i,
@@ -704,6 +706,7 @@ module lgn_tracker
   assign trk_ing_busy_write_o = busy_write_q;
   assign trk_ing_busy_maint_o = busy_maint_q;
   assign trk_tp_attr_o = attr[tp_trk_attr_trk_i];
+  assign trk_tp_repair_attr_o = attr[tp_trk_repair_trk_i];
   assign trk_mt_out_valid_o = out_q.valid;
   assign trk_mt_out_o = out_q.out;
   assign trk_mt_wr_pending_o = wr_pending;

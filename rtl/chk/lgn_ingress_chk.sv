@@ -40,7 +40,9 @@ module lgn_ingress_chk
     input logic                                                   rsp_push,
     input logic                                                   rsp_fifo_ready,
     input logic           [          NUM_CLASSES-1:0]             queue_push,
+    input logic           [          NUM_CLASSES-1:0][ TRK_W-1:0] queue_trk,
     input logic           [          NUM_CLASSES-1:0]             queue_ready,
+    input logic           [          NUM_CLASSES-1:0]             body_valid,
     input logic                                                   is_write,
     input logic                                                   slot1_valid_q,
     input logic                                                   hdr_valid_q,
@@ -101,12 +103,62 @@ module lgn_ingress_chk
   a_rsp_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_push |-> rsp_fifo_ready);
 
+  // A class queue is its head register and the FIFO behind it.
   a_class_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (queue_push & ~queue_ready) == '0);
+
+  a_head_filled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (body_valid & ~ing_tp_head_valid_o) == '0);
 
   a_pop_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (tp_ing_head_pop_i & ~ing_tp_head_valid_o) == '0);
+
+  // CLASS QUEUE ORDER
+  // A plain FIFO per class, kept here, gives the head that each cycle must show.
+  localparam int unsigned REF_COUNT_W = $clog2(TRACKERS + 1);
+  localparam int unsigned REF_PTR_W = $clog2(TRACKERS);
+  localparam logic [REF_PTR_W-1:0] REF_LAST = REF_PTR_W'(TRACKERS - 1);
+
+  for (genvar queue = 0; queue < NUM_CLASSES; queue++) begin : g_queue
+    logic [TRK_W-1:0] ref_entry_q[TRACKERS];
+    logic [REF_PTR_W-1:0] ref_wr_q;
+    logic [REF_PTR_W-1:0] ref_rd_q;
+    logic [REF_COUNT_W-1:0] ref_count_q;
+    logic ref_pop;
+
+    assign ref_pop = tp_ing_head_pop_i[queue] && (ref_count_q != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ref_wr_q    <= '0;
+        ref_rd_q    <= '0;
+        ref_count_q <= '0;
+      end else begin
+        if (queue_push[queue]) begin
+          ref_wr_q <= (ref_wr_q == REF_LAST) ? '0 : ref_wr_q + 1'b1;
+        end
+        if (ref_pop) begin
+          ref_rd_q <= (ref_rd_q == REF_LAST) ? '0 : ref_rd_q + 1'b1;
+        end
+        ref_count_q <= ref_count_q + REF_COUNT_W'(queue_push[queue]) - REF_COUNT_W'(ref_pop);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (queue_push[queue]) begin
+        ref_entry_q[ref_wr_q] <= queue_trk[queue];
+      end
+    end
+
+    a_head_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ing_tp_head_valid_o[queue] == (ref_count_q != '0));
+
+    a_head_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ing_tp_head_valid_o[queue] |-> ing_tp_head_trk_o[queue] == ref_entry_q[ref_rd_q]);
+  end
 
   a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -227,7 +279,9 @@ bind lgn_ingress lgn_ingress_chk #(
     .rsp_push             (rsp_push),
     .rsp_fifo_ready       (rsp_fifo_ready),
     .queue_push           (queue_push),
+    .queue_trk            (queue_trk),
     .queue_ready          (queue_ready),
+    .body_valid           (body_valid),
     .is_write             (is_write),
     .slot1_valid_q        (slot1_valid_q),
     .hdr_valid_q          (hdr_valid_q),

@@ -23,6 +23,11 @@ module lgn_slice_chk
     input logic [      WAYS-1:0][TAG_CODE_W-1:0] tag_code,
     input logic                              sweep_done,
     input logic                              tag_lost,
+    input logic                              repair_write,
+    input logic [LINE_ADDR_W-1:0]            repair_line,   // read at T4 and registered
+    input logic [     PART_W-1:0]            repair_part,
+    input lgn_kind_e                         repair_kind,
+    input lgn_trk_attr_t                     holder_attr,   // the holder's now
 
     // ALLOCATIONS IN FLIGHT
     input logic [TRACKERS-1:0]                  alloc_busy,
@@ -272,6 +277,14 @@ module lgn_slice_chk
   a_drain_above_quota :
   assert property (@(posedge clk_i) disable iff (!rst_ni) swept_q[1] |-> (&drain_floor));
 
+  // REPAIR HOLDER
+  // The holder's attributes are read a cycle before its row write, and must still be its
+  // own when the entry is rebuilt.
+  a_repair_holder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      repair_write |-> repair_line == holder_attr.line && repair_part == holder_attr.part &&
+      repair_kind == holder_attr.kind);
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
@@ -288,6 +301,11 @@ bind lgn_slice lgn_slice_chk #(
     .tag_code     (u_tag_pipe.write_code),
     .sweep_done   (slice_regs_sweep_done_o),
     .tag_lost     (u_tag_pipe.s4_q.valid && u_tag_pipe.s4_err_q.ue),
+    .repair_write (u_tag_pipe.result_q.tag_write && u_tag_pipe.result_q.repair),
+    .repair_line  (u_tag_pipe.repair_line_q),
+    .repair_part  (u_tag_pipe.repair_part_q),
+    .repair_kind  (u_tag_pipe.repair_kind_q),
+    .holder_attr  (u_tracker.attr[u_tag_pipe.result_q.repair_trk]),
     .alloc_busy   (u_tracker.way_busy),
     .alloc_line   (u_tracker.line),
     .alloc_way    (u_tracker.way),

@@ -36,6 +36,8 @@ module tb_tracker
   logic                                           tp_trk_wake_pop_i;
   logic              [      TRK_W-1:0]            tp_trk_attr_trk_i;
   lgn_trk_attr_t                                  trk_tp_attr_o;
+  logic              [      TRK_W-1:0]            tp_trk_repair_trk_i;
+  lgn_trk_attr_t                                  trk_tp_repair_attr_o;
   logic                                           tp_trk_cam_valid_i;
   logic              [LINE_ADDR_W-1:0]            tp_trk_cam_line_i;
   logic              [      TRK_W-1:0]            tp_trk_cam_trk_i;
@@ -95,6 +97,8 @@ module tb_tracker
       .tp_trk_wake_pop_i         (tp_trk_wake_pop_i),
       .tp_trk_attr_trk_i         (tp_trk_attr_trk_i),
       .trk_tp_attr_o             (trk_tp_attr_o),
+      .tp_trk_repair_trk_i       (tp_trk_repair_trk_i),
+      .trk_tp_repair_attr_o      (trk_tp_repair_attr_o),
       .tp_trk_cam_valid_i        (tp_trk_cam_valid_i),
       .tp_trk_cam_line_i         (tp_trk_cam_line_i),
       .tp_trk_cam_trk_i          (tp_trk_cam_trk_i),

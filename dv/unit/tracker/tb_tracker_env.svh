@@ -321,6 +321,7 @@ function automatic void env_clear();
   ing_trk_alloc_attr_i = '0;
   tp_trk_wake_pop_i = 1'b0;
   tp_trk_attr_trk_i = '0;
+  tp_trk_repair_trk_i = '0;
   tp_trk_cam_valid_i = 1'b0;
   tp_trk_cam_line_i = '0;
   tp_trk_cam_trk_i = '0;
@@ -439,6 +440,7 @@ function automatic void drive_inputs();
   tp_trk_cam_line_i = issue.valid ? issue.line : '0;
   tp_trk_cam_trk_i = issue.valid ? issue.trk : '0;
   tp_trk_attr_trk_i = issue.valid ? issue.trk : rand_below(trackers);
+  tp_trk_repair_trk_i = tp_trk_attr_trk_i;
   tp_trk_busy_line_i = pipe[4].valid ? pipe[4].line : '0;
   tp_out_valid_i = 1'b0;
   tp_out_i = '0;
@@ -833,6 +835,8 @@ function automatic void decide_outcome();
          trk_tp_attr_o.line,
          trk_tp_attr_o.kind.name()
          ));
+  if (pipe[0].valid && trk_tp_repair_attr_o != attr[pipe[0].trk])
+    fail($sformatf("attributes of tracker %0d read back wrong on the repair port", pipe[0].trk));
 
   // CAM answer at T2
   // The CAM is empty after a reset, so until the first lookup it has nothing to answer.
