@@ -53,6 +53,7 @@ module lgn_ingress
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned LINE_BYTES = 1 << OFFSET_W;
   localparam int unsigned BEAT_BYTES = STRB_W;
+  localparam int unsigned PICK_SIZE = 1 << TRK_W;
   localparam int unsigned BODY_DEPTH = TRACKERS - 1;
   localparam int unsigned BODY_COUNT_W = $clog2(BODY_DEPTH + 1);
 
@@ -286,15 +287,31 @@ module lgn_ingress
 
   // TRACKER CHOICE
   // The free vector lags the allocation by one cycle, so the tracker taken in the previous
-  // cycle is masked here.
-  always_comb begin
-    free_mask = trk_ing_free_i & ~(prev_alloc_q ? (TRACKERS'(1) << prev_trk_q) : '0);
-    free_any  = |free_mask;
-    free_idx  = '0;
-    for (int trk = TRACKERS - 1; trk >= 0; trk--) begin
-      if (free_mask[trk]) free_idx = TRK_W'(trk);
+  // cycle is masked here. The lowest free tracker is found by a tree of pairwise picks, so
+  // its depth grows with the log of the tracker count.
+  assign free_mask = trk_ing_free_i & ~(prev_alloc_q ? (TRACKERS'(1) << prev_trk_q) : '0);
+
+  for (genvar level = 0; level <= TRK_W; level++) begin : g_pick
+    localparam int unsigned NODES = PICK_SIZE >> level;
+    logic [NODES-1:0] valid;
+    logic [NODES-1:0][TRK_W-1:0] index;
+
+    if (level == 0) begin : g_leaf
+      assign valid = PICK_SIZE'(free_mask);
+      for (genvar trk = 0; trk < NODES; trk++) begin : g_trk
+        assign index[trk] = TRK_W'(trk);
+      end
+    end else begin : g_node
+      for (genvar node = 0; node < NODES; node++) begin : g_pair
+        assign valid[node] = g_pick[level-1].valid[2*node] || g_pick[level-1].valid[2*node+1];
+        assign index[node] = g_pick[level-1].valid[2*node] ? g_pick[level-1].index[2*node] :
+            g_pick[level-1].index[2*node+1];
+      end
     end
   end
+
+  assign free_any = g_pick[TRK_W].valid[0];
+  assign free_idx = free_any ? g_pick[TRK_W].index[0] : '0;
 
   assign alloc_req = complete && (outcome == OUT_ADMIT);
 
