@@ -48,6 +48,8 @@ tasks=(
   "formal/slice/flow.sby credit_cover covered"
   "formal/slice/flow.sby grant bounded"
   "formal/slice/flow.sby grant_cover covered"
+  "formal/slice/resp.sby once bounded"
+  "formal/slice/resp.sby cover covered"
 )
 
 run_task() {
