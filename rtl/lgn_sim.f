@@ -19,3 +19,4 @@ rtl/chk/lgn_slice_resp_chk.sv
 rtl/chk/lgn_tag_pipe_chk.sv
 rtl/chk/lgn_tracker_chk.sv
 rtl/chk/lgn_slice_flow_chk.sv
+rtl/chk/lgn_slice_answer_chk.sv
