@@ -1681,16 +1681,8 @@ and the interface now states when it comes.
 
 What the slice flow tasks do not show:
 
-- one response to every request. A checker that follows one symbolic request (the only
-  one with its port and rid) to its response, and checks the form of each response type,
-  was written, but no run finished more than seven cycles of traffic (yices stayed over
-  five minutes on the sixth cycle, ``abc bmc3`` as long on its eighth frame), so no task
-  is kept. In cover runs to 8 and 11 cycles the symbolic request got ERROR (step 3) and
-  RETRY (step 6) but no DATA or ACK, because a request to an empty cache needs a fill or
-  an install before it answers;
-- a response within the interface's time bound. At 9 trackers and a memory latency of 6
-  cycles that bound is 9 * (2 * 6 + 128) = 1,260 cycles, far beyond any depth that
-  finishes;
+- one response to every request and the response time bound, which the response
+  proofs below take up;
 - memory holding the latest data after a clean of every line. A checker that follows
   one byte of one line through writes, fills, write-backs and the clean was written, but
   a clean needs about 25 cycles of traffic after a write, and no run came near that
@@ -1711,6 +1703,109 @@ at 512 sets passed (the six ``smoke_*`` tests, ``rand_mix``, ``rand_flush``,
 ``rand_backpressure``, ``rand_malformed``, ``rand_axi_errors``, ``rand_reset``,
 ``retry_credit``, ``retry_one_set``, ``faulty_port`` and ``malformed``). The other tests
 and the 2048-set build were not run with it.
+
+Response proofs
+~~~~~~~~~~~~~~~
+
+The tasks of ``formal/slice/resp.sby`` follow one symbolic request through one
+``lgn_slice`` at 4 sets, 4 ways and 9 trackers, in the environment and with the warm
+start and narrowed stimulus of the slice proofs, so the request comes from port 0 or 1
+with rid 0. The checker ``lgn_slice_resp_fv`` is bound into the slice. It draws a port
+and a rid in the reset cycle and holds them, and assumes that the header of at most one
+request with that pair is taken. Every response beat on that port with that rid
+therefore answers the symbolic request. Under the narrowed stimulus the symbolic port
+sends that one request and the other port stays free, so several requests are in flight
+beside it, but none of its own port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 52 34
+
+   * - Task
+     - Properties
+     - Result
+   * - ``resp_once``
+     - No beat of the request is offered before its header is taken, and none after the
+       beat with ``last`` has been popped. A response has at most two beats, and a beat
+       without ``last`` is DATA.
+     - bounded, 12 cycles of traffic, 966 s
+   * - ``resp_cover``
+     - The request gets ERROR (step 3) and RETRY (step 6).
+     - every cover reached, 480 s
+
+The times are from runs of the two tasks with ``sby``, side by side with other formal and
+simulation work on the 8-core build machine at a load average of 25 to 37. Most of each
+run is the build of the model. ``resp_once`` used 214 s of processor time, and
+``abc bmc3`` spent 155 s on its 12 frames, 95 s of it on the last one. An earlier run of
+the same task at a lower load took 756 s.
+
+What the response proofs do not show:
+
+- a DATA or ACK response. A cover run for them to 20 steps had checked 11 without
+  reaching either when it stopped at the 2,700 s limit in step 12, because a request to
+  the empty cache needs a fill or an install, which take about 20 cycles. Within its depth ``resp_once`` therefore checks
+  ERROR and RETRY only, and says nothing about the form or the number of DATA and ACK
+  responses;
+- a response at all. A bounded run cannot show that something comes, only that nothing
+  wrong comes before its depth;
+- the response time bound. At 9 trackers, with memory answering within M cycles and
+  every port ready, the bound of the interface is 9 * (2 * M + 128) cycles, 1,260 at
+  M = 6, far beyond any depth that finishes, so no task states it and the environment
+  has no memory latency assumption;
+- requests of one port with different rids, which the narrowed stimulus rules out. The
+  same checker without the narrowing needed 341 s for its sixth frame and was stopped;
+- anything after the first 12 cycles of traffic.
+
+The k-induction of ``resp_once`` fails at its first step (``smtbmc`` with yices, depth 3,
+288 s): it starts from an unreachable state in which a beat with the symbolic pair is
+offered at the port before the header is taken. Induction needs lemmas that no stage of the
+slice holds the pair before its header (ingress, tag pipeline, trackers, data array and
+line buffer responses, response queues and their hold registers) and that exactly one
+stage holds it from the header to its last beat. They are not written.
+
+``lgn_slice_answer_chk`` carries the count of responses and the time bound into every
+Verilator test that builds the slice. It keeps, for every port and rid, the number of
+requests whose header the slice has taken and whose response has not yet been popped in
+full, and asserts:
+
+- ``a_no_phantom``: every offered beat has a request of its port and rid open;
+- ``a_open_no_overflow``: no count wraps;
+- ``a_within_bound``: a response ends within N * (2 * L + 128) cycles of the time from
+  which the requests of its port and rid have been open without a response, counted
+  without the cycles in which any queue of the slice held an offered beat that was not
+  popped (the S term).
+
+L is the longest memory time seen so far in the slice, from an AR or AW becoming valid
+to its second R beat or its B, including the transactions still open. A request that
+never gets its response shows in the test's cycle watchdog and the model's compare, not
+in the checker. A duplicated response shows as a phantom beat once the count of its
+pair is used up.
+
+With the checker bound, 49 top-level tests at 512 sets passed: the six ``smoke_*``
+tests, ``rand_mix``, ``rand_backpressure``, ``rand_malformed``, ``rand_axi_errors``,
+``rand_axi_stray``, ``rand_reset``, ``rand_dirty_evict``, ``rand_flush``,
+``retry_credit``, ``retry_one_set``, ``faulty_port``, ``malformed``, ``exact_pause``,
+``exact_access``, ``exact_miss``, ``hot_line``, ``flush_under_misses``,
+``invalidate_under_misses``, ``maint_scopes``, ``chains``, ``chains_evict``,
+``one_way_wait``, ``writeback_hit``, ``same_cycle_miss``, ``read_write_one_port``,
+``reset_first_cycle``, ``stash_enable``, ``race_same_line``, ``race_set_wait``, the
+credit tests ``credit_grant_timeout``, ``credit_other_class`` and
+``credit_grant_before_retry``, the request error tests ``req_opcode``, ``req_cross``,
+``req_part`` and ``req_credit``, and the AXI tests ``axi_early_r``, ``axi_early_b``,
+``axi_stray_r``, ``axi_stray_b``, ``axi_extra_r``, ``axi_rresp_fill`` and ``axi_bresp``.
+``rand_malformed``, ``rand_axi_errors`` and ``rand_axi_stray`` first ended at the
+runner's 600 s wall-clock limit at a load average near 35 and passed when run again with
+a limit of 1,800 s. ``rand_mix`` used no more processor time with the checker than
+without it. The other tests, the 2048-set build and the unit benches were not run with
+it. No unit bench builds ``lgn_slice``.
+
+Two faults planted in copies of ``lgn_slice_resp`` (deliberate test faults, not part of
+the design) failed ``resp_once`` at depth 8: an ingress response never released, so it
+is written into the queue again every cycle (a second response at step 4), and an
+ingress response written with the low rid bit flipped (a beat with no request of its
+pair at step 3). In both runs ``abc bmc3`` found the failing frame and SymbiYosys then
+stopped with an internal error while writing the trace, so such a failure shows as
+ERROR and not FAIL in the runner's table. It still fails the target.
 
 Not tested yet
 --------------
