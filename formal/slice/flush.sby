@@ -1,0 +1,60 @@
+[tasks]
+flush
+flush_cover
+
+[options]
+flush: mode bmc
+flush: depth 20
+flush_cover: mode cover
+flush_cover: depth 20
+
+[engines]
+flush: abc bmc3
+flush_cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -f flush_fv.f --top lgn_slice_flush_fv
+prep -top lgn_slice_flush_fv
+async2sync
+chformal -lower
+sim -clock clk_i -n 12 -w
+
+[files]
+rtl/lgn_pkg.sv
+rtl/lib/lgn_ecc_pkg.sv
+rtl/lib/lgn_macro_pkg.sv
+rtl/lib/lgn_rst_sync.sv
+rtl/lib/lgn_fifo.sv
+rtl/lib/lgn_rr_arb.sv
+rtl/lib/lgn_secded_enc.sv
+rtl/lib/lgn_secded_dec.sv
+rtl/lib/lgn_ram_sp_cell.sv
+rtl/lib/lgn_ram_1r1w_cell.sv
+rtl/lib/lgn_ram_sp.sv
+rtl/lib/lgn_ram_1r1w.sv
+rtl/lgn_ingress_credit.sv
+rtl/lgn_ingress.sv
+rtl/lgn_repl_victim.sv
+rtl/lgn_repl_part.sv
+rtl/lgn_repl.sv
+rtl/lgn_tag_issue.sv
+rtl/lgn_tag_check.sv
+rtl/lgn_tag_outcome.sv
+rtl/lgn_tag_pipe.sv
+rtl/lgn_tracker_age.sv
+rtl/lgn_tracker_cam.sv
+rtl/lgn_tracker_slot.sv
+rtl/lgn_tracker_entry.sv
+rtl/lgn_tracker_err.sv
+rtl/lgn_tracker_issue.sv
+rtl/lgn_tracker.sv
+rtl/lgn_data_bank.sv
+rtl/lgn_data_array.sv
+rtl/lgn_line_buffer.sv
+rtl/lgn_axi_master.sv
+rtl/lgn_slice_resp.sv
+rtl/lgn_maint.sv
+rtl/lgn_slice.sv
+formal/slice/lgn_slice_flush_env_fv.sv
+formal/slice/lgn_slice_flush_fv.sv
+formal/slice/flush_fv.f
