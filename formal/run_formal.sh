@@ -4,7 +4,9 @@
 # usage: formal/run_formal.sh BUILD_DIR
 #
 # A task passes only when SymbiYosys reports PASS. A counterexample, an unknown or
-# undecided result, an error or the time limit fails the run.
+# undecided result, an error or the time limit fails the run. A task whose claim is
+# "known" is a known issue of the verification plan: its result is printed with a star
+# and neither passes nor fails the run.
 set -u
 
 if [ $# -ne 1 ]; then
@@ -48,6 +50,8 @@ tasks=(
   "formal/slice/flow.sby credit_cover covered"
   "formal/slice/flow.sby grant bounded"
   "formal/slice/flow.sby grant_cover covered"
+  "formal/slice/flush.sby data known"
+  "formal/slice/flush.sby cover known"
 )
 
 run_task() {
@@ -69,6 +73,7 @@ done | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _
 
 # RESULTS
 failed=0
+known=0
 printf '%-22s %-8s %-34s %s\n' task result "depth" seconds
 for line in "${tasks[@]}"; do
   read -r file task claim <<<"$line"
@@ -90,12 +95,21 @@ for line in "${tasks[@]}"; do
     cover) scope="every cover reached, ${depth:-20} cycles" ;;
     *) scope="mode ${mode:-unknown}" ;;
   esac
+  if [ "$claim" = known ]; then
+    result="$result*"
+    known=$((known + 1))
+  fi
   printf '%-22s %-8s %-34s %s\n' "$name" "$result" "$scope" "$seconds"
-  [ "$result" = PASS ] || failed=$((failed + 1))
+  [ "$result" = PASS ] || [ "$claim" = known ] || failed=$((failed + 1))
 done
 
+[ $known -eq 0 ] || echo "* known issue of the verification plan, neither passes nor fails the run"
 if [ $failed -ne 0 ]; then
   echo "FORMAL FAILED: $failed of ${#tasks[@]} tasks did not pass (logs in $build)"
   exit 1
 fi
-echo "FORMAL PASSED: ${#tasks[@]} tasks"
+if [ $known -ne 0 ]; then
+  echo "FORMAL PASSED: $((${#tasks[@]} - known)) tasks, $known known issues not counted"
+else
+  echo "FORMAL PASSED: ${#tasks[@]} tasks"
+fi

@@ -1,16 +1,16 @@
 [tasks]
-flush
-flush_cover
+data
+cover
 
 [options]
-flush: mode bmc
-flush: depth 20
-flush_cover: mode cover
-flush_cover: depth 20
+data: mode bmc
+data: depth 20
+cover: mode cover
+cover: depth 20
 
 [engines]
-flush: abc bmc3
-flush_cover: smtbmc yices
+data: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -f flush_fv.f --top lgn_slice_flush_fv
