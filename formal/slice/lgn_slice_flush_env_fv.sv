@@ -9,13 +9,13 @@ module lgn_slice_flush_env_fv
     input logic rst_ni,
 
     // REQUESTER
-    input  logic           dist_slice_req_valid_i,
-    input  logic           slice_dist_req_ready_i,
-    input  lgn_slice_req_t dist_slice_req_i,
-    output logic           env_second_o,
-    output logic [OFFSET_W-1:0] env_offset_o,
-    input  logic           slice_dist_rsp_valid_i,
-    input  lgn_rsp_t       slice_dist_rsp_i,
+    input  logic                          dist_slice_req_valid_i,
+    input  logic                          slice_dist_req_ready_i,
+    input  lgn_slice_req_t                dist_slice_req_i,
+    output logic                          env_second_o,
+    output logic           [OFFSET_W-1:0] env_offset_o,
+    input  logic                          slice_dist_rsp_valid_i,
+    input  lgn_rsp_t                      slice_dist_rsp_i,
 
     // AXI4 MEMORY
     input  logic        slice_mem_ar_valid_i,
@@ -75,13 +75,13 @@ module lgn_slice_flush_env_fv
   // REQUEST FRAMING
   // One request is outstanding at a time. It is complete with its last transfer and ends
   // with its last response beat.
-  logic           req_fire;
-  logic           second_q;
-  logic           busy_q;
-  logic [OFFSET_W-1:0] first_q;  // offset and length of the header
-  logic [OFFSET_W-1:0] end_q;
-  logic           req_held_q;
-  lgn_slice_req_t req_q;
+  logic                          req_fire;
+  logic                          second_q;
+  logic                          busy_q;
+  logic           [OFFSET_W-1:0] first_q;  // offset and length of the header
+  logic           [OFFSET_W-1:0] end_q;
+  logic                          req_held_q;
+  lgn_slice_req_t                req_q;
 
   assign req_fire = dist_slice_req_valid_i && slice_dist_req_ready_i;
   assign env_second_o = second_q;
@@ -89,15 +89,15 @@ module lgn_slice_flush_env_fv
   // WRITTEN BYTE
   // A transfer writes the byte when it carries the byte's line beat, the byte is in the
   // range of the request and its strobe is set.
-  logic                [OFFSET_W-1:0] xfer_first;
-  logic                [OFFSET_W-1:0] xfer_end;
-  logic                               xfer_beat;
-  logic                               xfer_writes;
-  logic                               out_write_q;  // the outstanding request is a write
-  logic                               out_line_q;  // it is on the symbolic line
-  logic                               out_writes_q;  // it writes the symbolic byte
-  logic                [         7:0] out_value_q;
-  logic                               rsp_beat_q;  // line beat of the next DATA beat
+  logic [OFFSET_W-1:0] xfer_first;
+  logic [OFFSET_W-1:0] xfer_end;
+  logic                xfer_beat;
+  logic                xfer_writes;
+  logic                out_write_q;  // the outstanding request is a write
+  logic                out_line_q;  // it is on the symbolic line
+  logic                out_writes_q;  // it writes the symbolic byte
+  logic [         7:0] out_value_q;
+  logic                rsp_beat_q;  // line beat of the next DATA beat
 
   always_comb begin
     xfer_first = second_q ? first_q : dist_slice_req_i.req.addr[OFFSET_W-1:0];
@@ -120,8 +120,8 @@ module lgn_slice_flush_env_fv
   logic [7:0] memory;
   logic       rsp_last;
 
-  assign latest = shadow_written_q ? shadow_q : mem_init;
-  assign memory = mem_written_q ? mem_q : mem_init;
+  assign latest   = shadow_written_q ? shadow_q : mem_init;
+  assign memory   = mem_written_q ? mem_q : mem_init;
   assign rsp_last = slice_dist_rsp_valid_i && slice_dist_rsp_i.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,22 +177,22 @@ module lgn_slice_flush_env_fv
   // AXI4 MEMORY
   // Reads: an R beat answers a read in flight with its ID, beat 0 first. Writes: the
   // memory takes one AW at a time and its two W beats after it, then owes its B.
-  logic [NUM_IDS-1:0] ar_open_q;
-  logic [NUM_IDS-1:0] ar_line_q;
-  logic [NUM_IDS-1:0] r_beat_q;
-  logic [NUM_IDS-1:0] b_owed_q;
-  logic               w_open_q;  // an AW waits for its W beats
-  logic [ID_BITS-1:0] w_id_q;
-  logic               w_line_q;
-  logic               w_beat_q;
-  logic               r_held_q;
-  lgn_axi_r_t         r_q;
-  logic               b_held_q;
-  lgn_axi_b_t         b_q;
-  logic [ID_BITS-1:0] r_id;
-  logic [ID_BITS-1:0] b_id;
-  logic               r_fire;
-  logic               w_fire;
+  logic       [NUM_IDS-1:0] ar_open_q;
+  logic       [NUM_IDS-1:0] ar_line_q;
+  logic       [NUM_IDS-1:0] r_beat_q;
+  logic       [NUM_IDS-1:0] b_owed_q;
+  logic                     w_open_q;  // an AW waits for its W beats
+  logic       [ID_BITS-1:0] w_id_q;
+  logic                     w_line_q;
+  logic                     w_beat_q;
+  logic                     r_held_q;
+  lgn_axi_r_t               r_q;
+  logic                     b_held_q;
+  lgn_axi_b_t               b_q;
+  logic       [ID_BITS-1:0] r_id;
+  logic       [ID_BITS-1:0] b_id;
+  logic                     r_fire;
+  logic                     w_fire;
 
   assign mem_slice_aw_ready_o = !w_open_q;
   assign mem_slice_w_ready_o = w_open_q;

@@ -51,25 +51,25 @@ module lgn_slice_flush_fv
   // NARROWED STIMULUS
   // Each restriction is given with its reason in the verification plan. Fields are tied
   // here rather than assumed, so that the constants fold away before the solver runs.
-  logic                 env_second;
-  logic [OFFSET_W-1:0]  env_offset;
-  logic [DATA_W-1:0]    lane_mask;
-  logic                 env_aw_ready;
-  logic                 env_w_ready;
-  logic                 dist_req_valid;
-  lgn_slice_req_t       dist_req;
-  logic [NUM_PORTS-1:0] rsp_pop;
-  logic                 mem_r_valid;
-  lgn_axi_r_t           mem_r;
-  logic                 mem_b_valid;
-  lgn_axi_b_t           mem_b;
-  logic                 mt_valid;
-  lgn_mt_cmd_t          mt_cmd;
-  lgn_part_cfg_t        cfg;
-  lgn_cnt_req_t         cnt_req;
+  logic                           env_second;
+  logic           [ OFFSET_W-1:0] env_offset;
+  logic           [   DATA_W-1:0] lane_mask;
+  logic                           env_aw_ready;
+  logic                           env_w_ready;
+  logic                           dist_req_valid;
+  lgn_slice_req_t                 dist_req;
+  logic           [NUM_PORTS-1:0] rsp_pop;
+  logic                           mem_r_valid;
+  lgn_axi_r_t                     mem_r;
+  logic                           mem_b_valid;
+  lgn_axi_b_t                     mem_b;
+  logic                           mt_valid;
+  lgn_mt_cmd_t                    mt_cmd;
+  lgn_part_cfg_t                  cfg;
+  lgn_cnt_req_t                   cnt_req;
 
-  logic                 slice_dist_req_ready;
-  logic [NUM_PORTS-1:0] slice_dist_rsp_valid;
+  logic                           slice_dist_req_ready;
+  logic           [NUM_PORTS-1:0] slice_dist_rsp_valid;
 
   assign lane_mask = DATA_W'(8'hFF) << (8 * env_offset[OFFSET_W-2:0]);
 
@@ -83,12 +83,8 @@ module lgn_slice_flush_fv
     dist_req.req.rid = '0;
     dist_req.req.credited = 1'b0;
     dist_req.req.poison = 1'b0;
-    dist_req.decode = decode_of_header(
-        dist_req.req.addr[OFFSET_W-1:0],
-        dist_req.req.len,
-        dist_req.req.opcode,
-        dist_req.req.part
-    );
+    dist_req.decode = decode_of_header(dist_req.req.addr[OFFSET_W-1:0], dist_req.req.len,
+                                       dist_req.req.opcode, dist_req.req.part);
     dist_req.req.last = env_second || !dist_req.decode.two_beats;
     dist_req_valid = dist_slice_req_valid_i && open;
 
@@ -118,21 +114,21 @@ module lgn_slice_flush_fv
   end
 
   // SLICE
-  lgn_rsp_t     [NUM_PORTS-1:0]                  slice_dist_rsp;
-  logic         [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant;
-  logic                                          slice_mem_ar_valid;
-  lgn_axi_ax_t                                   slice_mem_ar;
-  logic                                          slice_mem_aw_valid;
-  lgn_axi_ax_t                                   slice_mem_aw;
-  logic                                          slice_mem_w_valid;
-  lgn_axi_w_t                                    slice_mem_w;
-  logic                                          slice_mem_r_ready;
-  logic                                          slice_mem_b_ready;
-  logic                                          slice_regs_mt_done;
-  logic                                          slice_regs_sweep_done;
-  logic                                          slice_regs_cnt_valid;
-  logic         [CNT_W-1:0]                      slice_regs_cnt_value;
-  lgn_err_evt_t [NUM_ERR_SRC-1:0]                slice_regs_err;
+  lgn_rsp_t     [  NUM_PORTS-1:0]                  slice_dist_rsp;
+  logic         [  NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant;
+  logic                                            slice_mem_ar_valid;
+  lgn_axi_ax_t                                     slice_mem_ar;
+  logic                                            slice_mem_aw_valid;
+  lgn_axi_ax_t                                     slice_mem_aw;
+  logic                                            slice_mem_w_valid;
+  lgn_axi_w_t                                      slice_mem_w;
+  logic                                            slice_mem_r_ready;
+  logic                                            slice_mem_b_ready;
+  logic                                            slice_regs_mt_done;
+  logic                                            slice_regs_sweep_done;
+  logic                                            slice_regs_cnt_valid;
+  logic         [      CNT_W-1:0]                  slice_regs_cnt_value;
+  lgn_err_evt_t [NUM_ERR_SRC-1:0]                  slice_regs_err;
 
   lgn_slice #(
       .SETS    (SETS),
@@ -182,31 +178,31 @@ module lgn_slice_flush_fv
       .LINE_BITS(LINE_BITS),
       .ID_BITS  (ID_BITS)
   ) u_env (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .dist_slice_req_valid_i(dist_req_valid),
-      .slice_dist_req_ready_i(slice_dist_req_ready),
-      .dist_slice_req_i      (dist_req),
-      .env_second_o          (env_second),
-      .env_offset_o          (env_offset),
-      .slice_dist_rsp_valid_i(slice_dist_rsp_valid[0]),
-      .slice_dist_rsp_i      (slice_dist_rsp[0]),
-      .slice_mem_ar_valid_i  (slice_mem_ar_valid),
-      .slice_mem_ar_i        (slice_mem_ar),
-      .slice_mem_aw_valid_i  (slice_mem_aw_valid),
-      .slice_mem_aw_i        (slice_mem_aw),
-      .mem_slice_aw_ready_o  (env_aw_ready),
-      .slice_mem_w_valid_i   (slice_mem_w_valid),
-      .slice_mem_w_i         (slice_mem_w),
-      .mem_slice_w_ready_o   (env_w_ready),
-      .mem_slice_r_valid_i   (mem_r_valid),
-      .slice_mem_r_ready_i   (slice_mem_r_ready),
-      .mem_slice_r_i         (mem_r),
-      .mem_slice_b_valid_i   (mem_b_valid),
-      .slice_mem_b_ready_i   (slice_mem_b_ready),
-      .mem_slice_b_i         (mem_b),
-      .regs_slice_mt_valid_i (mt_valid),
-      .slice_regs_mt_done_i  (slice_regs_mt_done),
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .dist_slice_req_valid_i (dist_req_valid),
+      .slice_dist_req_ready_i (slice_dist_req_ready),
+      .dist_slice_req_i       (dist_req),
+      .env_second_o           (env_second),
+      .env_offset_o           (env_offset),
+      .slice_dist_rsp_valid_i (slice_dist_rsp_valid[0]),
+      .slice_dist_rsp_i       (slice_dist_rsp[0]),
+      .slice_mem_ar_valid_i   (slice_mem_ar_valid),
+      .slice_mem_ar_i         (slice_mem_ar),
+      .slice_mem_aw_valid_i   (slice_mem_aw_valid),
+      .slice_mem_aw_i         (slice_mem_aw),
+      .mem_slice_aw_ready_o   (env_aw_ready),
+      .slice_mem_w_valid_i    (slice_mem_w_valid),
+      .slice_mem_w_i          (slice_mem_w),
+      .mem_slice_w_ready_o    (env_w_ready),
+      .mem_slice_r_valid_i    (mem_r_valid),
+      .slice_mem_r_ready_i    (slice_mem_r_ready),
+      .mem_slice_r_i          (mem_r),
+      .mem_slice_b_valid_i    (mem_b_valid),
+      .slice_mem_b_ready_i    (slice_mem_b_ready),
+      .mem_slice_b_i          (mem_b),
+      .regs_slice_mt_valid_i  (mt_valid),
+      .slice_regs_mt_done_i   (slice_regs_mt_done),
       .slice_regs_sweep_done_i(slice_regs_sweep_done)
   );
 
