@@ -1323,8 +1323,10 @@ Formal proofs
 ``make formal`` runs the SymbiYosys tasks in ``formal`` side by side
 (``formal/run_formal.sh``). A task passes only when SymbiYosys reports PASS, and a
 counterexample, an undecided proof, an error or the limit of 2,700 s per task fails the
-target. The harnesses instance one unit with its inputs free and constrain them only by
-assumptions, each with its reason in the harness. Yosys takes immediate assertions only,
+target. The two slice flush tasks are known issues (see Slice flush checks), whose
+results are printed with a star and count neither way. The harnesses instance one unit
+with its inputs free and constrain them only by assumptions, each with its reason in the
+harness. Yosys takes immediate assertions only,
 so each property is one expression checked on every clock edge after a reset at the
 start. A proved property holds in every reachable state by k-induction, and the base
 case and induction step are both run to the depth given. A few properties are lemmas that
@@ -1691,10 +1693,7 @@ What the slice flow tasks do not show:
 - a response within the interface's time bound. At 9 trackers and a memory latency of 6
   cycles that bound is 9 * (2 * 6 + 128) = 1,260 cycles, far beyond any depth that
   finishes;
-- memory holding the latest data after a clean of every line. A checker that follows
-  one byte of one line through writes, fills, write-backs and the clean was written, but
-  a clean needs about 25 cycles of traffic after a write, and no run came near that
-  depth, so no task is kept;
+- memory holding the latest data after a clean of every line (see Slice flush checks);
 - reservation time-outs and owed-count saturation, which need 4,096 cycles and 256
   RETRYs. The reference follows both rules, but the runs never reach them;
 - anything after the first 12 cycles of traffic.
@@ -1711,6 +1710,103 @@ at 512 sets passed (the six ``smoke_*`` tests, ``rand_mix``, ``rand_flush``,
 ``rand_backpressure``, ``rand_malformed``, ``rand_axi_errors``, ``rand_reset``,
 ``retry_credit``, ``retry_one_set``, ``faulty_port`` and ``malformed``). The other tests
 and the 2048-set build were not run with it.
+
+Slice flush checks
+~~~~~~~~~~~~~~~~~~
+
+The tasks of ``formal/slice/flush.sby`` follow one byte through one ``lgn_slice`` at 4
+sets, 4 ways and 9 trackers, with the data array and line buffer RAMs kept whole. The
+harness top ``lgn_slice_flush_fv`` has the warm start of the other slice tasks, so each
+depth counts cycles of traffic after the reset sweep. Its environment
+``lgn_slice_flush_env_fv`` draws a line, a byte offset in it and the byte's first memory
+value from free values in the reset cycle and holds them. It keeps two copies of the
+byte:
+
+- the shadow, the value of the last write to the byte that got ACK (its line, line beat,
+  range and strobe taken from the request transfers), or the first memory value before
+  any such write;
+- the memory byte, the value of the last W beat of a write to the line that strobed the
+  byte, or the first memory value.
+
+The memory answers every R beat of the line's beat with the memory byte in that lane and
+is free in the other lanes. The stimulus is narrower than that of the other slice tasks,
+each restriction with its reason:
+
+- one request at a time, from port 0, with rid 0, partition 0 and no credit, a READ or
+  a WRITE, legal and framed. IDs are only returned, and the other ports, partitions and
+  STASH do not change how a byte is stored;
+- tags 0 and 1 in each of the 4 sets (8 lines), so no set holds more lines than ways and
+  no valid line is evicted;
+- request and R data are zero outside the lane of the byte (in both beats), which keeps
+  the SECDED trees of the data path small. A byte that lands in another lane still
+  shows, because a read or write-back of the byte then returns zero;
+- the memory returns OKAY with no RUSER poison and sends no stray beat. It takes an AW
+  only when the W beats of the last one are done and takes W beats only after their AW,
+  which AXI4 allows and which ties each W burst to its AW. ARREADY is always high, and R
+  and B come with any delay;
+- the registers stay at their reset values, the scrubber is off, no counter is read and
+  the only command is a clean of every line. It starts only with no request in flight or
+  offered, and no request is sent until it is done, which is the case in which the
+  interface promises that memory equals the data written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 52 34
+
+   * - Task
+     - Properties
+     - Result
+   * - ``flush_data``
+     - A DATA beat of a read of the line that carries the byte's line beat returns the
+       shadow, without poison. When a clean of every line reports done, the memory byte
+       equals the shadow. No W beat of the line carries WUSER.
+     - passed to 20 cycles of traffic, 801 s (337 s of processor time), vacuous for the
+       two data checks (below)
+   * - ``flush_cover``
+     - Covers: a read of the byte, a clean done, an acknowledged write of a new value, a
+       read of that value and a clean done after it.
+     - not finished, no cover reached in the first 12 steps, with about ten minutes of
+       yices on step 11 alone
+
+Both tasks are marked known in ``formal/run_formal.sh``, so their results are printed
+but neither passes nor fails ``make formal``. The bound does not reach the events that
+the properties are about. We measured the depths with a simulation of the same harness
+(Yosys ``sim``) and fixed stimulus, the memory answering one cycle after each AR and B
+being owed:
+
+- a read miss of a full line in traffic cycle 0 sends its AR in cycle 10, gets its R
+  beats in cycles 11 and 12, and returns its DATA beats in cycles 32 and 33;
+- a full-line write in cycles 0 and 1 gets its ACK in cycle 22. A clean of every line
+  sent in cycle 23 writes the line back (AW in cycle 40, B in cycle 45), then issues one
+  walk step about every 10 cycles, ends its walk in cycle 201 and reports done in
+  cycle 202, with the memory byte equal to the written value.
+
+Both scenarios send their request in the first cycle and have the memory answer at
+once, so a read of the byte needs about 33 cycles of traffic and a finished clean about
+200. ``abc bmc3`` took 801 s to reach 20 cycles in ``flush_data``, and a trial run of the
+same checks reached 25 cycles after 1,134 s of solving, at a load average of 20 to 30
+on the 8-core build machine. We therefore take the pass of ``flush_data`` as vacuous for
+its two data assertions, and ``flush_cover`` is there to show it. In trial runs the
+``smtbmc`` cover of the free stimulus spent more than four minutes on step 16, and
+``abc bmc3`` on a directed form of the write and clean took 515 s for its first 30 of
+about 200 steps, so no cover at the needed depth was kept.
+
+What is not shown formally:
+
+- that memory holds the latest data after a clean of every line, and that a read
+  returns the latest data. The shadow, the memory model and both checks are in place,
+  but no run reaches a DATA response or a finished clean. A compositional proof (the
+  walk visits every way, a visited dirty line is written back with its current data,
+  and done waits for every B) was not written;
+- evictions, because 8 lines fit in 16 ways, and writes that meet a clean in flight.
+
+The property is checked in simulation at 512 sets against the reference model.
+``rand_flush``, ``maint_rand_flush`` and every test that sets ``flush_at_end`` or
+``full_flush_at_end`` clean every line after their traffic and, as soon as the clean
+reports done, compare every byte of every line that the model holds (every line that a
+request touched) with the memory model. On the bench of this version ``rand_flush``
+compared 736 lines after its clean with no mismatch, and ``maint_rand_flush`` and
+``maint_flush_under_misses`` passed.
 
 Not tested yet
 --------------
