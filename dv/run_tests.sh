@@ -10,7 +10,10 @@
 # of its default. Each bench is built once per sets value and shared by every list.
 # LGN_DESIGN_F may name another file list for the design. LGN_BUILD_ONLY=1 builds the
 # benches and runs no test. LGN_SKIP_BUILD=1 runs the tests on the benches already built
-# in BUILD_DIR. LGN_UNIT_FLAGS adds Verilator options to the unit bench builds.
+# in BUILD_DIR. LGN_UNIT_FLAGS adds Verilator options to the unit bench builds, and
+# LGN_UNIT_JOBS sets their compiler jobs (one by default). LGN_TOP_FLAGS adds Verilator
+# options to the top-level bench builds and LGN_OPT_FAST sets their optimization. LGN_TEST_TIMES names another
+# file of expected test times in place of dv/test_times.txt.
 set -u
 
 if [ $# -lt 1 ]; then
@@ -100,7 +103,8 @@ build_top() {
     LGN_BENCH_FILES="${bench_files[*]}" \
     verilator --binary --timing --assert -j "$top_jobs" --x-assign unique --x-initial unique \
     --hierarchical dv/lgn_sim.vlt \
-    $waivers $defines $coverage_flags $coverage_top --top-module lgn_tb_top -GSETS="$sets" \
+    $waivers $defines $coverage_flags $coverage_top ${LGN_TOP_FLAGS:-} \
+    --top-module lgn_tb_top -GSETS="$sets" \
     -Idv/tb -Idv/tests --Mdir "$dir" -o Vlgn_tb_top \
     $(design_files) $fault_store "${bench_files[@]}" >"$build/logs/build_top_$sets.log" 2>&1
 }
@@ -167,51 +171,91 @@ while read -r name bench sets seed rest; do
 done < <(cat $lists)
 
 # BUILDS
-# Every bench builds at once, and the top-level builds share the cores between them.
-top_builds=0
+# The top-level benches build first and share the compiler jobs between them. The unit
+# benches are small and build after them, as many at once as there are jobs, with one
+# compiler job each, beside the top-level tests. Each build leaves ok or fail in logs/build_KEY.result for the test feed below.
+top_keys=()
+unit_keys=()
 for key in "${build_keys[@]}"; do
-  case "$key" in top_*) top_builds=$((top_builds + 1)) ;; esac
+  rm -f "$build/logs/build_$key.result"
+  case "$key" in
+    top_*) top_keys+=("$key") ;;
+    *) unit_keys+=("$key") ;;
+  esac
 done
 top_jobs=$jobs
-[ "$top_builds" -gt 1 ] && top_jobs=$(((jobs + top_builds - 1) / top_builds))
+[ ${#top_keys[@]} -gt 1 ] && top_jobs=$(((jobs + ${#top_keys[@]} - 1) / ${#top_keys[@]}))
+unit_jobs=${LGN_UNIT_JOBS:-1}
 
-declare -A build_pids
-for key in "${build_keys[@]}"; do
-  if [ "${LGN_SKIP_BUILD:-0}" = 1 ]; then
-    true &
-    build_pids[$key]=$!
-    continue
+bench_binary() {
+  case "$1" in
+    top_*) echo "$build/$1/Vlgn_tb_top" ;;
+    *) echo "$build/$1/Vtop" ;;
+  esac
+}
+
+build_one() {
+  local key=$1 build_jobs=$2 status=0 rest
+  if [ "${LGN_SKIP_BUILD:-0}" != 1 ]; then
+    case "$key" in
+      top_*) build_top "${key#top_}" "$build_jobs" ;;
+      *)
+        rest=${key#unit_}
+        build_unit "${rest%_*}" "${rest##*_}" "$build_jobs"
+        ;;
+    esac
+    status=$?
   fi
-  case "$key" in
-    top_*) build_top "${key#top_}" "$top_jobs" & ;;
-    unit_*)
-      rest=${key#unit_}
-      build_unit "${rest%_*}" "${rest##*_}" "$top_jobs" &
-      ;;
-  esac
-  build_pids[$key]=$!
-done
-for key in "${build_keys[@]}"; do
-  wait "${build_pids[$key]}"
-  status=$?
-  case "$key" in
-    top_*) binary="$build/$key/Vlgn_tb_top" ;;
-    *) binary="$build/$key/Vtop" ;;
-  esac
-  if [ $status -eq 0 ] && [ -x "$binary" ]; then built[$key]=ok; else built[$key]=fail; fi
-done
+  if [ $status -eq 0 ] && [ -x "$(bench_binary "$key")" ]; then
+    echo ok >"$build/logs/build_$key.result"
+  else
+    echo fail >"$build/logs/build_$key.result"
+  fi
+}
+
+(
+  for key in "${top_keys[@]}"; do
+    build_one "$key" "$top_jobs" &
+  done
+  wait
+  running=0
+  for key in "${unit_keys[@]}"; do
+    if [ $running -ge "$jobs" ]; then
+      wait -n
+      running=$((running - 1))
+    fi
+    build_one "$key" "$unit_jobs" &
+    running=$((running + 1))
+  done
+  wait
+) &
+builder=$!
 
 if [ "${LGN_BUILD_ONLY:-0}" = 1 ]; then
+  wait "$builder"
   failed_builds=0
   for key in "${build_keys[@]}"; do
-    echo "BUILD ${built[$key]} $key"
-    [ "${built[$key]}" = ok ] || failed_builds=$((failed_builds + 1))
+    result=$(cat "$build/logs/build_$key.result" 2>/dev/null || echo fail)
+    echo "BUILD $result $key"
+    [ "$result" = ok ] || failed_builds=$((failed_builds + 1))
   done
   exit $((failed_builds > 0))
 fi
 
 # RUNS
-# Tests run in parallel, one process each, and are reported in list order.
+# Tests run in parallel, one process each, and are reported in list order. They start
+# longest first, by the CPU seconds in dv/test_times.txt, and a test missing from that
+# file counts as the longest. A test is handed to a free slot only, so that a long test
+# whose bench finishes building late is not queued behind the short ones.
+times_file=${LGN_TEST_TIMES:-dv/test_times.txt}
+declare -A expected
+if [ -f "$times_file" ]; then
+  while read -r name seconds _; do
+    case "$name" in '' | \#*) continue ;; esac
+    expected[$name]=$seconds
+  done <"$times_file"
+fi
+
 run_one() {
   local index=$1 name=$2 seed=$3 binary=$4 budget=$5
   local log="$build/logs/$name.log"
@@ -221,24 +265,51 @@ run_one() {
   timeout "$test_timeout" "$binary" +TEST="$name" +SEED="$seed" +test="$name" +seed="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 "${extra[@]}" >"$log" 2>&1
   echo $? >"$build/logs/$name.status"
+  touch "$finished/$index"
 }
+finished=$(mktemp -d "$build/logs/finished.XXXXXX")
 export -f run_one
-export build test_timeout
+export build test_timeout finished
 
-# The full-size tests are the longest, so they start first.
-for pass in top_2048 other; do
+order=$(
   for ((index = 0; index < count; index++)); do
-    case "${keys[index]}" in
-      top_2048) [ "$pass" = top_2048 ] || continue ;;
-      *) [ "$pass" = other ] || continue ;;
-    esac
     rm -f "$build/logs/${names[index]}.status"
-    if [ "${built[${keys[index]}]}" = ok ]; then
-      printf '%s %s %s %s %s\n' "$index" "${names[index]}" "${seeds[index]}" \
-        "${binaries[index]}" "${budgets[index]:--}"
+    printf '%s %s\n' "${expected[${names[index]}]:-1000000}" "$index"
+  done | sort -k1,1gr -k2,2n | awk '{ print $2 }'
+)
+
+declare -A ready
+emitted=0
+for index in $order; do
+  key=${keys[index]}
+  while [ -z "${ready[$key]:-}" ]; do
+    if [ -f "$build/logs/build_$key.result" ]; then
+      ready[$key]=$(cat "$build/logs/build_$key.result")
+    else
+      sleep 2
     fi
   done
+  [ "${ready[$key]}" = ok ] || continue
+  while [ $((emitted - $(find "$finished" -type f | wc -l))) -ge "$jobs" ]; do
+    sleep 1
+  done
+  printf '%s %s %s %s %s\n' "$index" "${names[index]}" "${seeds[index]}" \
+    "${binaries[index]}" "${budgets[index]:--}"
+  emitted=$((emitted + 1))
 done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+wait "$builder"
+rm -rf "$finished"
+
+for key in "${build_keys[@]}"; do
+  built[$key]=$(cat "$build/logs/build_$key.result" 2>/dev/null || echo fail)
+done
+
+# CPU seconds of every test of this run, in the form of dv/test_times.txt
+for ((index = 0; index < count; index++)); do
+  seconds=$(grep -oE 'cpu [0-9.]+ s on' "$build/logs/${names[index]}.log" 2>/dev/null |
+    awk '{ print int($2 + 0.5) }')
+  [ -n "$seconds" ] && echo "${names[index]} $seconds"
+done >"$build/test_times.txt"
 
 passed=0
 failed=0
