@@ -11,7 +11,7 @@
 # LGN_DESIGN_F may name another file list for the design. LGN_BUILD_ONLY=1 builds the
 # benches and runs no test. LGN_SKIP_BUILD=1 runs the tests on the benches already built
 # in BUILD_DIR. LGN_UNIT_FLAGS adds Verilator options to the unit bench builds, and
-# LGN_UNIT_JOBS sets their compiler jobs (one by default). LGN_TOP_FLAGS adds Verilator
+# LGN_UNIT_JOBS sets their compiler jobs. LGN_TOP_FLAGS adds Verilator
 # options to the top-level bench builds and LGN_OPT_FAST sets their optimization. LGN_TEST_TIMES names another
 # file of expected test times in place of dv/test_times.txt.
 set -u
@@ -172,8 +172,8 @@ done < <(cat $lists)
 
 # BUILDS
 # The top-level benches build first and share the compiler jobs between them. The unit
-# benches are small and build after them, as many at once as there are jobs, with one
-# compiler job each, beside the top-level tests. Each build leaves ok or fail in logs/build_KEY.result for the test feed below.
+# benches are small and build after them, as many at once as there are jobs, beside the
+# top-level tests, and share the jobs between them. Each build leaves ok or fail in logs/build_KEY.result for the test feed below.
 top_keys=()
 unit_keys=()
 for key in "${build_keys[@]}"; do
@@ -185,7 +185,8 @@ for key in "${build_keys[@]}"; do
 done
 top_jobs=$jobs
 [ ${#top_keys[@]} -gt 1 ] && top_jobs=$(((jobs + ${#top_keys[@]} - 1) / ${#top_keys[@]}))
-unit_jobs=${LGN_UNIT_JOBS:-1}
+unit_builds=$((${#unit_keys[@]} > 0 ? ${#unit_keys[@]} : 1))
+unit_jobs=${LGN_UNIT_JOBS:-$(((jobs + unit_builds - 1) / unit_builds))}
 
 bench_binary() {
   case "$1" in
