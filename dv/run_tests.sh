@@ -11,9 +11,10 @@
 # LGN_DESIGN_F may name another file list for the design. LGN_BUILD_ONLY=1 builds the
 # benches and runs no test. LGN_SKIP_BUILD=1 runs the tests on the benches already built
 # in BUILD_DIR. LGN_UNIT_FLAGS adds Verilator options to the unit bench builds, and
-# LGN_UNIT_JOBS sets their compiler jobs. LGN_TOP_FLAGS adds Verilator
-# options to the top-level bench builds and LGN_OPT_FAST sets their optimization. LGN_TEST_TIMES names another
-# file of expected test times in place of dv/test_times.txt.
+# LGN_UNIT_JOBS and LGN_UNIT_OPT set their compiler jobs and optimization. LGN_TOP_FLAGS
+# adds Verilator options to the top-level bench builds, and LGN_OPT_FAST sets their
+# optimization. LGN_TEST_TIMES names another file of expected test times in place of
+# dv/test_times.txt.
 set -u
 
 if [ $# -lt 1 ]; then
@@ -56,6 +57,10 @@ fi
 # Optimization of the simulation model's code. With the slice compiled once, -O2 runs
 # the tests faster than Verilator's default of -Os for a small cost in build time.
 opt_fast=${LGN_OPT_FAST:--O2}
+
+# The unit tests take seconds, so their benches are compiled without optimization, which
+# halves their build time.
+unit_opt=${LGN_UNIT_OPT:--O0}
 
 # Fault-injection store shared by every RAM model
 fault_store=rtl/lib/lgn_sim_dpi.cpp
@@ -120,7 +125,8 @@ build_unit() {
   local unit_cover=""
   [ -n "$coverage_flags" ] && [ -f "dv/coverage/unit_$unit.f" ] && unit_cover="-f dv/coverage/unit_$unit.f"
   # Library modules that a bench's file list leaves out are found by name in rtl/lib
-  verilator --binary --timing --assert -j "$unit_jobs" --x-assign unique --x-initial unique \
+  MAKEFLAGS="${MAKEFLAGS:-} OPT_FAST=$unit_opt OPT_GLOBAL=$unit_opt" \
+    verilator --binary --timing --assert -j "$unit_jobs" --x-assign unique --x-initial unique \
     --top-module "$top" -GSETS="$sets" -Idv/unit/"$unit" -y rtl/lib --Mdir "$dir" -o Vtop \
     ${LGN_UNIT_FLAGS:-} $coverage_flags -f "dv/unit/$unit/files.f" $unit_cover $fault_store \
     >"$build/logs/build_unit_${unit}_$sets.log" 2>&1
