@@ -269,8 +269,13 @@ run_one() {
   local extra=()
   [ "$budget" != "-" ] && extra+=("+CYCLES=$budget")
   [ "${LGN_COVERAGE:-0}" = 1 ] && extra+=("+verilator+coverage+file+$build/coverage/$name.dat")
-  timeout "$test_timeout" "$binary" +TEST="$name" +SEED="$seed" +test="$name" +seed="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 "${extra[@]}" >"$log" 2>&1
+  # The limit counts CPU seconds, so that a loaded machine does not end a test that is
+  # within its cycle budget. A test that stops running is ended at four times the limit.
+  (
+    ulimit -t "$test_timeout"
+    exec timeout $((test_timeout * 4)) "$binary" +TEST="$name" +SEED="$seed" +test="$name" \
+      +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 "${extra[@]}"
+  ) >"$log" 2>&1
   echo $? >"$build/logs/$name.status"
   touch "$finished/$index"
 }
@@ -335,10 +340,11 @@ for ((index = 0; index < count; index++)); do
       grep -Eq "^(TEST PASSED|PASS $name)\$" "$log"; then
       result="PASS"
       reason=""
-    elif [ "$status" = 124 ]; then
+    elif [ "$status" = 124 ] || [ "$status" = 137 ] || [ "$status" = 152 ]; then
       # The test's own cycle watchdog should have ended it first
       result="FAIL"
-      reason="wall-clock limit of $test_timeout s"
+      reason="limit of $test_timeout CPU seconds"
+      [ "$status" = 124 ] && reason="wall-clock limit of $((test_timeout * 4)) s"
     else
       result="FAIL"
       reason=$(grep -m1 -E '^(TEST FAILED|FAIL )|%Error|%Fatal' "$log" || true)
