@@ -46,7 +46,7 @@ NETLIST_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 # NETLIST_TOP_UNIT=lgn_slice is given.
 NETLIST_TOP_UNIT ?= lgn_maint
 NETLIST_TOP_TEST ?= smoke_read_miss
-NETLIST_JOBS ?= 3
+NETLIST_JOBS ?= 1
 
 .PHONY: netlist-test netlist-top $(addprefix netlist-xcheck-,$(NETLIST_UNITS))
 
@@ -63,29 +63,43 @@ $(addprefix netlist-xcheck-,$(NETLIST_UNITS)): netlist-xcheck-%: $(call netlist_
 	dv/netlist/xcheck.sh $< $* $(NETLIST_BUILD)/$*
 
 # One top-level test on the 512-set bench, with the netlist of NETLIST_TOP_UNIT in place of
-# its RTL in all eight slices. The bound checkers of the units it holds are left out
-# because they look at RTL signals. The cell models carry specify blocks and a timescale,
-# which Verilator reports and ignores.
+# its RTL in all eight slices. The checkers bound to the units it holds are left out
+# because they look at RTL signals. Verilator ignores the cell models' timing, so their
+# specify blocks are stripped from a copy.
 NETLIST_SLICE_UNITS := $(patsubst rtl/%.sv,%,$(filter-out rtl/lgn_pkg.sv,$(filter rtl/lgn_%.sv,$(NETLIST_RTL))))
 NETLIST_TOP_DIR = $(NETLIST_BUILD)/top_$(NETLIST_TOP_UNIT)
-NETLIST_INNER = $(if $(filter lgn_slice,$(NETLIST_TOP_UNIT)),$(NETLIST_SLICE_UNITS),$(NETLIST_TOP_UNIT))
+NETLIST_INNER = $(if $(filter lgn_slice,$(NETLIST_TOP_UNIT)),lgn_slice $(NETLIST_SLICE_UNITS),$(NETLIST_TOP_UNIT))
+space := $(subst ,, )
+NETLIST_CELL_FILES := $(addprefix $(NETLIST_CELLS)/,$(foreach group,AO OA INVBUF SIMPLE,asap7sc7p5t_$(group)_RVT_TT_201020.v) \
+	asap7sc7p5t_SEQ_RVT_TT_220101.v)
+
+# BUILD SETTINGS
+# The slice netlist is one flat module of cells, verilated once as the bench's slice block.
+# Verilator's data-flow optimizer is left out, and the model is compiled without
+# optimization, one file at a time and with its functions split, because an optimized
+# build of the whole slice netlist took more than 19 GB.
+NETLIST_OPT ?= -O0
+NETLIST_VERILATOR_FLAGS ?= -fno-dfg --output-split 4000 --output-split-cfuncs 400
 
 # The bench builds lgn_slice as a hierarchical block, and Verilator fails on a block that
 # lacks a parameter its instance sets. A copy of the slice netlist therefore declares the
 # parameters that lgn_llc passes, and leaves them unused.
 netlist-top: $(call netlist_file,$(NETLIST_TOP_UNIT))
-	mkdir -p $(NETLIST_TOP_DIR)
+	mkdir -p $(NETLIST_TOP_DIR)/cells
 	sed 's/^module lgn_slice(/module lgn_slice #(parameter SETS = 0, WAYS = 0, TRACKERS = 0) (/' \
 	  $< > $(NETLIST_TOP_DIR)/netlist.v
-	printf '%s\n' -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-TIMESCALEMOD -Wno-DECLFILENAME \
+	for cells in $(NETLIST_CELL_FILES); do \
+	  sed '/^\s*specify\s*$$/,/^\s*endspecify\s*$$/d' $$cells > $(NETLIST_TOP_DIR)/cells/$$(basename $$cells) || exit 1; \
+	done
+	printf '%s\n' -Wno-PINNOTFOUND -Wno-TIMESCALEMOD -Wno-DECLFILENAME \
 	  $(filter-out $(NETLIST_INNER:%=rtl/%.sv),$(NETLIST_RTL)) $(NETLIST_TOP_DIR)/netlist.v \
 	  dv/netlist/lgn_macro_models.v \
-	  $(NETLIST_CELLS)/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_RVT_TT_201020.v \
-	  $(NETLIST_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+	  $(addprefix $(NETLIST_TOP_DIR)/cells/,$(notdir $(NETLIST_CELL_FILES))) \
 	  $(filter-out -f rtl/lgn_slice.f,$(file <rtl/lgn_llc.f)) \
-	  $(filter-out $(NETLIST_INNER:%=rtl/chk/%_chk.sv),$(file <rtl/lgn_sim.f)) \
+	  $(shell grep -LE '^\s*bind\s+($(subst $(space),|,$(strip $(NETLIST_INNER))))\s' $(strip $(file <rtl/lgn_sim.f))) \
 	  > $(NETLIST_TOP_DIR)/design.f
-	LGN_DESIGN_F=$(NETLIST_TOP_DIR)/design.f LGN_JOBS=$(NETLIST_JOBS) \
+	LGN_DESIGN_F=$(NETLIST_TOP_DIR)/design.f LGN_JOBS=$(NETLIST_JOBS) LGN_OPT_FAST=$(NETLIST_OPT) \
+	  LGN_TOP_FLAGS="$(NETLIST_VERILATOR_FLAGS)" \
 	  bash dv/run_tests.sh $(NETLIST_TOP_DIR)/test '^$(NETLIST_TOP_TEST)$$' \
 	  | tee $(NETLIST_TOP_DIR)/result.log
 	grep -q '^1 passed, 0 failed$$' $(NETLIST_TOP_DIR)/result.log
