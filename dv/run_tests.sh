@@ -179,7 +179,8 @@ done < <(cat $lists)
 # BUILDS
 # The top-level benches build first and share the compiler jobs between them. The unit
 # benches are small and build after them, as many at once as there are jobs, beside the
-# top-level tests, and share the jobs between them. Each build leaves ok or fail in logs/build_KEY.result for the test feed below.
+# top-level tests. Each build leaves ok or fail in logs/build_KEY.result for the test
+# feed below.
 top_keys=()
 unit_keys=()
 for key in "${build_keys[@]}"; do
