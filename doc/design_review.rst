@@ -577,3 +577,156 @@ review.
      - vacuous property
      - Dropped with FR-8. A clean by address is one step and would fit a bounded task.
      - simulation (``rand_flush``)
+
+Review of the class queue heads and the repair attribute port
+-------------------------------------------------------------
+
+The path from a class queue's read pointer through the attribute lookup, the row encoder
+and the tag check to the T3 registers failed the clock by 503 ps in the slice netlist. The
+change keeps each class queue's head in a register and reads the repair holder's
+attributes through a tracker port of their own at T4, registered beside the result
+register. Its first version also picked the reservation that times out a cycle ahead.
+The change note was reviewed before its RTL, against the architecture and interface
+documents, the RTL of the ingress, the credit block, the tag issue, the tag pipeline and
+the tracker's attribute port, the ingress and credit checkers, the credit proofs and the
+tests that predict time-out cycles. The reviewer timed both failing paths again with
+OpenSTA on the buffered slice netlist of commit e5c32f2, from which the known timing
+issues come, and ran no simulation or proof. The RTL had not been written when these
+rows were recorded, so the fix column gives the change as its note describes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - TR-3
+     - The class FIFO read is 402 ps of the 2,602 ps path. A head register alone leaves
+       about -130 ps, because the head still reaches the row encoder through the shared
+       attribute port, and its attributes arrive at 33% of the period against a 30% input
+       budget.
+     - timing
+     - The repair holder's attributes come from a second read port at T4 and are
+       registered, so the encoder, the merges and the tag check start from flops (about
+       1,570 ps by the same delays). The row write keeps its cycle and its holder.
+     - ``make synth-unit-lgn_ingress``, ``make synth-unit-lgn_tag_pipe``. The slice is not
+       timed again.
+   * - TR-4
+     - With the time-out pick registered, a due reservation whose older one was used in
+       the cycle before, or any due reservation in the cycle after a picked one is used,
+       is returned a cycle later than before. The proposed interface sentence covered only
+       reservations of one pair that are due together.
+     - spec violation
+     - The time-out change was withdrawn. The -156.4 ps figure came from a netlist older
+       than the credit block's late selects (commit 7d18eea), and the current block meets
+       the clock alone with the 30% request budget.
+     - ``make synth-unit-lgn_ingress``
+   * - TR-5
+     - The registered pick freed a reservation's slot without the pair's reservation count
+       being non-zero, which relies on the slots agreeing with the counts, a property that
+       no assertion or proof states.
+     - minor
+     - Withdrawn with TR-4.
+     - none
+   * - TR-6
+     - A pick held by ``req_err_i`` was neither used nor returned, so the rule that left it
+       out of the next pick did not hold as written. The input is tied low in the ingress
+       and free in the credit proofs.
+     - minor
+     - Withdrawn with TR-4.
+     - none
+   * - TR-7
+     - No test was shown to reach a use of the picked pair in the pick cycle, a pick used
+       the cycle before, or two reservations of one pair timing out back to back.
+     - minor
+     - Withdrawn with TR-4.
+     - none
+   * - TR-8
+     - The never-refuse assertion of the class queues reads the FIFO's ready, which a push
+       into the head register bypasses.
+     - minor
+     - The assertion covers head and FIFO together (at most ``TRACKERS`` entries). The
+       checker keeps its own FIFO per class and checks the head's valid bit and tracker,
+       and that the head is valid whenever the FIFO holds an entry.
+     - ``lgn_ingress_chk`` in every top-level test
+   * - TR-9
+     - The ingress unit fails port to port, from ``trk_ing_free_i`` to
+       ``ing_trk_alloc_trk_o`` (-20.8 ps buffered, -125.8 ps with area mapping), and the
+       note left it out because the slice list did not show it, although that list comes
+       from an older ingress.
+     - minor
+     - The path stays in the known timing issues as an open unit figure.
+     - ``make synth-unit-lgn_ingress``
+   * - TR-10
+     - The holder's attributes are now read at T4, one cycle before the row write. Nothing
+       checks that they equal the holder's attributes in the row-write cycle.
+     - minor
+     - A slice checker assertion compares the registered copy with the holder's
+       attributes in every row write that repairs an entry.
+     - ``lgn_slice_chk``, ``ecc_tag_double_busy``, ``ecc_tag_double_busy_alone``,
+       ``ecc_tag_busy_*`` (nine tests)
+   * - TR-11
+     - The new index leaves the tag pipeline from the T4 repair choice, where the unit
+       already had an open path, and returns through a 64:1 mux of about 52 bits.
+     - minor
+     - Both units are timed again with the new ports.
+     - ``make synth-unit-lgn_tag_pipe``, ``make synth-unit-lgn_tracker``
+
+Review of the tracker search keys
+---------------------------------
+
+Two searches that the trackers make for an outcome at T4, the victim holder check and the
+own-line write-back order search, took their line and holder from the outcome, which is
+chosen late. They failed the clock by 231.5 ps and 99.9 ps in the slice netlist. The
+change takes the request's line and the victim holder from the tag pipeline's T4
+registers instead, and the outcome kind only gates the results before the T5 register.
+The change note was reviewed before its RTL, against the architecture's outcome stage
+and hazard rules, the RTL of the trackers, the address CAM, the tracker entry (every
+reader of the T5 search results), the tag outcome and the tag pipeline's T3 to T4 hazard
+register, the tracker checker and the equivalence proofs of the tracker entry and CAM.
+The reviewer checked that for every outcome that reads a search result the new key equals
+the old one: a request's outcome line is its own line, the link of a victim hit or victim
+wait is the forwarded victim holder, and a join is marked only on a parked or replay
+outcome. No simulation or proof was run for the review, and no finding was blocking.
+The RTL had not been written when these rows were recorded, so the fix column gives the
+change as its note describes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - TR-12
+     - If the tag pipeline drove either new key from another register, or a later edit
+       gave a request's outcome another line or link, the trackers would read the wrong
+       write-back without any visible error.
+     - minor
+     - The tracker checker asserts both equalities on every outcome that reads them, with
+       a cover for each compared case.
+     - ``lgn_tracker_chk`` in every top-level test
+   * - TR-13
+     - The unit bench drives misleading keys for outcomes that do not read them, and its
+       expected results must not come from the design's own T5 fields.
+     - minor
+     - Expected results come from the tracker bench's reference model, and each
+       misleading key names a tracker whose live write-back is of the looked-up line.
+     - ``tracker_search_keys``
+   * - TR-14
+     - The slice gains two nets, and the slice proofs build the slice at 4 sets, 4 ways
+       and 9 trackers.
+     - minor
+     - The slice proof files are parsed and one task is run.
+     - ``make formal`` (one slice task)
+   * - TR-15
+     - After the change the join bit and the chain link are the only outcome-chosen
+       fields decoded to 64 flops before the T5 register.
+     - minor
+     - The unit timing names their slack.
+     - ``make synth-unit-lgn_tracker``
