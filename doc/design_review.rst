@@ -619,7 +619,7 @@ rows were recorded, so the fix column gives the change as its note describes it.
        the cycle before, or any due reservation in the cycle after a picked one is used,
        is returned a cycle later than before. The proposed interface sentence covered only
        reservations of one pair that are due together.
-     - spec violation
+     - minor (specification text)
      - The time-out change was withdrawn. The -156.4 ps figure came from a netlist older
        than the credit block's late selects (commit 7d18eea), and the current block meets
        the clock alone with the 30% request budget.
