@@ -591,8 +591,9 @@ documents, the RTL of the ingress, the credit block, the tag issue, the tag pipe
 the tracker's attribute port, the ingress and credit checkers, the credit proofs and the
 tests that predict time-out cycles. The reviewer timed both failing paths again with
 OpenSTA on the buffered slice netlist of commit e5c32f2, from which the known timing
-issues come, and ran no simulation or proof. The RTL had not been written when these
-rows were recorded, so the fix column gives the change as its note describes it.
+issues come, and ran no simulation or proof. The RTL of the change (commit e3a43d6)
+was then read as a whole diff against the main branch. It follows the second version of
+the note, and the fix column gives what it does.
 
 .. list-table::
    :header-rows: 1
@@ -611,9 +612,9 @@ rows were recorded, so the fix column gives the change as its note describes it.
      - timing
      - The repair holder's attributes come from a second read port at T4 and are
        registered, so the encoder, the merges and the tag check start from flops (about
-       1,570 ps by the same delays). The row write keeps its cycle and its holder.
-     - ``make synth-unit-lgn_ingress``, ``make synth-unit-lgn_tag_pipe``. The slice is not
-       timed again.
+       1,570 ps by the same delays, an estimate). The row write keeps its cycle and its
+       holder.
+     - none. The slice has not been timed again.
    * - TR-4
      - With the time-out pick registered, a due reservation whose older one was used in
        the cycle before, or any due reservation in the cycle after a picked one is used,
@@ -658,7 +659,7 @@ rows were recorded, so the fix column gives the change as its note describes it.
        note left it out because the slice list did not show it, although that list comes
        from an older ingress.
      - minor
-     - The path stays in the known timing issues as an open unit figure.
+     - Open. The path is to be kept in the known timing issues as an open unit figure.
      - ``make synth-unit-lgn_ingress``
    * - TR-10
      - The holder's attributes are now read at T4, one cycle before the row write. Nothing
@@ -672,7 +673,7 @@ rows were recorded, so the fix column gives the change as its note describes it.
      - The new index leaves the tag pipeline from the T4 repair choice, where the unit
        already had an open path, and returns through a 64:1 mux of about 52 bits.
      - minor
-     - Both units are timed again with the new ports.
+     - Open. Neither unit has been timed with the new ports.
      - ``make synth-unit-lgn_tag_pipe``, ``make synth-unit-lgn_tracker``
 
 Review of the tracker search keys
