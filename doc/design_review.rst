@@ -659,7 +659,10 @@ the note, and the fix column gives what it does.
        note left it out because the slice list did not show it, although that list comes
        from an older ingress.
      - minor
-     - Open. The path is to be kept in the known timing issues as an open unit figure.
+     - The lowest free tracker is found by a tree of pairwise picks (commit 99840dc). A
+       SAT check in yosys showed it gives the old loop's index for every free vector. The
+       unit has not been timed again, and the known timing issues do not yet give the
+       unit's figures.
      - ``make synth-unit-lgn_ingress``
    * - TR-10
      - The holder's attributes are now read at T4, one cycle before the row write. Nothing
@@ -692,8 +695,8 @@ The reviewer checked that for every outcome that reads a search result the new k
 the old one: a request's outcome line is its own line, the link of a victim hit or victim
 wait is the forwarded victim holder, and a join is marked only on a parked or replay
 outcome. No simulation or proof was run for the review, and no finding was blocking.
-The RTL had not been written when these rows were recorded, so the fix column gives the
-change as its note describes it.
+The RTL of the change (commit 5394eea) was then read as a whole diff against the main
+branch. It follows the note, and the fix column gives what it does.
 
 .. list-table::
    :header-rows: 1
@@ -709,25 +712,26 @@ change as its note describes it.
        gave a request's outcome another line or link, the trackers would read the wrong
        write-back without any visible error.
      - minor
-     - The tracker checker asserts both equalities on every outcome that reads them, with
-       a cover for each compared case.
-     - ``lgn_tracker_chk`` in every top-level test
+     - The tracker checker asserts both equalities on every outcome that reads them. The
+       tracker bench counts the compared cases (a victim outcome whose holder had ended, a
+       miss behind a write-back of its line).
+     - ``lgn_tracker_chk`` in every top-level test, tracker unit bench
    * - TR-13
      - The unit bench drives misleading keys for outcomes that do not read them, and its
        expected results must not come from the design's own T5 fields.
      - minor
-     - Expected results come from the tracker bench's reference model, and each
-       misleading key names a tracker whose live write-back is of the looked-up line.
+     - Expected results come from the tracker bench's reference model. A misleading key
+       names a tracker with a live write-back of another line, when one exists.
      - ``tracker_search_keys``
    * - TR-14
      - The slice gains two nets, and the slice proofs build the slice at 4 sets, 4 ways
        and 9 trackers.
      - minor
-     - The slice proof files are parsed and one task is run.
+     - Open. No slice proof task has been run with the new nets.
      - ``make formal`` (one slice task)
    * - TR-15
      - After the change the join bit and the chain link are the only outcome-chosen
        fields decoded to 64 flops before the T5 register.
      - minor
-     - The unit timing names their slack.
+     - Open. Their slack has not been reported.
      - ``make synth-unit-lgn_tracker``
