@@ -661,9 +661,10 @@ the note, and the fix column gives what it does.
      - minor
      - The lowest free tracker is found by a tree of pairwise picks (commit 99840dc). A
        SAT check in yosys showed it gives the old loop's index for every free vector. The
-       unit has not been timed again, and the known timing issues do not yet give the
-       unit's figures.
-     - ``make synth-unit-lgn_ingress``
+       known timing issues give the unit's figures with the tree, which meets the clock
+       with speed mapping and misses its port budgets by 12.5 ps (buffered) with the area
+       mapping of the slice.
+     - ``make synth-unit-lgn_ingress`` (with ``ABC_AREA=1`` for the area mapping)
    * - TR-10
      - The holder's attributes are now read at T4, one cycle before the row write. Nothing
        checks that they equal the holder's attributes in the row-write cycle.
