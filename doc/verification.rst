@@ -1895,8 +1895,8 @@ each restriction with its reason:
    * - ``flush_cover``
      - Covers: a read of the byte, a clean done, an acknowledged write of a new value, a
        read of that value and a clean done after it.
-     - not finished, no cover reached in the first 12 steps, with about ten minutes of
-       yices on step 11 alone
+     - no cover reached within its depth of 12 steps (about ten minutes of yices on step
+       11 alone). The depth is kept at 12 so that the task ends within the runner's limit
 
 Both tasks are marked known in ``formal/run_formal.sh``, so their results are printed
 but neither passes nor fails ``make formal``. The bound does not reach the events that

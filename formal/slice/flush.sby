@@ -6,7 +6,7 @@ cover
 data: mode bmc
 data: depth 20
 cover: mode cover
-cover: depth 20
+cover: depth 12
 
 [engines]
 data: abc bmc3
