@@ -516,8 +516,8 @@ run() {
         echo "$id BUILD-ERROR $where (not a kill)"
         count_survivor "$index"
         ;;
-      *"wall-clock limit"*)
-        echo "$id TIMEOUT $where, the wall-clock limit ended $test (not a kill)"
+      *"wall-clock limit"* | *"CPU seconds"*)
+        echo "$id TIMEOUT $where, the runner's time limit ended $test (not a kill)"
         count_survivor "$index"
         ;;
       *"cycle watchdog"* | *"cycle budget"* | *"no progress for"*)
