@@ -1781,23 +1781,16 @@ never gets its response shows in the test's cycle watchdog and the model's compa
 in the checker. A duplicated response shows as a phantom beat once the count of its
 pair is used up.
 
-With the checker bound, 49 top-level tests at 512 sets passed: the six ``smoke_*``
-tests, ``rand_mix``, ``rand_backpressure``, ``rand_malformed``, ``rand_axi_errors``,
-``rand_axi_stray``, ``rand_reset``, ``rand_dirty_evict``, ``rand_flush``,
-``retry_credit``, ``retry_one_set``, ``faulty_port``, ``malformed``, ``exact_pause``,
-``exact_access``, ``exact_miss``, ``hot_line``, ``flush_under_misses``,
-``invalidate_under_misses``, ``maint_scopes``, ``chains``, ``chains_evict``,
-``one_way_wait``, ``writeback_hit``, ``same_cycle_miss``, ``read_write_one_port``,
-``reset_first_cycle``, ``stash_enable``, ``race_same_line``, ``race_set_wait``, the
-credit tests ``credit_grant_timeout``, ``credit_other_class`` and
-``credit_grant_before_retry``, the request error tests ``req_opcode``, ``req_cross``,
-``req_part`` and ``req_credit``, and the AXI tests ``axi_early_r``, ``axi_early_b``,
-``axi_stray_r``, ``axi_stray_b``, ``axi_extra_r``, ``axi_rresp_fill`` and ``axi_bresp``.
-``rand_malformed``, ``rand_axi_errors`` and ``rand_axi_stray`` first ended at the
-runner's 600 s wall-clock limit at a load average near 35 and passed when run again with
-a limit of 1,800 s. ``rand_mix`` used no more processor time with the checker than
-without it. The other tests, the 2048-set build and the unit benches were not run with
-it. No unit bench builds ``lgn_slice``.
+With the checker bound, every top-level test at 512 sets in ``dv/tests/list.txt`` ran
+except six random ones (``rand_axi_in_order``, ``rand_axi_interleave``,
+``rand_axi_reorder``, ``rand_hot_lines``, ``rand_poison`` and ``rand_poison_flips``).
+Of the 130 that ran, 129 passed and ``data_ce_ue_beside`` failed as its known entry in
+the list does, on its read timing and with no assertion. ``rand_malformed``,
+``rand_axi_errors`` and ``rand_axi_stray`` first ended at the runner's 600 s wall-clock
+limit at a load average near 35 and passed when run again with a limit of 1,800 s.
+``rand_mix`` used no more processor time with the checker than the bench of the main
+branch without it. The six random tests above, the 2048-set build and the unit benches
+were not run with it, and no unit bench builds ``lgn_slice``.
 
 Two faults planted in copies of ``lgn_slice_resp`` (deliberate test faults, not part of
 the design) failed ``resp_once`` at depth 8: an ingress response never released, so it
