@@ -1765,8 +1765,8 @@ each restriction with its reason:
    * - ``flush_cover``
      - Covers: a read of the byte, a clean done, an acknowledged write of a new value, a
        read of that value and a clean done after it.
-     - not finished, no cover reached in the first 12 steps, with about ten minutes of
-       yices on step 11 alone
+     - not finished, stopped at 2,700 s in step 17 with no cover reached in steps 0 to
+       16 (yices took 12 minutes for step 16 alone)
 
 Both tasks are marked known in ``formal/run_formal.sh``, so their results are printed
 but neither passes nor fails ``make formal``. The bound does not reach the events that
