@@ -1888,8 +1888,9 @@ each restriction with its reason:
    * - ``flush_cover``
      - Covers: a read of the byte, a clean done, an acknowledged write of a new value, a
        read of that value and a clean done after it.
-     - no cover reached within its depth of 12 steps (about ten minutes of yices on step
-       11 alone). The depth is kept at 12 so that the task ends within the runner's limit
+     - no cover reached. A run to 20 steps was stopped at 2,700 s in step 17 with no cover
+       reached in steps 0 to 16 (yices took 12 minutes for step 16 alone), so the task's
+       depth is 12, which ends within the runner's limit
 
 Both tasks are marked known in ``formal/run_formal.sh``, so their results are printed
 but neither passes nor fails ``make formal``. The bound does not reach the events that
