@@ -46,7 +46,8 @@ NETLIST_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 # NETLIST_TOP_UNIT=lgn_slice is given.
 NETLIST_TOP_UNIT ?= lgn_maint
 NETLIST_TOP_TEST ?= smoke_read_miss
-NETLIST_JOBS ?= 1
+NETLIST_SLICE_TOP = $(filter lgn_slice,$(NETLIST_TOP_UNIT))
+NETLIST_JOBS ?= $(if $(NETLIST_SLICE_TOP),1,3)
 
 .PHONY: netlist-test netlist-top $(addprefix netlist-xcheck-,$(NETLIST_UNITS))
 
@@ -77,9 +78,10 @@ NETLIST_CELL_FILES := $(addprefix $(NETLIST_CELLS)/,$(foreach group,AO OA INVBUF
 # The slice netlist is one flat module of cells, verilated once as the bench's slice block.
 # Verilator's data-flow optimizer is left out, and the model is compiled without
 # optimization, one file at a time and with its functions split, because an optimized
-# build of the whole slice netlist took more than 19 GB.
-NETLIST_OPT ?= -O0
-NETLIST_VERILATOR_FLAGS ?= -fno-dfg --output-split 4000 --output-split-cfuncs 400
+# build of the whole slice netlist took more than 19 GB. Note that the first Verilator
+# run of the bench, which reads the whole netlist, still passes 10 GB with these settings.
+NETLIST_OPT ?= $(if $(NETLIST_SLICE_TOP),-O0,-O2)
+NETLIST_VERILATOR_FLAGS ?= $(if $(NETLIST_SLICE_TOP),-fno-dfg --output-split 4000 --output-split-cfuncs 400)
 
 # The bench builds lgn_slice as a hierarchical block, and Verilator fails on a block that
 # lacks a parameter its instance sets. A copy of the slice netlist therefore declares the
