@@ -286,7 +286,9 @@ which are the outcomes decided at T4 up to cycle k-2.
   and waits again goes behind every waiter already in its set.
 - Until its install outcome the way is busy and its tracker is held, so a tag entry
   that became uncorrectable after the miss is still rebuilt from the tracker, either by
-  a lookup of the set or by the install itself. An install rewrites its entry only when
+  a lookup of the set or by the install itself. A request that does not hit and meets
+  such an entry in another tracker's way is replayed, because that way may hold its line,
+  and the row write of its lookup rebuilds the entry. An install rewrites its entry only when
   the entry read differs from the allocation, so a clean install takes one issue slot
   and no row write. It changes neither the replacement state nor the occupancy.
 - The replacement unit keeps its own same-set bypass, and its keys at T3 see every

@@ -164,6 +164,10 @@ module lgn_tag_outcome
         end else if (hit_i) begin
           outcome       = is_read ? TP_OUT_READ_HIT : TP_OUT_WRITE_HIT;
           repl_cancel_o = 1'b0;
+        end else if (bad_busy != '0) begin
+          // An unreadable busy way may hold this line, and its row write rebuilds one such
+          // entry from the holder, so the lookup is made again rather than miss beside it
+          outcome = TP_OUT_REPLAY;
         end else if (victim_i) begin
           outcome  = is_read ? TP_OUT_VIC_HIT : TP_OUT_VIC_WAIT;
           out_link = victim_link_i;
