@@ -736,3 +736,37 @@ branch. It follows the note, and the fix column gives what it does.
      - minor
      - Open. Their slack has not been reported.
      - ``make synth-unit-lgn_tracker``
+
+Review of the repair replay
+---------------------------
+
+A busy way whose tag entry became unreadable, with no lookup of its set before the
+allocator's line entry ended, let a read of that line miss beside it and take a second
+way. The fix replays a request that does not hit and meets an unreadable busy way, and the
+row write of its lookup rebuilds one such entry from its holder. The reviewer read the fix
+(commit 90902d7, the tag outcome and the architecture sentence) against the hazard rules and
+ran nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - TR-16
+     - A lookup that merges the row written one cycle earlier still sees the rebuilt way
+       as unreadable, because the result row keeps the bad bit of busy ways, and is
+       replayed once more. With several unreadable busy ways each lookup rebuilds one.
+     - performance
+     - None. The extra replays are bounded by the number of such entries, and a reissue
+       reads the rebuilt row from the RAM.
+     - ``ecc_tag_busy_join_alone``, ``ecc_tag_busy_rebuilt_join``
+   * - TR-17
+     - The new replay adds a term to the T4 outcome select, which is on the tag
+       pipeline's worst unit path.
+     - timing
+     - Open. The unit has not been timed with the fix.
+     - ``make synth-unit-lgn_tag_pipe``
