@@ -549,9 +549,11 @@ budget instead (``+CYCLES=N``). When the budget runs out, the test prints ``TEST
 cycle budget``, each port's sent, accepted, retried and outstanding counts, and, from the
 bound checkers inside every slice, the trackers that are not free (state, line, way,
 link, victim and memory flags) and the ingress class queue heads, reservations and
-owed credits. These lines start with ``DUMP``. The runner's wall-clock limit (900 s
-under ``make test``) is a backstop only, and a test that it ends is reported as ``FAIL
-<name>: wall-clock limit``.
+owed credits. These lines start with ``DUMP``. The runner's limits are a backstop only:
+900 seconds of processor time under ``make test``, so that a loaded machine cannot end a
+test inside its cycle budget, and four times that in wall-clock time for a test that
+stops running. A test that either ends is reported as ``FAIL <name>: limit of 900 CPU
+seconds`` or ``FAIL <name>: wall-clock limit of 3600 s``.
 
 The figures below were measured on the 8-core build machine while other jobs kept it
 loaded (a load average of about 30), so the times are upper bounds and only figures taken
@@ -763,11 +765,11 @@ removed the job named in its notes.
 A row names the check that runs it: a unit test, a top-level test, or an equivalence
 proof (``eqy:NAME`` for ``dv/eqy/NAME.eqy``). A row is killed when its test, which must
 pass on the design, fails on the mutant through its verdict, its cycle watchdog or a
-bound assertion. A build error, the runner's wall-clock limit or a crash without a
+bound assertion. A build error, the runner's time limits or a crash without a
 verdict is not a kill. A row with a proof counts only when eqy proves every partition
 equivalent, and an undecided or timed-out proof counts as a survivor. ``make mutants``
 fails on a survivor, a row whose line is gone, a row without a check and more than two
-waivers.
+waivers, and prints the count of each kind, retired rows included.
 
 The run first copies the repository once, unmutated, as the reference. Every test that
 a row names runs there and must pass. Each unit row then builds only its own unit bench, with one job and without C++ optimization (``-O0``), from the

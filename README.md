@@ -52,11 +52,12 @@ trackers. The layout slice has 512 sets, and the slice proofs run at 4 sets, 4 w
 | `make test` | every test in `dv/tests/list.txt`, `dv/tests/perf/list.txt` and `dv/unit/*/list.txt`, ending with `N passed, N failed` |
 | `make test COVERAGE=1` | the same tests on benches built with line, branch and covergroup coverage, in `build/test_cov`, one database a test |
 | `make coverage` | merges the databases of `make test COVERAGE=1` and fails below 90% of lines or branches of the shipped RTL, on a missing database, or on a cover bin that is neither hit nor listed with its reason in `dv/coverage/exclusions.txt` |
-| `make formal` | the SymbiYosys proofs in `formal/`: unit proofs (SECDED pairs, partition bookkeeping, victim choice, credit state) and bounded proofs on one whole slice at 4 sets, 4 ways and 9 trackers (line ownership, occupancy, quota, credits, grants); fails on a counterexample, an undecided proof or a time-out |
+| `make formal` | the SymbiYosys proofs in `formal/`: unit proofs (SECDED pairs, partition bookkeeping, victim choice, credit state) and bounded proofs on one whole slice at 4 sets, 4 ways and 9 trackers (line ownership, occupancy, quota, credits, grants, no phantom or duplicate response); fails on a counterexample, an undecided proof or a time-out. The two slice flush tasks are known issues: their results are printed with a star and count neither way |
 | `make elab` | Yosys (`read_slang`) elaborates the full top and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make mutants` | applies each row of `dv/mutants.tsv` (deliberate test bugs) to a copy of the design and runs the unit test, top-level test or equivalence proof that the row names; a top-level row rebuilds only the slice block; fails when a row survives or names no check |
+| `make mutants` | applies each row of `dv/mutants.tsv` (deliberate test bugs) to a copy of the design and runs the unit test, top-level test or equivalence proof that the row names; a top-level row rebuilds only the slice block; prints the count of killed, proved, surviving, waived, retired and gone rows, and fails when a row survives, is gone or names no check, or more than two are waived |
 | `make synth-slice`, `make synth-sta-slice` | ASAP7 synthesis of one slice at 2048 sets with the stock OpenROAD flow, then its timing at the slow (setup) and fast (hold) corners twice: on the netlist as synthesized, and after the flow's `repair_design -pre_placement` has buffered the high-fanout nets (outside CI) |
 | `make synth` | the above, the top level synthesized with the slice as a black box and buffered the same way, the top timed with the slice netlist in all eight instances, and `syn/report.py`, which fails on a missing section, an unparsed line or a failing path that `syn/known_issues.txt` does not list (outside CI) |
+| `make synth-unit-<unit>` | one unit of the slice synthesized alone at its layout size (or at `LGN_PARAMS_<unit>` given on the command line), buffered, and timed at both corners with the unit SDC of the layout flow (outside CI) |
 | `make pnr` | unit-by-unit layout of the 512-set slice with the stock flow from one `syn/pnr/config.mk` and one `syn/pnr/lgn_unit.sdc`, setup and hold of the routed design at both corners, and `syn/pnr/report.py`; `make pnr-<unit>` lays out one unit (outside CI) |
 | `make netlist-test` | the maintenance engine, AXI master and reduced slice netlists started from unknown state in Icarus with every control output checked after reset, and `make netlist-top`, one top-level test with the maintenance engine's netlist in all eight slices (outside CI) |
 | `make model` | the rumur models (outside CI, installs the Debian package `rumur`) |
@@ -67,7 +68,8 @@ with `make lint` beside them followed by `make elab` and `make mutants` side by 
 distribution when they are missing. Every top-level test ends with its own verdict: a
 cycle watchdog in the bench fails a test that stops making progress and prints the busy
 trackers, queue heads, reservations and owed credits of every slice. The runner's
-wall-clock limit of 900 seconds is a backstop only. Tests marked `known` in a list still
+limit of 900 seconds of processor time a test (and four times that in wall-clock time) is a
+backstop only. Tests marked `known` in a list still
 run and are counted in the closing line, but do not fail the run. They are the known
 issues below.
 
@@ -86,7 +88,8 @@ What is built, with what has been run on it (all at the top level unless said):
   picks its own slice round-robin, so a slice can serve several ports in one cycle.
 - Ingress with legality checks, request framing (an illegal request gets one ERROR
   whatever its transfer count, a legal one with a transfer too many or too few gets
-  ERROR with `ERR_REQ_FRAME`, `frame_*` tests), class reserves, and retry and credit
+  ERROR with `ERR_REQ_FRAME`, `frame_*` tests), class queues whose heads are held in
+  registers, class reserves, and retry and credit
   built to the protocol model's rules. The credit block works out each port and class's
   result ahead of the request and the arriving request only selects.
 - Tag pipeline with SECDED tags, an issue register and separate address registers in
@@ -108,10 +111,12 @@ What is built, with what has been run on it (all at the top level unless said):
   selects of the T5 outcome and its own flops, and a tracker waiting on another reads
   that tracker's flag every cycle. Every allocation ends with an install op through the
   tag pipeline, which rebuilds a tag entry that turned uncorrectable while its way was
-  busy. The AXI master drops and logs stray R beats (one event a beat) and stray B
+  busy. A request that meets such an entry in another tracker's way is replayed after its
+  lookup has rebuilt it, because the way may hold its line (`ecc_tag_busy_join_alone`,
+  `ecc_tag_busy_rebuilt_join`). The AXI master drops and logs stray R beats (one event a beat) and stray B
   responses. A failed write-back (BRESP error) is logged with its line address and
   not retried, so memory keeps the older data of that line, as the specification's error
-  table states. A unit bench of the trackers (`dv/unit/tracker`, 17 tests) runs them
+  table states. A unit bench of the trackers (`dv/unit/tracker`, 18 tests) runs them
   against an independent model with behavioural neighbours, and six of them run again
   at 9 trackers (`dv/unit/tracker_small`).
 - Data array of four banks with SECDED per 64 bits, registered macro requests,
@@ -202,6 +207,36 @@ budgets of the layout flow (the synthesis of `make pnr-lgn_tag_pipe`, then
 and from -442.1 ps to +154.5 ps unbuffered. The other failing paths of the slice, with
 their slack on the previous version, are in `syn/known_issues.txt`.
 
+This version also takes three more paths off the outcome and issue stages, each change
+reviewed before its RTL (TR-3 to TR-17 in `doc/design_review.rst`):
+
+- Each ingress class queue keeps its head in a register, so the issue arbiter and the
+  tracker attribute lookup start from flops instead of the queue's read select (about
+  400 ps), and a repair row write reads its holder's line, partition and kind through a
+  tracker port of its own at T4 and registers them, so the class queue no longer reaches
+  the row encoder and the T3 registers (the -503.1 ps path).
+- The trackers' holder check and own-line write-back search take the lookup's line and
+  victim holder straight from the tag pipeline's T4 registers, not from the outcome's late
+  line and link (the -231.5 ps and -99.9 ps paths).
+- The ingress finds its lowest free tracker with a tree of pairwise picks.
+
+Neither the slice nor the integrated units were synthesized again. The unit figures come
+from `make synth-unit-<unit>` on each change's own branch before integration, with the unit
+port budgets, so they do not bound the paths that cross units:
+
+| Unit, size | Setup WC buffered / unbuffered, before (ps) | After (ps) | Hold BC (ps) |
+|---|---|---|---|
+| `lgn_ingress`, 64 trackers | -20.8 / +33.5 | +47.0 / +73.7 | +8.8 |
+| `lgn_ingress`, 64 trackers, area mapping as in the slice (`ABC_AREA=1`) | -125.8 / -120.9 | -12.5 / -22.7 | not measured |
+| `lgn_tag_pipe`, 512 sets, 4 ways | not measured | +200.6 / +241.1 | -11.9 (ideal clocks) |
+| `lgn_tracker`, 512 sets, 64 trackers | +53.3 / +73.6 | not measured | +16.0 before |
+| `lgn_tracker`, 512 sets, 9 trackers (with the repair port, without the search change) | not measured | +269.1 / not given | +15.3 |
+
+Timed on the unit netlist before the search change with the outcome fields arriving when
+they do in the slice (1,332 ps, outside the make target), the trackers' reader counts were
+at -256.4 ps and the outcome register at -312.9 ps, which is what the search change
+removes. No figure after it exists.
+
 Cells of one slice by unit (`make synth-slice`, previous version): trackers 196,372 (the
 64 entries 99,164, issue 43,942, CAM 22,551, error events 11,769), slice response
 136,925, data array 112,131, tag pipeline 87,695 (replacement 49,641), ingress 44,017,
@@ -232,21 +267,27 @@ parameters the unit was built with, which `make pnr-report` prints under each un
 |---|---|---|---|---|---|---|---|---|
 | `lgn_maint` | 512 sets, 16 ways, 64 trackers | 4,543 | 0 | 1,642 | 44.8% | all 4,764, 0 | +343.8 / +581.8 | +10.9 / +10.0 |
 | `lgn_axi_master` | 64 trackers | 11,065 | 0 | 3,715 | 45.9% | all 11,660, 0 | +604.9 / +988.6 | +18.5 / +17.8 |
-| `lgn_ingress` | 9 trackers | no result, killed by the out-of-memory killer in detailed routing | | | | | | |
-| `lgn_tracker` | 512 sets, 9 trackers | no result, stopped in placement at the deadline | | | | | | |
+| `lgn_ingress` | 9 trackers | 18,413 after global routing | 0 | 5,143 | 46.9% | not finished: killed by the out-of-memory killer in detailed routing, twice | +4.6 / not timed (after global routing) | no violation (after global routing) |
+| `lgn_tracker` | 512 sets, 9 trackers | 25,613 after global routing | 0 | 7,463 | 43.4% | not finished: stopped in placement, then in detailed routing | +162.3 / not timed (after global routing) | no violation (after global routing) |
 | `lgn_tag_pipe` | 512 sets, 4 ways | not run | | | | | | |
 | `lgn_line_buffer` | 64 trackers | not run | | | | | | |
 | `lgn_slice_resp` | 4 entries a port | not run | | | | | | |
 | `lgn_data_array` | 512 sets, 4 ways | not run | | | | | | |
 
 Cells count every standard cell after the flow's buffering and clock tree, without fill
-and tap cells. Both laid-out units were synthesized from the RTL before the way and
+and tap cells. For a unit whose routing did not finish, the figures are those the flow
+reports after global routing, at the slow corner only. Both laid-out units were synthesized from the RTL before the way and
 tracker parameters were added (`lgn_maint` before this version's last merges as well), at
 their default sizes. The units not run did not fit in the time left on a shared machine,
 where the `lgn_axi_master` layout took 2 hours 15 minutes. The `lgn_ingress` layout
-(13,605 cells synthesized) reached detailed routing, with 3,727 violations after the
-first pass, and was killed there by the out-of-memory killer at 6 GB while the machine was
-full. `lgn_tracker` was synthesized (21,938 cells) and stopped in placement. The other
+(13,605 cells synthesized) reached detailed routing twice and was killed there by the
+out-of-memory killer both times while the machine was full, the second time at 4.7 GB with
+679 violations halfway through the first pass. Both attempts were of the RTL before this
+version's class queue heads. `lgn_tracker`
+(21,938 cells synthesized) was stopped in placement in its first attempt. Its second
+attempt reached detailed routing, with 8,014 violations after the first pass, and was
+stopped there after 40 minutes to free the machine for the CI run. It was laid out from
+the RTL before this version's tracker search change and repair port. The other
 units' synthesized sizes at the sizes above, from the layout configuration run by hand
 outside the make targets, are `lgn_tag_pipe` 40,479, `lgn_line_buffer` 41,102,
 `lgn_slice_resp` 68,573 and `lgn_data_array` 93,118 cells (`lgn_data_array` mapped with
@@ -267,17 +308,22 @@ The slice netlist is built at 512 sets, 4 ways and 9 trackers (372,545 cells and
 macros), because the full slice at 512 sets is about 600,000 cells. The top-level bench
 cannot be built at 4 ways or 9 trackers, because it passes only SETS to `lgn_llc` and its
 reference model assumes 16 ways. `make netlist-top NETLIST_TOP_UNIT=lgn_slice` builds the
-top level at its defaults around the reduced slice netlist instead, but that build passed
-19 GB (13.6 GB for the top level and 5.3 GB for the slice block, still growing) and was
-stopped, so no top-level test has run with the slice netlist.
+top level at its defaults around the reduced slice netlist instead. With the slice's
+netlist it now leaves out the checkers bound to the replaced units, strips the cell
+models' specify blocks and builds without optimization on one compiler job. The build of
+the previous version passed 19 GB and was stopped. On this version Verilator's first pass,
+which reads the whole netlist into the bench before any C++ is written, passed 10 GB
+within two minutes and was stopped, so no top-level test has run with the slice netlist.
+The slice netlist of this version was synthesized (376,702 cells), but the X checks
+below are those of the previous version's netlists and were not run again.
 
 | Netlist | Result | Make target |
 |---|---|---|
 | `lgn_slice`, 512 sets, 4 ways, 9 trackers | every control output known (11 control outputs), 4 of 6 data outputs unknown in the last cycle | `make netlist-xcheck-lgn_slice` |
 | `lgn_maint`, 512 sets | every control output known, no data output unknown | `make netlist-xcheck-lgn_maint` |
 | `lgn_axi_master` | every control output known, 5 data outputs unknown in the last cycle | `make netlist-xcheck-lgn_axi_master` |
-| `smoke_read_miss` with the `lgn_maint` netlist (512 sets, 16 ways, 64 trackers) in all eight slices of the RTL | passed | `make netlist-top` |
-| `smoke_read_miss` with the reduced slice netlist in all eight slices | not run, the build passed 19 GB and was stopped | `make netlist-top NETLIST_TOP_UNIT=lgn_slice` |
+| `smoke_read_miss` with the `lgn_maint` netlist (512 sets, 16 ways, 64 trackers) in all eight slices of the RTL | passed (previous version, not run again) | `make netlist-top` |
+| `smoke_read_miss` with the reduced slice netlist in all eight slices | not run, the bench build passed 10 GB in its first Verilator pass and was stopped | `make netlist-top NETLIST_TOP_UNIT=lgn_slice` |
 
 ## Known issues
 
@@ -286,41 +332,58 @@ asked, or a feature not built, with its reason. Tests named here are marked `kno
 their list.
 
 - Timing: one slice misses 450 MHz. The last slice figure is buffered setup WNS
-  -1,155.8 ps (`make synth-sta-slice`, previous version). This version moves its worst
-  path, the occupancy update and quota flags after the T4 outcome, to T5, and the tag
-  pipeline alone then reaches -24.4 ps buffered (+154.5 ps unbuffered); the slice was not
-  synthesized again. Still failing on the previous version: the ingress class queue read
-  pointer through the tag pipeline, tracker and tag check into the T3 registers
-  (-503.1 ps), the T4 result through the CAM into the trackers' reader counts
-  (-231.5 ps) and into the outcome register (-99.9 ps), and the ingress credit
-  reservation (-156.4 ps, before the credit block took its late-select form).
+  -1,155.8 ps (`make synth-sta-slice`, an earlier version), and the slice has not been
+  synthesized since. The changes after it (occupancy at T5, class queue heads in
+  registers, the repair holder's own attribute port, the trackers' search keys from the
+  T4 registers) each remove a listed path, but are measured only on their units alone
+  (`make synth-unit-<unit>`, see Synthesis and timing), and the tracker after its change
+  not at all. Mapped for area as in the slice, the ingress alone still misses its port
+  budgets from `trk_ing_free_i` to `ing_trk_alloc_valid_o` by 12.5 ps buffered.
 - The eight slices under the top level (`make synth-sta-top`) have not been timed on this
   version, so `make synth-report` stops on the missing top-level reports.
 - Hold before clock-tree synthesis misses by 7.6 ps at the tag RAM address pins with
-  ideal clocks. Hold repair by the flow has run only in the unit layouts, where it closed.
+  ideal clocks in the slice, and by 11.9 ps in the tag pipeline alone. Hold repair by the
+  flow has run only in the unit layouts, where it closed.
 - Layout: `lgn_maint` and `lgn_axi_master` are laid out, both from the RTL before the way
   and tracker parameters. The `lgn_ingress` layout (9 trackers) was killed in detailed
-  routing by the out-of-memory killer, and `lgn_tracker` (9 trackers) was stopped in
-  placement at the deadline. The tag pipeline (4 ways), line buffer, slice response (4
-  entries a port) and data array (4 ways) were not run for lack of time.
+  routing by the out-of-memory killer in both of its attempts; its best figures are those
+  after global routing (+4.6 ps setup at the slow corner, no hold violation). The `lgn_tracker` layout (512 sets, 9 trackers) was stopped
+  in placement in its first attempt and in detailed routing in its second; its best
+  figures are those after global routing (+162.3 ps setup at the slow corner, no hold
+  violation).
+  The tag pipeline (4 ways), line buffer, slice response (4 entries a port) and data
+  array (4 ways) were not run for lack of time.
 - The slice response buffer and the data array stay large at every legal size (68,573
   cells at 4 entries a port, 93,118 cells at 4 ways), so neither routes here in
   reasonable time.
 - No top-level test has run with the slice netlist. Its build in the bench (the reduced
   slice netlist in a top level at its defaults, because the bench takes only SETS) passed
-  19 GB and was stopped. The top-level netlist test uses the maintenance engine's netlist.
+  19 GB on the previous version, and 10 GB in Verilator's first pass on this one, and was
+  stopped both times. The top-level netlist test uses the maintenance engine's netlist,
+  and neither it nor the X checks were run again on this version.
 - The netlists for simulation are mapped with the flow's area script, so they are not
   exactly the netlists the layouts start from.
 - Slice proofs: bounded to 11 cycles of traffic (`slice_own`, `slice_occ`,
-  `slice_quota`) and 12 (`flow_credit`, `flow_grant`) after the reset sweep, with the
-  data RAMs cut, the scrubber off, and the stimulus narrowed to 8 tags, 4 partitions and
-  2 ports. No install, eviction, failed fill or drain step is within the bound, and no
-  invariant set for k-induction of the whole slice exists (PDR was undecided after
-  880 s). One response per request, the response time bound and memory holding the
-  latest data after a clean of every line have no formal task: the chosen depths did not
-  reach a DATA or ACK response or a finished clean. They rest on simulation (the cycle
-  watchdog, the model's compare of every response, and the memory compare after every
-  random test's flush). The specification's response bound is reasoned, not proved.
+  `slice_quota`) and 12 (`flow_credit`, `flow_grant`, `resp_once`) after the reset sweep,
+  with the data RAMs cut, the scrubber off, and the stimulus narrowed to 8 tags, 4
+  partitions and 2 ports. No install, eviction, failed fill or drain step is within the
+  bound, and no invariant set for k-induction of the whole slice exists (PDR was
+  undecided after 880 s, and the induction of `resp_once` fails at its first step without
+  lemmas on where a request can be held).
+- One response per request: `resp_once` shows no phantom and no duplicate response for
+  one symbolic request, but within its depth the request gets only ERROR or RETRY, never
+  DATA or ACK, which need about 20 cycles. The response time bound of the specification
+  is checked in every simulation by `lgn_slice_answer_chk` (`a_within_bound`), not proved:
+  at 9 trackers it is 1,260 cycles for a 6-cycle memory, far past any depth that finishes.
+- Memory after clean-all: `flush_data` and `flush_cover` (marked known in
+  `formal/run_formal.sh`) track one symbolic byte through writes, fills, write-backs and a
+  clean of every line, but a finished clean needs about 200 cycles of traffic and a read
+  about 33, while `flush_data` reaches 20 cycles, so its two data checks pass vacuously,
+  and `flush_cover` reaches none of its covers. The property rests on simulation (every
+  random test's memory compare after its clean-all).
+- A real counterexample in an `abc bmc3` slice task shows as ERROR rather than FAIL,
+  because SymbiYosys stops with an internal error while writing the trace. It still
+  fails `make formal`.
 - The slice proof environment's review left three findings open (`doc/design_review.rst`):
   settled occupancy is taken from the maintenance engine's own drain state, tag entries
   holding the poison code are accepted by the ownership check, and the scrubber is off in
@@ -363,13 +426,27 @@ their list.
   one core. The best figure is about 780 cycles per second of CPU time (`rand_mix` seed
   7, 41,800 cycles, on the 512-set bench of an earlier version), and the coverage build
   is 1.43 times slower.
-- Mutants: M34 and M36 (tracker entry) are proved equivalent by eqy under stated
-  assumptions, not killed by a test. M34's proof assumes that the tag pipeline marks a
-  join only with a parked or replay outcome, so the join branches of the no-allocation,
-  set-wait and write-back-wait outcomes in `lgn_tracker_entry` can never be taken; they
-  were left in the RTL. M36's proof took 1,219 s on a loaded machine against the
-  runner's 1,800 s limit, so it may time out on a slow machine.
-- CI time: `.ci/run` took 3,099 s on this eight-core machine against the aim of 30 minutes, with a layout and other builds beside it for its first 20 minutes (its Verilator lint runs took 915 s of wall time for 110 s of CPU time). The coverage build of the two top-level benches took 32 minutes of it. It was not measured on a quiet machine, and a two-core machine may not finish inside CI's two-hour limit.
+- Mutants: M21, M34 and M36 (tracker entry) are proved equivalent by eqy under stated
+  assumptions, not killed by a test. M21 and M34 sit on the same line and share one proof,
+  which assumes that the tag pipeline marks a join only with a parked or replay outcome, so
+  the join branches of the no-allocation, set-wait and write-back-wait outcomes in
+  `lgn_tracker_entry` can never be taken; they were left in the RTL. M23 is proved with the
+  data bank's RAM replaced by open pins, which covers every RAM behind them. M36's proof
+  took 1,219 s on a loaded machine against the runner's 1,800 s limit, so it may time out
+  on a slow machine. M31 is retired, because the error queue whose room its line counted
+  was removed from the data bank. M5 keeps its fault on the comparison it was drawn on,
+  and the comparison added beside it later carries none.
+- CI time: `.ci/run` misses its aim of 30 minutes on this eight-core machine after two
+  rounds of work. Its checks take about 16,000 CPU seconds (tests 6,246, the two
+  coverage builds of the top-level bench 1,466 each, proofs about 2,230, the mutant run
+  most of the rest), against 14,400 in 30 minutes on eight cores. The run now starts the
+  proofs, the mutant run and the tests together, builds the two top-level benches first
+  and feeds tests longest first. CI_TIME_RESULT A two-core machine runs the checks one
+  after another and is estimated at about 8,000 s, past CI's two-hour limit.
+- `make elab` needs more than 5.3 GB, at which it was killed on a full machine.
+- The trackers' own-line write-back search (`mo_hit`) is never set in the tracker unit
+  tests, because the tag pipeline answers a miss on a line in the write-back buffer with
+  VIC_HIT or VIC_WAIT first. It is a backstop that no unit test reaches.
 - Code coverage holes without a test are listed in `doc/verification.rst` and in the
   report of `make coverage`.
 - The coverage build replaces Verilator's `vl_finish` to write the database at
