@@ -94,7 +94,7 @@ for line in "${tasks[@]}"; do
   case "$mode" in
     prove) scope="$claim, k-induction depth ${depth:-20}" ;;
     bmc) scope="bounded, ${depth:-20} cycles" ;;
-    cover) scope="every cover reached, ${depth:-20} cycles" ;;
+    cover) scope="covers, ${depth:-20} cycles" ;;
     *) scope="mode ${mode:-unknown}" ;;
   esac
   if [ "$claim" = known ]; then

@@ -286,7 +286,7 @@ out-of-memory killer both times while the machine was full, the second time at 4
 version's class queue heads. `lgn_tracker`
 (21,938 cells synthesized) was stopped in placement in its first attempt. Its second
 attempt reached detailed routing, with 8,014 violations after the first pass, and was
-stopped there after 40 minutes to free the machine for the CI run. It was laid out from
+stopped there after about 50 minutes to free the machine for the CI run. It was laid out from
 the RTL before this version's tracker search change and repair port. The other
 units' synthesized sizes at the sizes above, from the layout configuration run by hand
 outside the make targets, are `lgn_tag_pipe` 40,479, `lgn_line_buffer` 41,102,
