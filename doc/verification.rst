@@ -875,35 +875,10 @@ Several rows have old text that occurs more than once in their file (M19, M34, M
 M36). The runner takes the copy nearest to the drawn line number, and for each of these
 rows we checked that this is the line that was drawn.
 
-The results below come from one ``make mutants`` run of all 30 rows on this tree with
-``MUTANT_JOBS`` of 4, on the shared build machine beside other builds. It
-took 1,479 s of wall time, the slice blocks 249 s to 510 s each with four building at
-once. The run killed 24 rows, 5 survived and M23 was waived, and no row was gone or
-without a test. ``make mutants`` therefore fails on this tree. The survivors were:
-
-- M3. The proof did not start, because the environment of the CAM still named outcome
-  ports that the CAM no longer has. With the environment brought up to date, a
-  ``scripts/mutants.sh run`` of M3 alone proved it equivalent (178 s).
-- M11. ``tracker_set_wait`` no longer reaches the victim ordering. On a copy of the
-  mutant, ``tracker_random_1``, ``tracker_random_2``, ``tracker_random_3`` and
-  ``tracker_backpressure`` end at their no-progress watchdog, and the table now names
-  ``tracker_random_1``. A ``scripts/mutants.sh run`` of M11 alone confirmed the kill
-  (cycle watchdog, 312 s).
-- M34. ``set_wait_line_burst`` passes on the mutant, and so does every tracker unit
-  test on a copy of it. The row now names ``eqy:tracker_entry_join``, and a
-  ``scripts/mutants.sh run`` of M34 alone proved it equivalent (153 s).
-- M36. ``tracker_random_1`` and every other tracker unit test pass on the mutant. The
-  row now names ``eqy:tracker_entry_tail``, and a ``scripts/mutants.sh run`` of M36
-  alone proved it equivalent (1,219 s on the loaded machine, against the runner's proof
-  limit of 1,800 s).
-- M38. ``ecc_tag_double_busy_alone`` passes on the mutant. On the run's own slice block,
-  relinked, ``ecc_tag_busy_dirty`` fails by a bound assertion in the tracker
-  (``a_no_write_behind_write_back``) and passes on the design, and the table now names
-  it. ``ecc_tag_double_busy``, ``ecc_tag_busy_long`` and ``ecc_tag_busy_waiters`` pass
-  on the mutant.
-
-The follow-up results for M3, M11, M34, M36 and M38 come from single rows and benches,
-not from a second run of the whole table.
+The results below come from the ``make mutants`` run of ``.ci/run`` on this version, with
+``MUTANT_JOBS`` of 4 beside the proofs and the tests on the 8-core build machine. It took
+2,269 s. All 40 rows ran: 34 were killed, 5 proved equivalent by eqy (M3, M21, M23, M34
+and M36), M31 is retired, and none survived, was waived, gone or without a test.
 
 .. list-table::
    :header-rows: 1
@@ -928,12 +903,32 @@ not from a second run of the whole table.
      - ``lgn_tracker_cam.sv``
      - control
      - ``eqy:tracker_cam``
-     - not proved in the run (environment out of date), proved equivalent alone
+     - proved equivalent
+   * - M4
+     - ``lgn_data_bank.sv``
+     - control
+     - ``data_array_random_1``
+     - killed (verdict)
+   * - M5
+     - ``lgn_data_bank.sv``
+     - control
+     - ``data_array_random_1``
+     - killed (bound assertion)
+   * - M6
+     - ``lgn_ingress_credit.sv``
+     - control
+     - ``credit_balance``
+     - killed (bound assertion)
    * - M7
      - ``lgn_axi_master.sv``
      - control
      - ``smoke_write_miss``
      - killed (bound assertion)
+   * - M8
+     - ``lgn_data_bank.sv``
+     - control
+     - ``data_array_random_1``
+     - killed (verdict)
    * - M9
      - ``lgn_tracker_slot.sv``
      - control
@@ -948,7 +943,7 @@ not from a second run of the whole table.
      - ``lgn_tracker_cam.sv``
      - control
      - ``tracker_random_1``
-     - survived ``tracker_set_wait`` in the run, killed alone (cycle watchdog)
+     - killed (cycle watchdog)
    * - M12
      - ``lgn_line_buffer.sv``
      - control
@@ -973,7 +968,7 @@ not from a second run of the whole table.
      - ``lgn_axi_master.sv``
      - data
      - ``writeback_hit``
-     - killed (verdict, its cycle limit)
+     - killed (verdict)
    * - M17
      - ``lgn_ingress.sv``
      - data
@@ -994,20 +989,45 @@ not from a second run of the whole table.
      - data
      - ``line_buffer_random_1``
      - killed (verdict)
+   * - M21
+     - ``lgn_tracker_entry.sv``
+     - data
+     - ``eqy:tracker_entry_join``
+     - proved equivalent
+   * - M22
+     - ``lgn_tracker_entry.sv``
+     - data
+     - ``tracker_memory``
+     - killed (cycle watchdog)
    * - M23
      - ``lgn_data_bank.sv``
      - data
-     - waived
-     - waived, equivalent by reasoning
+     - ``eqy:data_bank_log``
+     - proved equivalent
    * - M24
      - ``lgn_line_buffer.sv``
      - data
      - ``line_buffer_unwritten_beat``
      - killed (verdict)
+   * - M25
+     - ``lgn_tracker_entry.sv``
+     - data
+     - ``tracker_memory``
+     - killed (verdict)
+   * - M26
+     - ``lgn_tracker_age.sv``
+     - data
+     - ``tracker_random_1``
+     - killed (verdict)
    * - M27
      - ``lgn_data_bank.sv``
      - data
      - ``data_array_random_1``
+     - killed (bound assertion)
+   * - M28
+     - ``lgn_tag_outcome.sv``
+     - data
+     - ``ecc_tag_busy_rebuilt_join``
      - killed (bound assertion)
    * - M29
      - ``lgn_data_array.sv``
@@ -1019,6 +1039,11 @@ not from a second run of the whole table.
      - data
      - ``data_array_random_1``
      - killed (verdict)
+   * - M31
+     - ``lgn_data_bank.sv``
+     - control
+     - retired
+     - retired, its job left the design
    * - M32
      - ``lgn_data_bank.sv``
      - control
@@ -1033,7 +1058,7 @@ not from a second run of the whole table.
      - ``lgn_tracker_entry.sv``
      - data
      - ``eqy:tracker_entry_join``
-     - survived ``set_wait_line_burst`` in the run, proved equivalent alone
+     - proved equivalent
    * - M35
      - ``lgn_tracker_entry.sv``
      - data
@@ -1043,12 +1068,12 @@ not from a second run of the whole table.
      - ``lgn_tracker_entry.sv``
      - data
      - ``eqy:tracker_entry_tail``
-     - survived ``tracker_random_1`` in the run, proved equivalent alone
+     - proved equivalent
    * - M38
      - ``lgn_tag_pipe.sv``
      - data
      - ``ecc_tag_busy_dirty``
-     - survived ``ecc_tag_double_busy_alone`` in the run, killed on its block (bound assertion)
+     - killed (bound assertion)
    * - M39
      - ``lgn_tracker_age.sv``
      - data

@@ -160,12 +160,12 @@ points, which changes no cycle count).
 |---|---|---|
 | Lint | passed: Verilator `-Wall` and slang on the full top, the 512-set simulation build and the 4-set, 4-way, 9-tracker slice, no warning outside the listed waivers | `make lint` |
 | Elaboration | passed: no latch, combinational loop, undriven or multiply driven net in the full top | `make elab` |
-| Tests | 206 of 210 pass: top level 136 of 137 (136 at 512 sets, `rand_long` at 2048), performance 8 of 8 (2048 sets, one at 512), unit benches 62 of 65 (replacement 19, trackers 17 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 2 of 5 at 4 ways, SECDED 1); the 4 failures are the known `data_ce_ue_beside` and `data_array_small_errors_1` to `3` | `make test` (run as `make test COVERAGE=1`) |
-| Code coverage of the shipped RTL (target 90%) | 99.8% of lines (1,782 of 1,786) and 99.1% of branches (1,019 of 1,028) over all 210 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
+| Tests | 209 of 213 pass: top level 138 of 139 (138 at 512 sets, `rand_long` at 2048), performance 8 of 8 (2048 sets, one at 512), unit benches 63 of 66 (replacement 19, trackers 18 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 2 of 5 at 4 ways, SECDED 1); the 4 failures are the known `data_ce_ue_beside` and `data_array_small_errors_1` to `3` | `make test` (run as `make test COVERAGE=1`) |
+| Code coverage of the shipped RTL (target 90%) | 99.8% of lines (1,786 of 1,790) and 99.2% of branches (1,032 of 1,040) over all 213 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
 | Cover points (covergroups) | every bin hit (45 bins), the busy way met by a walk by partition and by a quota drain included | `make test COVERAGE=1`, `make coverage` |
-| Mutants (deliberate test bugs), 30 rows | 26 killed, 3 proved equivalent by eqy (M3, M34 and M36, each under the assumptions in its row), M23 waived, none surviving and none without a check; 1,678 s with four jobs beside the tests (M36's proof 780 s) | `make mutants` |
-| Proofs | 19 tasks passed in 1,513 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4). Bounded: credit totals (10 cycles), slice line ownership, occupancy and quota (11 cycles of traffic), slice credits and grant timing (12 cycles); every cover of the slice tasks reached | `make formal` |
-| CI | run on a fresh clone with an unwritable HOME: lint, elaboration, proofs, mutants and tests passed; `make coverage` failed on two exclusions whose lines the occupancy change had rewritten, and passed on the same databases once they named the new lines (the landed version). 3,099 s, with layouts and other builds on the machine for its first half (see known issues) | `.ci/run` |
+| Mutants (deliberate test bugs), 40 rows | 34 killed, 5 proved equivalent by eqy (M3, M21, M23, M34 and M36, each under the assumptions in its row), M31 retired (its job left the design), none surviving, waived, gone or without a check; 2,269 s with four jobs beside the tests and proofs | `make mutants` |
+| Proofs | 21 tasks passed in 1,378 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4). Bounded: credit totals (10 cycles), slice line ownership, occupancy and quota (11 cycles of traffic), slice credits, grant timing and no phantom or duplicate response (12 cycles); every cover of these slice tasks reached. The two known flush tasks ran and count neither way: `flush_data` passed to 20 cycles, vacuously for its data checks, and `flush_cover` reached none of its covers in 12 | `make formal` |
+| CI | run on a fresh clone with an unwritable HOME: lint, elaboration, proofs, mutants, tests and coverage passed, 2,708 s on this eight-core machine with nothing else running (tests with their coverage builds 2,703 s, mutants 2,269 s, proofs 1,378 s) | `.ci/run` |
 | Protocol models | the tag pipeline model with the T5 stage: 6 runs, the longest 77 s, no error, on the previous version; neither model was run again on this version, and the credit model does not have the lagged grant decision (`doc/models.rst`) | `make model` |
 
 The proofs are listed task by task, with their depth and assumptions, in
@@ -441,7 +441,7 @@ their list.
   coverage builds of the top-level bench 1,466 each, proofs about 2,230, the mutant run
   most of the rest), against 14,400 in 30 minutes on eight cores. The run now starts the
   proofs, the mutant run and the tests together, builds the two top-level benches first
-  and feeds tests longest first. CI_TIME_RESULT A two-core machine runs the checks one
+  and feeds tests longest first. The run of this version took 2,708 s. A two-core machine runs the checks one
   after another and is estimated at about 8,000 s, past CI's two-hour limit.
 - `make elab` needs more than 5.3 GB, at which it was killed on a full machine.
 - The trackers' own-line write-back search (`mo_hit`) is never set in the tracker unit
