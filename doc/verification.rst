@@ -1170,13 +1170,9 @@ crashed every top-level test. The coverage build therefore replaces ``vl_finish`
 database at ``$finish``. A test that ends in an assertion or ``$fatal`` writes none, and
 it fails anyway.
 
-The figures below come from the coverage build of this version. All 174 tests of the
-lists passed on it (117 top-level tests at 512 sets, 8 at 2048 sets and 49 unit tests),
-and ``lgn_cov_report.py``, the script of ``make coverage``, merged their 174 databases
-and passed. The benches were built and run through ``dv/run_tests.sh`` with
-``LGN_COVERAGE=1``, which is what ``make test COVERAGE=1`` does, but in separate runs for
-the two set counts and the unit benches, because the build machine was shared. ``.ci/run``
-has not been run with coverage.
+The figures below come from ``make coverage`` in the ``.ci/run`` of this version, which
+merged the 213 databases of ``make test COVERAGE=1`` (139 top-level tests, 8 performance
+tests and 66 unit tests; the 4 known failures write their databases too).
 
 .. list-table::
    :header-rows: 1
@@ -1191,15 +1187,15 @@ has not been run with coverage.
      - 20 of 20 (100.0%)
      - 0
    * - ``lgn_data_array``
-     - 69 of 69 (100.0%)
-     - 28 of 28 (100.0%)
-     - 0
-   * - ``lgn_data_bank``
-     - 67 of 67 (100.0%)
+     - 83 of 83 (100.0%)
      - 38 of 38 (100.0%)
      - 0
+   * - ``lgn_data_bank``
+     - 59 of 59 (100.0%)
+     - 36 of 36 (100.0%)
+     - 0
    * - ``lgn_dist``
-     - 43 of 43 (100.0%)
+     - 51 of 51 (100.0%)
      - 22 of 22 (100.0%)
      - 0
    * - ``lgn_dist_rsp``
@@ -1211,13 +1207,13 @@ has not been run with coverage.
      - 14 of 14 (100.0%)
      - 0
    * - ``lgn_ingress``
-     - 107 of 109 (98.2%)
-     - 30 of 30 (100.0%)
+     - 109 of 109 (100.0%)
+     - 38 of 38 (100.0%)
      - 0
    * - ``lgn_ingress_credit``
-     - 104 of 104 (100.0%)
+     - 111 of 111 (100.0%)
      - 49 of 50 (98.0%)
-     - 2
+     - 0
    * - ``lgn_line_buffer``
      - 129 of 129 (100.0%)
      - 85 of 86 (98.8%)
@@ -1243,11 +1239,11 @@ has not been run with coverage.
      - 80 of 80 (100.0%)
      - 0
    * - ``lgn_repl_part``
-     - 73 of 73 (100.0%)
-     - 58 of 58 (100.0%)
+     - 84 of 86 (97.7%)
+     - 59 of 60 (98.3%)
      - 4
    * - ``lgn_repl_victim``
-     - 45 of 45 (100.0%)
+     - 46 of 46 (100.0%)
      - 10 of 10 (100.0%)
      - 0
    * - ``lgn_rr_arb``
@@ -1271,32 +1267,32 @@ has not been run with coverage.
      - 48 of 48 (100.0%)
      - 0
    * - ``lgn_tag_issue``
-     - 34 of 34 (100.0%)
-     - 7 of 8 (87.5%)
+     - 29 of 29 (100.0%)
+     - 9 of 10 (90.0%)
      - 0
    * - ``lgn_tag_outcome``
-     - 120 of 120 (100.0%)
+     - 127 of 127 (100.0%)
      - 40 of 40 (100.0%)
      - 0
    * - ``lgn_tag_pipe``
-     - 113 of 113 (100.0%)
-     - 60 of 60 (100.0%)
+     - 120 of 120 (100.0%)
+     - 76 of 76 (100.0%)
      - 0
    * - ``lgn_tracker``
-     - 68 of 68 (100.0%)
-     - 36 of 36 (100.0%)
+     - 76 of 76 (100.0%)
+     - 44 of 44 (100.0%)
      - 0
    * - ``lgn_tracker_age``
      - 12 of 12 (100.0%)
      - 6 of 6 (100.0%)
      - 0
    * - ``lgn_tracker_cam``
-     - 41 of 41 (100.0%)
-     - 7 of 8 (87.5%)
+     - 40 of 40 (100.0%)
+     - 13 of 16 (81.2%)
      - 0
    * - ``lgn_tracker_entry``
-     - 54 of 59 (91.5%)
-     - 96 of 98 (98.0%)
+     - 59 of 59 (100.0%)
+     - 94 of 94 (100.0%)
      - 0
    * - ``lgn_tracker_err``
      - 16 of 16 (100.0%)
@@ -1310,22 +1306,19 @@ has not been run with coverage.
      - 6 of 6 (100.0%)
      - 4 of 4 (100.0%)
      - 0
-   * - all units
-     - 1730 of 1739 (99.5%)
-     - 985 of 992 (99.3%)
-     - 20
+   * - total
+     - 1,786 of 1,790 (99.8%)
+     - 1,032 of 1,040 (99.2%)
+     - 18
 
-Every cover bin was hit except three, which are listed in the exclusion file with their
-reasons. A walk by partition and a quota drain never met a busy way, and the retry bin, which asked for all 64 trackers busy on one set, was never
-hit because the class reserves keep some trackers free. The two busy-way bins are now
-hit by ``maint_part_busy_way`` (twice, once a command) and ``drain_busy_way`` (once) on
-the coverage bench, run alone, and their exclusions are removed. The retry bin now counts a RETRY
-while every busy tracker holds a line of one set and at least 58 are busy, and the walk
-bins now count only a walk's outcome (the scrubber's busy ways had counted as walks by
-address). Both changes are built into the coverage bench but were not run again, so we
-do not know yet whether ``retry_one_set`` and the maintenance tests hit the new bins. At
-least 58 trackers are what one class can hold, with the other class's reserve of 4 and
-maintenance's 2 left.
+Every one of the 45 cover bins was hit in the CI run of this version. Two bins were
+redefined after an earlier run. The retry bin asked for all 64 trackers busy on one set,
+which the class reserves prevent, and now counts a RETRY while every busy tracker holds a
+line of one set and at least 58 are busy, which is what one class can hold beside the
+other class's reserve of 4 and maintenance's 2 (hit 432 times). The walk bins count only
+a walk's outcome, because the scrubber's busy ways had counted as walks by address. The
+busy way met by a walk by partition and by a quota drain is hit by
+``maint_part_busy_way`` and ``drain_busy_way``.
 
 The holes left after the exclusions are these. None has a test yet.
 
