@@ -229,13 +229,14 @@ port budgets, so they do not bound the paths that cross units:
 | `lgn_ingress`, 64 trackers | -20.8 / +33.5 | +47.0 / +73.7 | +8.8 |
 | `lgn_ingress`, 64 trackers, area mapping as in the slice (`ABC_AREA=1`) | -125.8 / -120.9 | -12.5 / -22.7 | not measured |
 | `lgn_tag_pipe`, 512 sets, 4 ways | not measured | +200.6 / +241.1 | -11.9 (ideal clocks) |
-| `lgn_tracker`, 512 sets, 64 trackers | +53.3 / +73.6 | not measured | +16.0 before |
+| `lgn_tracker`, 512 sets, 64 trackers | +53.3 / +73.6 | +74.6 / +92.9 (landed version) | +16.0 |
 | `lgn_tracker`, 512 sets, 9 trackers (with the repair port, without the search change) | not measured | +269.1 / not given | +15.3 |
 
 Timed on the unit netlist before the search change with the outcome fields arriving when
 they do in the slice (1,332 ps, outside the make target), the trackers' reader counts were
 at -256.4 ps and the outcome register at -312.9 ps, which is what the search change
-removes. No figure after it exists.
+removes. After it, on the landed version, the unit's worst path is the busy-way query
+from port to port.
 
 Cells of one slice by unit (`make synth-slice`, previous version): trackers 196,372 (the
 64 entries 99,164, issue 43,942, CAM 22,551, error events 11,769), slice response
@@ -336,8 +337,8 @@ their list.
   synthesized since. The changes after it (occupancy at T5, class queue heads in
   registers, the repair holder's own attribute port, the trackers' search keys from the
   T4 registers) each remove a listed path, but are measured only on their units alone
-  (`make synth-unit-<unit>`, see Synthesis and timing), and the tracker after its change
-  not at all. Mapped for area as in the slice, the ingress alone still misses its port
+  (`make synth-unit-<unit>`, see Synthesis and timing), where each meets its port
+  budgets, which do not bound the paths that cross units. Mapped for area as in the slice, the ingress alone still misses its port
   budgets from `trk_ing_free_i` to `ing_trk_alloc_valid_o` by 12.5 ps buffered.
 - The eight slices under the top level (`make synth-sta-top`) have not been timed on this
   version, so `make synth-report` stops on the missing top-level reports.
