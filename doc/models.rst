@@ -7,10 +7,13 @@ written: retry and credit between the requester ports and ingress
 memory ordering (``model/tag_pipe.m``). Both are Murphi models at the
 smallest size at which requests collide. ``make model`` installs rumur if it
 is missing, makes each run's model from its source with ``sed``, generates C
-from it, compiles it with ``cc -O2 -mcx16`` and runs it on four threads. A
-run fails when it finds an error or gives no result within five minutes
-(``MODEL_TIMEOUT``). Outputs go to ``build/model/``. The target is not part
-of CI.
+from it, compiles it with ``cc -O2 -mcx16`` and runs it on four threads
+(``MODEL_THREADS``). A run fails when it finds an error or gives no result
+within five minutes (``MODEL_TIMEOUT``). A run that is known to find a
+starvation of the specification's grant rule (``KNOWN_<run>`` in
+``model/model.mk``) is reported as ``KNOWN-FAIL`` when it stops on that error,
+and fails on any other result. Outputs go to ``build/model/``. The target is
+not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -19,26 +22,32 @@ of CI.
      - Model
      - Size and scope
      - Checks
-   * - ``credit_drain``
+   * - ``credit_drain_<class>``
      - ``credit.m``
-     - two trackers, no class reserve
+     - four trackers, one reserved per class and one for maintenance, the bad
+       port sends READs (``read``) or WRITEs (``write``), two runs
      - invariants, deadlock, good port can drain
-   * - ``credit_return``
+   * - ``credit_return_<class>``
      - ``credit.m``
-     - two trackers, no class reserve
-     - invariants, deadlock, reserved trackers come back
-   * - ``credit_fair``
+     - the same, two runs
+     - invariants, deadlock, credits and trackers come back
+   * - ``credit_fair_<class>``
      - ``credit.m``
-     - two trackers, no class reserve
-     - invariants, deadlock, overtaking bound
-   * - ``credit_reserve_read``
+     - the same, two runs
+     - invariants, deadlock, starvation watch
+   * - ``credit_fair_no_maint``
      - ``credit.m``
-     - three trackers, one reserved per class, bad port sends READs only
-     - all
-   * - ``credit_reserve_write``
+     - the same without maintenance steps, the bad port sends READs
+     - invariants, deadlock, overtakes of the starvation watch
+   * - ``credit_wait_no_maint``
      - ``credit.m``
-     - three trackers, one reserved per class, bad port sends WRITEs only
-     - all
+     - the same
+     - invariants, deadlock, starvation watch
+   * - ``credit_exact_<class>``
+     - ``credit.m``
+     - the same as ``credit_fair_<class>``, with grants decided on exact
+       counts, two runs
+     - invariants, deadlock, starvation watch
    * - ``tag_empty_<kinds>``
      - ``tag_pipe.m``
      - the set starts empty, two of the three request kinds (``read_full``,
@@ -61,55 +70,92 @@ search.
 Retry and credit model
 ----------------------
 
-The model has one slice, two ports and both classes. Port 0 is well behaved.
-It holds new requests of a class while one of its requests of that class
-waits for a grant, and it spends a grant only on a retried request. Port 1
-misbehaves. It sends credited requests whether or not it holds a grant, it
-never uses a grant, and at some point it may fall silent for good. Each port
-has a request queue and a response queue into the slice. Grants have no
-queue, so they can overtake the RETRY they answer.
+The model has one slice, two ports, both classes and the maintenance
+engine. Port 0 is well behaved. It holds new requests of a class while one
+of its requests of that class waits for a grant, and it spends a grant only
+on a retried request. Port 1 misbehaves. It sends credited requests whether
+or not it holds a grant, it never uses a grant, and at some point it may
+fall silent for good. Each port has a request queue and a response queue
+into the slice. Grants have no queue, so they can overtake the RETRY they
+answer.
 
 The slice keeps per (port, class) an owed count and a reservation count, and
-per tracker a state (free, reserved for a port and class, busy). It follows
-the rules of the architecture (retry while any credit of the class is owed,
-ERROR and one cancelled owed credit for a credited request without a
-reservation, time-out of an unused reservation) plus the decisions below.
+per tracker a state (free, reserved for a port and class, busy with a
+request, or held by a maintenance step). It follows the rules of the
+interface (admission under the class and maintenance reserves, retry while
+any credit of the class is owed, ERROR and one cancelled owed credit for a
+credited request without a reservation, time-out of an unused reservation,
+per-class port pointers and a class pointer) and the grant rule as the
+interface states it. The grant decision of a cycle sees the counts at the
+start of the cycle before, with one tracker taken off the free count for
+each allocation and for the grant of that cycle, whatever their class.
 
-Sizes are scaled down. The base runs have two trackers and no class reserve
-(4 of 64 scales to 0 of 2), so both classes share every tracker. The reserve
-runs have three trackers and one reserved per class. The maintenance reserve
-is not modeled. The good port has two requester IDs and the bad port one.
-Owed counts saturate at 2.
+One ``slice cycle`` rule is one cycle of the slice. It makes the grant, then
+takes at most one request from the head of one port's queue, then starts at
+most one maintenance step, and finally registers the view for the next
+cycle. Completions, maintenance step ends, time-outs and everything the
+ports do happen between these rules. The view therefore misses a tracker
+freed between two cycles for one cycle, while admission sees it at once,
+which is the lag of the counts register. The rule may also pick no port, so
+idle cycles exist.
 
-Trackers are a scalarset, so rumur's symmetry reduction stores one state for
-every renumbering of the trackers. Admission and grants take any free
-tracker. Free trackers hold no other state, so this takes nothing away from
-the earlier model, which took the lowest-numbered free tracker.
+Sizes are scaled down. There are four trackers, one reserved per class and
+one for maintenance (4 and 2 of 64 scale to 1 and 1 of 4), so one tracker is
+left that no reserve needs. At most two maintenance steps are in flight, so
+maintenance can take that tracker as well. The good port has two requester
+IDs and the bad port one. Owed counts saturate at 2. Trackers are a
+scalarset, so rumur's symmetry reduction stores one state for every
+renumbering of the trackers. Admission and grants take any free tracker.
 
-The two-tracker model is run three times. The overtaking counters observe and
-never change what happens next, so ``credit_drain`` and ``credit_return``
-leave them out and check one liveness property each, and ``credit_fair``
-keeps them and leaves the liveness properties out. Every run checks the
-invariants and deadlock. The reserve runs check everything, but the bad port
-sends requests of one class only, READ in one run and WRITE in the other. A
-bad port that mixes the classes is the source of almost all states. With
-both classes the three-tracker model has about 2.0 million states without
-the counters and 2.9 million with them, against 0.1 million with one class.
-
-The checks are:
+Each run checks the invariants and deadlock, and one of three further
+properties. The bad port sends requests of one class only, READ in one run
+and WRITE in the other. The checks are:
 
 - reservations per (port, class) equal the trackers reserved for it;
 - for the good port, owed plus reserved equals its retried requests not yet
   readmitted, and reserved equals grants in flight plus grants it holds plus
   credited resends in flight, so no credit or reservation is lost;
-- class reserves hold;
+- the free trackers cover what every reserve still lacks, and no grant takes
+  a tracker that exact counts would not give its class;
 - the good port never receives ERROR, an unexpected RETRY or an unexpected
   response, and its owed count never saturates;
-- no deadlock (stuttering), and from every state the good port can drain and
-  every reserved tracker can come back (rumur liveness, which checks that a
-  state is reachable, also after the bad port falls silent);
-- bounded overtaking: while the good port could take a free tracker, at most
-  three trackers go to others before it gets one.
+- no deadlock (stuttering), and from every state the good port can drain
+  (``credit_drain_<class>``), and every tracker can become free with no
+  credit owed (``credit_return_<class>``). These are rumur liveness
+  properties, which check that such a state is reachable, also after the bad
+  port falls silent;
+- the starvation watch (``credit_fair_<class>``). While the good port is
+  owed a credit of a class and exact counts would grant it, an allocation to
+  anyone else that leaves fewer trackers for that class counts as an
+  overtake, and a cycle without its grant counts as a wait. An allocation
+  from the other class's or maintenance's own reserve leaves as many
+  trackers and is not an overtake. Both counts clear with a grant to the
+  good port in that class, and more than 3 overtakes or 6 waits is an error.
+  ``credit_fair_no_maint`` counts overtakes only (``WATCH_WAIT``).
+
+The watch limits were chosen so that the same model with grants decided on
+exact counts passes (``credit_exact_<class>``), so a failure of the watch
+is caused by the lag.
+
+The specification leaves some timing open, and the model decides it as
+follows:
+
+- Admission of a request or of a maintenance step uses the counts of its own
+  cycle, after that cycle's grant, while the grant reads the counts of the
+  cycle before. A tracker that frees is therefore seen by admission one cycle
+  before the grant sees it. This is how we read the interface, which gives
+  admission in terms of the counts and the grant in terms of the counts of
+  the cycle before.
+- A request and a maintenance step can both take a tracker in one cycle, and
+  the view takes one tracker off for each.
+- A maintenance step is admitted under the maintenance formula of the
+  interface whenever fewer than two steps are in flight, and it ends at any
+  time.
+- Only the bad port's reservations time out, at any time after their grant,
+  which stands for the 4096 cycles.
+- A tracker can end in any cycle after its allocation, also the next one.
+  The slice holds a tracker for several cycles, but the starvation loops
+  below do not depend on short lifetimes.
 
 Tag pipeline model
 ------------------
@@ -183,6 +229,11 @@ Retry and credit:
 - A well-behaved port spends a grant within the 4096-cycle time-out. The
   model lets only the misbehaving port's reservations expire.
 
+The grant rule of the interface now reads the counts of the cycle before.
+It keeps the rules above, but the grant no longer comes first for a tracker
+that has just become free, because admission sees that tracker a cycle
+earlier (see CR-5 and CR-6).
+
 Tag pipeline:
 
 - A tracker holds its line CAM entry from its T5 outcome until its response
@@ -209,13 +260,14 @@ Tag pipeline:
 Counterexamples
 ---------------
 
-Each counterexample below was produced by a model run without the rule that
-now fixes it. The directed top-level test that reproduces each one is listed
-with the verification plan. They were found with the runs as they stood
-before the cuts described above (lowest free tracker, no symmetry, one run
-per model size, the bad port in both classes at three trackers). We have not
-checked that the cut runs still find them. CR-3 in particular came from a
-three-tracker run and may need a bad port in both classes.
+Each of CR-1 to CR-4 was produced by a model run without the rule that now
+fixes it. They were found with an earlier form of the retry model, at two
+and three trackers with grants decided on exact counts, no maintenance, the
+lowest free tracker and no symmetry. The present model has not been run
+without those rules. CR-5 and CR-6 come from the present model and the
+grant rule of the interface, which no rule of the specification fixes yet.
+The directed top-level test that reproduces each case is listed with the
+verification plan.
 
 .. list-table::
    :header-rows: 1
@@ -241,6 +293,29 @@ three-tracker run and may need a bad port in both classes.
      - The good port drops a grant that arrives before its RETRY. The
        reservation invariant fails after eight steps.
      - Ports count grants per slice and class.
+   * - CR-5
+     - ``credit_fair_read`` and ``credit_fair_write``. Port 0 has a READ in a
+       tracker and a second READ retried, and maintenance holds its reserve
+       and the tracker that no reserve needs. A maintenance step ends. In the
+       next cycle admission sees the free tracker and the next step takes it,
+       while the grant still reads the counts from before, so port 0 gets
+       nothing. The states repeat, and port 0 is overtaken without bound.
+     - None yet. Test ``credit_lag_walk``.
+   * - CR-6
+     - ``credit_fair_no_maint``. The same loop with requests in place of
+       maintenance. Port 0 owes a WRITE credit, and each time a tracker
+       frees, an uncredited READ of port 1 is admitted in that cycle, ahead
+       of the grant.
+     - None yet. Test ``credit_lag_write`` (classes swapped).
+   * - CR-7
+     - ``credit_wait_no_maint``. Port 0 owes a READ credit and streams
+       WRITEs, each taken from the WRITE reserve and ended before the next
+       cycle. Every grant decision sees the counts before the last WRITE
+       ended and takes one tracker off for it, which is the pessimism by one
+       that the interface allows, so the due grant stays hidden for good.
+       The loop needs a tracker that ends in the cycle after its
+       allocation, which the slice does not do.
+     - None yet. No test, see below.
    * - TP-1
      - Port 1 reads line A twice. The first read misses. When its fill lands,
        the chained second read is woken, hits, and its DATA leaves before the
@@ -260,6 +335,20 @@ three-tracker run and may need a bad port in both classes.
        come back out of order.
      - VIC_WAIT takes a line entry.
 
+CR-5 and CR-6 do not depend on short tracker lifetimes. Whenever a tracker
+frees, admission sees it one cycle before the grant does, and a maintenance
+step or an uncredited request of another class or port that is waiting in
+that cycle takes it. The tests reproduce them in the top-level bench
+(``credit_lag_walk`` with a clean walk that waits for trackers,
+``credit_lag_write`` with one WRITE sent at each of 32 offsets after a
+freed tracker). CR-7 needs an allocation from a reserve in every cycle. The
+reserves of one class and of maintenance hold six trackers, and a tracker
+passes T0 to T5 and the two cycles before the counts drop it, so the six
+cannot give one allocation a cycle for long, and CR-7 has no top-level
+test. It shows that the pessimistic view alone gives no bound on
+the wait without a minimum tracker lifetime, which the specification does
+not state.
+
 After the T5 stage was added, two rules of it were removed in turn from a copy of
 the tag pipeline model (``tag_empty_read_part``). Without the forwarding of the
 outcome in T5 to the op that takes its CAM view in that cycle, a lookup hits a
@@ -274,14 +363,16 @@ the slice still makes progress.
 Results
 -------
 
-The table gives the last ``make model`` run. The tag pipeline runs were made
-again after the outcome register at T5 was added to the model, one run of
-each through its ``make model`` target. The machine was shared and
-heavily loaded at the time (load average between 25 and 48 on 8 cores, with
-unit bench builds of our own running beside it), so the times are wall-clock
-times under load and vary by a factor of two from run to run. The retry runs
-come from a second ``make model`` after the liveness split, which rebuilt
-only them.
+The table gives the last run of each model. The tag pipeline runs were made
+after the outcome register at T5 was added to the model, one run of each
+through its ``make model`` target, with the machine shared and heavily loaded
+(load average between 25 and 48 on 8 cores). The retry runs were made after
+the grant decision became lagged, through their ``make model`` targets with
+``MODEL_THREADS=1`` (``make MODEL_THREADS=1 build/model/credit_<run>.result``,
+one after the other), with a load average between 28 and 35 on 8 cores. The
+times are wall-clock times under load and vary by a factor of two from run to
+run. A known failure stops at the first state that breaks the watch, so its
+state count is the part of the space searched up to there.
 
 .. list-table::
    :header-rows: 1
@@ -290,26 +381,46 @@ only them.
      - States
      - Result
      - Time
-   * - credit_drain
-     - 1,055,664
+   * - credit_drain_read
+     - 529,020
      - pass
-     - 175 s
-   * - credit_return
-     - 1,055,664
+     - 75 s
+   * - credit_drain_write
+     - 510,516
      - pass
-     - 74 s
-   * - credit_fair
-     - 1,589,240
+     - 72 s
+   * - credit_return_read
+     - 529,020
      - pass
-     - 101 s
-   * - credit_reserve_read
-     - 99,924
+     - 72 s
+   * - credit_return_write
+     - 510,516
      - pass
-     - 12 s
-   * - credit_reserve_write
-     - 98,582
+     - 71 s
+   * - credit_fair_read
+     - 24,293
+     - known failure (overtakes)
+     - 2 s
+   * - credit_fair_write
+     - 21,484
+     - known failure (overtakes)
+     - 1 s
+   * - credit_fair_no_maint
+     - 83,667
+     - known failure (overtakes)
+     - 5 s
+   * - credit_wait_no_maint
+     - 97,959
+     - known failure (waits)
+     - 6 s
+   * - credit_exact_read
+     - 412,192
      - pass
-     - 12 s
+     - 53 s
+   * - credit_exact_write
+     - 405,156
+     - pass
+     - 51 s
    * - tag_empty_read_full
      - 812,341
      - pass
@@ -335,22 +446,25 @@ only them.
      - pass
      - 11 s
 
-Before the liveness split, the two-tracker run with both liveness properties
-took 273 s for 1,055,664 states in the same conditions, too close to the
-limit to keep.
+Before the grant view was cleared in cycles that leave no credit owed, a
+run with both liveness properties and the bad port sending READs took 221 s
+for 917,576 states on one thread under the same load.
 
 What the models leave out
 -------------------------
 
-- Credit: the maintenance reserve, more than two ports, the 256 owed limit
-  (scaled to 2), the real time-out length, and grant and response latency
-  other than "any order".
-- Credit, to stay within five minutes: the two liveness properties and the
-  overtaking bound are checked in separate runs at two trackers (which loses
-  no behaviour, because none of them changes the model), and at three trackers
-  the bad port never sends requests of both classes. Its misbehaviour in two
-  classes at once (for example holding a WRITE reservation while it streams
-  READs) is checked only at two trackers, where no class reserve exists.
+- Credit: more than two ports and more than one slice, the 256 owed limit
+  (scaled to 2), the four walk steps in flight (scaled to two), the real
+  time-out length and time-outs of the good port, tracker lifetimes and the
+  delay from a tracker's last duty to the counts (a tracker ends at any time
+  between two cycles), grant and response latency other than "any order",
+  and the error records of time-outs and saturation.
+- Credit, to stay within five minutes: the bad port sends requests of one
+  class a run, and the two liveness properties and the starvation watch are
+  checked in separate runs. Its misbehaviour in two classes at once (for
+  example holding a WRITE reservation while it streams READs) is not
+  checked. With both classes, the drain run had seen 3.56 million states
+  after 557 s on one thread and gave no result within 600 s.
 - Tag pipeline, to stay within five minutes: port 1 sends one request, not
   two, so per-port order is checked for port 0 only, and a chain has at most
   three members. A run with two requests per port found no error in the

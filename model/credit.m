@@ -1,15 +1,21 @@
 -- CONFIGURATION
 
 const
-  NUM_TRACKERS: 2;
-  CLASS_RESERVE: 0;     -- trackers per class the other class can't take
+  NUM_TRACKERS: 4;
+  CLASS_RESERVE: 1;     -- trackers per class the other class can't take
+  MAINT_RESERVE: 1;     -- trackers neither class can take from maintenance
+  MAINT_STEPS: 2;       -- maintenance steps in flight
+  LAGGED_VIEW: true;    -- grants read the counts of the cycle before
   NUM_IDS: 2;           -- requester IDs of the good port
   BAD_IDS: 1;
   OWED_MAX: 2;          -- owed count saturates here
   GOOD: 0;
   BAD: 1;
+  NO_PORT: 2;
   OVERTAKE_LIMIT: 3;
-  WATCH_OVERTAKE: true;  -- overtaking counters, an observer only
+  WAIT_LIMIT: 6;
+  WATCH_OVERTAKE: true;  -- overtaking and waiting counters, observers only
+  WATCH_WAIT: true;      -- the waiting counter
   CHECK_DRAIN: true;     -- liveness properties
   CHECK_RETURN: true;
   BAD_FIRST_CLASS: 0;    -- classes of the bad port's requests
@@ -17,15 +23,18 @@ const
 
 type
   port_t: 0..1;
+  source_t: 0..NO_PORT;
   class_t: 0..1;
   tracker_t: scalarset(NUM_TRACKERS);
   id_t: 0..NUM_IDS-1;
   bad_id_t: 0..BAD_IDS-1;
   owed_t: 0..OWED_MAX;
   count_t: 0..NUM_TRACKERS;
+  maint_count_t: 0..MAINT_STEPS;
   depth_t: 0..NUM_IDS;
   slot_t: 0..NUM_IDS-1;
   overtake_t: 0..OVERTAKE_LIMIT;
+  wait_t: 0..WAIT_LIMIT;
 
   request_t: record
     id: id_t;
@@ -40,7 +49,7 @@ type
     id: id_t;
   end;
 
-  tracker_state_t: enum {TRK_FREE, TRK_RESERVED, TRK_BUSY};
+  tracker_state_t: enum {TRK_FREE, TRK_RESERVED, TRK_BUSY, TRK_MAINT};
 
   tracker_entry_t: record
     state: tracker_state_t;
@@ -80,8 +89,14 @@ var
   rr_class: class_t;
   rr_port: array [class_t] of port_t;
 
+  -- Spare trackers per class that the grant decision sees. They come from the counts at
+  -- the start of the cycle before, with one tracker taken off the free count for each
+  -- allocation and grant of that cycle.
+  view_spare: array [class_t] of count_t;
+
   -- STARVATION WATCH
   overtaken: array [class_t] of overtake_t;
+  waited: array [class_t] of wait_t;
 
 -- QUEUES
 
@@ -124,42 +139,90 @@ begin
   undefine rsp_queue[p][rsp_count[p]];
 end;
 
--- ADMISSION
+-- COUNTS
 
 function taken(c: class_t): count_t;
 var n: count_t;
 begin
   n := 0;
   for t: tracker_t do
-    if trackers[t].state != TRK_FREE & trackers[t].cls = c then
+    if (trackers[t].state = TRK_RESERVED | trackers[t].state = TRK_BUSY)
+       & trackers[t].cls = c then
       n := n + 1;
     end;
   end;
   return n;
 end;
 
-function free_count(): count_t;
+function in_state(s: tracker_state_t): count_t;
 var n: count_t;
 begin
   n := 0;
   for t: tracker_t do
-    if trackers[t].state = TRK_FREE then
+    if trackers[t].state = s then
       n := n + 1;
     end;
   end;
   return n;
 end;
 
--- A class may take a free tracker when the other class still finds its reserve after it.
-function admissible(c: class_t): boolean;
-var other_short: 0..CLASS_RESERVE;
+function maint_count(): maint_count_t;
 begin
-  if taken(1 - c) >= CLASS_RESERVE then
-    other_short := 0;
+  return in_state(TRK_MAINT);
+end;
+
+function free_count(): count_t;
+begin
+  return in_state(TRK_FREE);
+end;
+
+function shortfall(n: count_t; reserve: count_t): count_t;
+begin
+  if n >= reserve then
+    return 0;
   else
-    other_short := CLASS_RESERVE - taken(1 - c);
+    return reserve - n;
   end;
-  return free_count() > other_short;
+end;
+
+-- ADMISSION
+
+-- Free trackers a class may take beyond what the other class and maintenance keep
+function spare(free: count_t; other: count_t; maint: count_t): count_t;
+var need: count_t;
+begin
+  need := shortfall(other, CLASS_RESERVE) + shortfall(maint, MAINT_RESERVE);
+  if free > need then
+    return free - need;
+  else
+    return 0;
+  end;
+end;
+
+function class_spare(c: class_t): count_t;
+begin
+  return spare(free_count(), taken(1 - c), maint_count());
+end;
+
+function admissible(c: class_t): boolean;
+begin
+  return class_spare(c) > 0;
+end;
+
+function maint_admissible(): boolean;
+begin
+  return maint_count() < MAINT_STEPS
+         & free_count() > shortfall(taken(0), CLASS_RESERVE) + shortfall(taken(1), CLASS_RESERVE);
+end;
+
+-- Exact counts are there for comparison only
+function grant_admissible(c: class_t): boolean;
+begin
+  if LAGGED_VIEW then
+    return view_spare[c] > 0;
+  else
+    return admissible(c);
+  end;
 end;
 
 function owed_in_class(c: class_t): boolean;
@@ -169,7 +232,7 @@ end;
 
 function eligible(p: port_t; c: class_t): boolean;
 begin
-  return owed[p][c] > 0 & admissible(c);
+  return owed[p][c] > 0 & grant_admissible(c);
 end;
 
 function class_eligible(c: class_t): boolean;
@@ -191,8 +254,10 @@ begin
   for t: tracker_t do
     if !taken_one & trackers[t].state = TRK_FREE then
       trackers[t].state := s;
-      trackers[t].port := p;
-      trackers[t].cls := c;
+      if s != TRK_MAINT then
+        trackers[t].port := p;
+        trackers[t].cls := c;
+      end;
       if s = TRK_BUSY then
         trackers[t].id := i;
       end;
@@ -207,20 +272,36 @@ begin
   return exists i: id_t do good[i].state = G_WAIT_GRANT & good[i].cls = c end;
 end;
 
--- Count the trackers taken by others while the good port could have had one.
-procedure watch_overtake(p: port_t; c: class_t);
+-- STARVATION WATCH
+
+function good_due(c: class_t): boolean;
+begin
+  return owed[GOOD][c] > 0 & admissible(c);
+end;
+
+-- An allocation overtakes the good port when the good port is owed a credit of a class
+-- and the allocation leaves fewer trackers that the class could take. One from the
+-- other class's or maintenance's own reserve leaves as many.
+procedure allocate(s: tracker_state_t; p: port_t; c: class_t; i: id_t);
+var before: array [class_t] of count_t;
+    due: array [class_t] of boolean;
 begin
   if !WATCH_OVERTAKE then
+    take_free(s, p, c, i);
     return;
   end;
   for gc: class_t do
-    if eligible(GOOD, gc) then
-      if p = GOOD & c = gc then
-        overtaken[gc] := 0;
-      else
-        assert overtaken[gc] < OVERTAKE_LIMIT "good port overtaken too often";
-        overtaken[gc] := overtaken[gc] + 1;
-      end;
+    due[gc] := good_due(gc);
+    before[gc] := class_spare(gc);
+  end;
+  take_free(s, p, c, i);
+  for gc: class_t do
+    if s = TRK_RESERVED & p = GOOD & c = gc then
+      overtaken[gc] := 0;
+      waited[gc] := 0;
+    elsif due[gc] & class_spare(gc) < before[gc] then
+      assert overtaken[gc] < OVERTAKE_LIMIT "starvation: good port overtaken too often";
+      overtaken[gc] := overtaken[gc] + 1;
     end;
   end;
 end;
@@ -251,6 +332,8 @@ begin
     banked[c] := 0;
     grant_flight[c] := 0;
     overtaken[c] := 0;
+    waited[c] := 0;
+    view_spare[c] := 0;
   end;
   for t: tracker_t do
     trackers[t].state := TRK_FREE;
@@ -352,70 +435,9 @@ begin
   pop_response(BAD);
 end;
 
--- SLICE INGRESS
+-- SLICE CYCLE
 
--- Grants go first. A free tracker that an owed pair can take is reserved in the
--- cycle it becomes free, before any request at ingress is considered.
-ruleset p: port_t do
-  rule "ingress takes request"
-    req_count[p] > 0 & !grant_pending()
-  ==>
-  var head: request_t;
-      found: boolean;
-  begin
-    head := req_queue[p][0];
-    pop_request(p);
-
-    if head.credited then
-      if reserved[p][head.cls] > 0 then
-        found := false;
-        for t: tracker_t do
-          if !found & trackers[t].state = TRK_RESERVED & trackers[t].port = p
-             & trackers[t].cls = head.cls then
-            trackers[t].state := TRK_BUSY;
-            trackers[t].id := head.id;
-            found := true;
-          end;
-        end;
-        assert found "no reserved tracker";
-        reserved[p][head.cls] := reserved[p][head.cls] - 1;
-        if p = GOOD then
-          assert good[head.id].state = G_RESENT "credited request not expected";
-          good[head.id].state := G_ADMITTED;
-        end;
-      else
-        if owed[p][head.cls] > 0 then
-          owed[p][head.cls] := owed[p][head.cls] - 1;
-        end;
-        push_response(p, RSP_ERROR, head.id);
-      end;
-
-    elsif owed_in_class(head.cls) | !admissible(head.cls) then
-      if owed[p][head.cls] < OWED_MAX then
-        owed[p][head.cls] := owed[p][head.cls] + 1;
-      else
-        assert p != GOOD "owed count saturated for good port";
-      end;
-      push_response(p, RSP_RETRY, head.id);
-      if p = GOOD then
-        good[head.id].state := G_RETRY_FLIGHT;
-      end;
-
-    else
-      watch_overtake(p, head.cls);
-      take_free(TRK_BUSY, p, head.cls, head.id);
-      if p = GOOD then
-        good[head.id].state := G_ADMITTED;
-      end;
-    end;
-  end;
-end;
-
--- SLICE GRANT
-
-rule "grant"
-  grant_pending()
-==>
+procedure grant();
 var p: port_t;
     c: class_t;
 begin
@@ -427,9 +449,9 @@ begin
   if !eligible(p, c) then
     p := 1 - p;
   end;
-  watch_overtake(p, c);
+  assert admissible(c) "grant takes a tracker that a reserve keeps";
 
-  take_free(TRK_RESERVED, p, c, 0);
+  allocate(TRK_RESERVED, p, c, 0);
   owed[p][c] := owed[p][c] - 1;
   reserved[p][c] := reserved[p][c] + 1;
   if p = GOOD then
@@ -437,6 +459,109 @@ begin
   end;
   rr_class := 1 - c;
   rr_port[c] := 1 - p;
+end;
+
+procedure ingress(p: port_t);
+var head: request_t;
+    found: boolean;
+begin
+  head := req_queue[p][0];
+  pop_request(p);
+
+  if head.credited then
+    if reserved[p][head.cls] > 0 then
+      found := false;
+      for t: tracker_t do
+        if !found & trackers[t].state = TRK_RESERVED & trackers[t].port = p
+           & trackers[t].cls = head.cls then
+          trackers[t].state := TRK_BUSY;
+          trackers[t].id := head.id;
+          found := true;
+        end;
+      end;
+      assert found "no reserved tracker";
+      reserved[p][head.cls] := reserved[p][head.cls] - 1;
+      if p = GOOD then
+        assert good[head.id].state = G_RESENT "credited request not expected";
+        good[head.id].state := G_ADMITTED;
+      end;
+    else
+      if owed[p][head.cls] > 0 then
+        owed[p][head.cls] := owed[p][head.cls] - 1;
+      end;
+      push_response(p, RSP_ERROR, head.id);
+    end;
+
+  elsif owed_in_class(head.cls) | !admissible(head.cls) then
+    if owed[p][head.cls] < OWED_MAX then
+      owed[p][head.cls] := owed[p][head.cls] + 1;
+    else
+      assert p != GOOD "owed count saturated for good port";
+    end;
+    push_response(p, RSP_RETRY, head.id);
+    if p = GOOD then
+      good[head.id].state := G_RETRY_FLIGHT;
+    end;
+
+  else
+    allocate(TRK_BUSY, p, head.cls, head.id);
+    if p = GOOD then
+      good[head.id].state := G_ADMITTED;
+    end;
+  end;
+end;
+
+-- One rule is one slice cycle: the grant, at most one request from ingress and at most
+-- one maintenance step, in that order. Completions, time-outs and the ports act between
+-- cycles, and the view of the next cycle misses them.
+ruleset source: source_t; step: boolean do
+  rule "slice cycle"
+    (source = NO_PORT | req_count[source] > 0) & (!step | maint_admissible())
+  ==>
+  var start_taken: array [class_t] of count_t;
+      start_maint: maint_count_t;
+      start_flight: array [class_t] of count_t;
+      due: array [class_t] of boolean;
+  begin
+    for c: class_t do
+      start_taken[c] := taken(c);
+      start_flight[c] := grant_flight[c];
+      due[c] := good_due(c);
+    end;
+    start_maint := maint_count();
+
+    if grant_pending() then
+      grant();
+    end;
+
+    if source != NO_PORT then
+      ingress(source);
+    end;
+
+    if step & maint_admissible() then
+      allocate(TRK_MAINT, GOOD, 0, 0);
+    end;
+
+    -- Waiting watch
+    if WATCH_OVERTAKE & WATCH_WAIT then
+      for c: class_t do
+        if due[c] & grant_flight[c] = start_flight[c] then
+          assert waited[c] < WAIT_LIMIT "starvation: good port waits too long for a due grant";
+          waited[c] := waited[c] + 1;
+        end;
+      end;
+    end;
+
+    -- Owed credits only come from ingress, so without one the view of the next cycle
+    -- is never read, and it is cleared to keep the states apart only where they differ.
+    for c: class_t do
+      if owed_in_class(c) then
+        view_spare[c] := spare(free_count(), start_taken[1 - c], start_maint);
+      else
+        view_spare[c] := 0;
+      end;
+    end;
+  end;
 end;
 
 -- TRACKERS
@@ -455,6 +580,13 @@ ruleset t: tracker_t do
     undefine trackers[t].port;
     undefine trackers[t].cls;
     undefine trackers[t].id;
+  end;
+
+  rule "maintenance step ends"
+    trackers[t].state = TRK_MAINT
+  ==>
+  begin
+    trackers[t].state := TRK_FREE;
   end;
 
   -- The good port is assumed to spend a grant well within the time-out, so only the
@@ -513,15 +645,15 @@ invariant "good port reservations are in flight, banked or being spent"
     reserved[GOOD][c] = grant_flight[c] + banked[c] + good_pending(c, G_RESENT)
   end;
 
-invariant "class reserves hold"
-  forall c: class_t do
-    taken(c) <= NUM_TRACKERS - CLASS_RESERVE
-  end;
+invariant "reserves hold"
+  free_count() >= shortfall(taken(0), CLASS_RESERVE) + shortfall(taken(1), CLASS_RESERVE)
+                  + shortfall(maint_count(), MAINT_RESERVE);
 
 -- PROGRESS
 
 liveness "good port can drain"
   !CHECK_DRAIN | forall i: id_t do good[i].state = G_IDLE end;
 
-liveness "reserved trackers come back"
-  !CHECK_RETURN | forall t: tracker_t do trackers[t].state = TRK_FREE end;
+liveness "credits and trackers come back"
+  !CHECK_RETURN | forall t: tracker_t do trackers[t].state = TRK_FREE end
+                  & forall p: port_t do forall c: class_t do owed[p][c] = 0 end end;

@@ -6,12 +6,14 @@ MODEL_THREADS ?= 4
 MODEL_TIMEOUT ?= 300
 MODEL_CFLAGS := -O2 -mcx16
 
-# Each run is a model file and the rumur options it needs. The retry model is run with two
-# trackers and no class reserve, once for each liveness property and once with the
-# overtaking counters, which only observe. It is also run with three trackers and one
-# reserved per class, once with the bad port in each class.
+# Each run is a model file and the rumur options it needs. The retry model has four
+# trackers, one reserved per class and one for maintenance, and grants that read the
+# counts of the cycle before. The bad port sends one class a run. The two liveness
+# properties and the starvation watch are checked in runs of their own, and the watch
+# is run again with exact grant counts for comparison.
 TAG_RUNS := $(foreach start,empty filled,$(foreach kinds,read_full read_part full_part,tag_$(start)_$(kinds)))
-CREDIT_RUNS := credit_drain credit_return credit_fair credit_reserve_read credit_reserve_write
+CREDIT_RUNS := $(foreach check,drain return fair exact,$(foreach cls,read write,credit_$(check)_$(cls))) \
+  credit_fair_no_maint credit_wait_no_maint
 MODEL_RUNS := $(CREDIT_RUNS) $(TAG_RUNS)
 
 # Unpacked states and no scalarset schedules trade memory and readable traces for speed
@@ -19,13 +21,25 @@ RUMUR_FAST := --pack-state off --scalarset-schedules off
 $(foreach run,$(CREDIT_RUNS),$(eval RUMUR_OPTS_$(run) := --deadlock-detection stuttering $(RUMUR_FAST)))
 $(foreach run,$(TAG_RUNS),$(eval RUMUR_OPTS_$(run) := --deadlock-detection stuck $(RUMUR_FAST)))
 
-# Constants of each retry run: trackers, class reserve, overtaking counters, the two
-# liveness properties, first and last class of the bad port
-CREDIT_credit_drain := 2 0 false true false 0 1
-CREDIT_credit_return := 2 0 false false true 0 1
-CREDIT_credit_fair := 2 0 true false false 0 1
-CREDIT_credit_reserve_read := 3 1 true true true 0 0
-CREDIT_credit_reserve_write := 3 1 true true true 1 1
+# Constants that each retry run changes in the model
+CREDIT_ONLY_DRAIN := WATCH_OVERTAKE=false CHECK_RETURN=false
+CREDIT_ONLY_RETURN := WATCH_OVERTAKE=false CHECK_DRAIN=false
+CREDIT_ONLY_WATCH := CHECK_DRAIN=false CHECK_RETURN=false
+CREDIT_BAD_read := BAD_LAST_CLASS=0
+CREDIT_BAD_write := BAD_FIRST_CLASS=1
+$(foreach cls,read write,$(eval CREDIT_credit_drain_$(cls) := $(CREDIT_ONLY_DRAIN) $(CREDIT_BAD_$(cls))))
+$(foreach cls,read write,$(eval CREDIT_credit_return_$(cls) := $(CREDIT_ONLY_RETURN) $(CREDIT_BAD_$(cls))))
+$(foreach cls,read write,$(eval CREDIT_credit_fair_$(cls) := $(CREDIT_ONLY_WATCH) $(CREDIT_BAD_$(cls))))
+$(foreach cls,read write,$(eval CREDIT_credit_exact_$(cls) := $(CREDIT_ONLY_WATCH) LAGGED_VIEW=false $(CREDIT_BAD_$(cls))))
+CREDIT_credit_fair_no_maint := $(CREDIT_ONLY_WATCH) WATCH_WAIT=false MAINT_STEPS=0 $(CREDIT_BAD_read)
+CREDIT_credit_wait_no_maint := $(CREDIT_ONLY_WATCH) MAINT_STEPS=0 $(CREDIT_BAD_read)
+
+# Runs that find a starvation of the specification's grant rule. Each passes as a known
+# failure only with its own error, and fails on any other result.
+KNOWN_credit_fair_read := starvation: good port overtaken too often
+KNOWN_credit_fair_write := starvation: good port overtaken too often
+KNOWN_credit_fair_no_maint := starvation: good port overtaken too often
+KNOWN_credit_wait_no_maint := starvation: good port waits too long for a due grant
 
 .PHONY: model model-tool
 
@@ -37,14 +51,13 @@ model-tool:
 define credit_run
 $(MODEL_OUT)/$(1).m: $(MODEL_SRC)/credit.m
 	@mkdir -p $(MODEL_OUT)
-	set -- $(CREDIT_$(1)); sed -e "s/^  NUM_TRACKERS: 2;/  NUM_TRACKERS: $$$$1;/" \
-	  -e "s/^  CLASS_RESERVE: 0; /  CLASS_RESERVE: $$$$2; /" \
-	  -e "s/^  WATCH_OVERTAKE: true;/  WATCH_OVERTAKE: $$$$3;/" \
-	  -e "s/^  CHECK_DRAIN: true; /  CHECK_DRAIN: $$$$4; /" \
-	  -e "s/^  CHECK_RETURN: true;/  CHECK_RETURN: $$$$5;/" \
-	  -e "s/^  BAD_FIRST_CLASS: 0; /  BAD_FIRST_CLASS: $$$$6; /" \
-	  -e "s/^  BAD_LAST_CLASS: 1;/  BAD_LAST_CLASS: $$$$7;/" $$< > $$@; \
-	test $$$$(grep -cE "^  (NUM_TRACKERS: $$$$1;|CLASS_RESERVE: $$$$2; |WATCH_OVERTAKE: $$$$3;|CHECK_DRAIN: $$$$4; |CHECK_RETURN: $$$$5;|BAD_FIRST_CLASS: $$$$6; |BAD_LAST_CLASS: $$$$7;)" $$@) -eq 7
+	cp $$< $$@.tmp
+	for pair in $(CREDIT_$(1)); do \
+	  name=$$$${pair%%=*}; value=$$$${pair#*=}; \
+	  grep -qE "^  $$$$name: [^;]*;" $$@.tmp || { echo "$(1): no constant $$$$name"; exit 1; }; \
+	  sed -i -E "s/^  $$$$name: [^;]*;/  $$$$name: $$$$value;/" $$@.tmp; \
+	done
+	mv $$@.tmp $$@
 endef
 $(foreach run,$(CREDIT_RUNS),$(eval $(call credit_run,$(run))))
 
@@ -86,6 +99,9 @@ $(MODEL_OUT)/%.result: $(MODEL_OUT)/%.bin
 	states=$$(grep -E '^[[:space:]]*[0-9]+ states' $(MODEL_OUT)/$*.log | tail -1 | grep -oE '[0-9]+ states'); \
 	if [ $$status -eq 124 ]; then \
 	  echo "$*: FAIL, no result within $(MODEL_TIMEOUT) s"; exit 1; \
+	elif [ -n "$(KNOWN_$*)" ] && grep -qE '^[[:space:]]*1 error\(s\) found' $(MODEL_OUT)/$*.log \
+	  && grep -qF '$(KNOWN_$*)' $(MODEL_OUT)/$*.log; then \
+	  echo "$*: KNOWN-FAIL, $(KNOWN_$*), $$states, $$((end - start)) s on $(MODEL_THREADS) threads" | tee $@; \
 	elif [ $$status -ne 0 ] || ! grep -q 'No error found' $(MODEL_OUT)/$*.log; then \
 	  echo "$*: FAIL, see $(MODEL_OUT)/$*.log"; grep -A2 'error trace for' $(MODEL_OUT)/$*.log; exit 1; \
 	else \
