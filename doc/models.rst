@@ -106,6 +106,9 @@ maintenance can take that tracker as well. The good port has two requester
 IDs and the bad port one. Owed counts saturate at 2. Trackers are a
 scalarset, so rumur's symmetry reduction stores one state for every
 renumbering of the trackers. Admission and grants take any free tracker.
+The view of a class is cleared in a cycle that leaves no credit of that
+class owed, because only a grant of that class reads it and owed counts rise
+only at ingress. This takes nothing away and cuts the states by about 40%.
 
 Each run checks the invariants and deadlock, and one of three further
 properties. The bad port sends requests of one class only, READ in one run
@@ -135,7 +138,7 @@ and WRITE in the other. The checks are:
 
 The watch limits were chosen so that the same model with grants decided on
 exact counts passes (``credit_exact_<class>``), so a failure of the watch
-is caused by the lag.
+comes from the lag.
 
 The specification leaves some timing open, and the model decides it as
 follows:
@@ -154,8 +157,8 @@ follows:
 - Only the bad port's reservations time out, at any time after their grant,
   which stands for the 4096 cycles.
 - A tracker can end in any cycle after its allocation, also the next one.
-  The slice holds a tracker for several cycles, but the starvation loops
-  below do not depend on short lifetimes.
+  The slice holds a tracker for several cycles. CR-5 and CR-6 below do not
+  depend on short lifetimes, but CR-7 does.
 
 Tag pipeline model
 ------------------
