@@ -122,7 +122,10 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        partition paused for two boundaries), ``ecc_repl_parity`` (safe victim).
    * - Retry and credit
      - ``retry_credit``, ``retry_one_set``, ``faulty_port``, ``credit_other_class``,
-       ``credit_grant_timeout``, ``credit_grant_before_retry``.
+       ``credit_grant_timeout``, ``credit_grant_before_retry``, and the credit
+       model's cases of the lagged grant decision, ``credit_lag_walk`` (a clean walk
+       against an owed READ) and ``credit_lag_write`` (a WRITE sent at each offset
+       after a freed tracker against an owed READ).
    * - Hazards
      - ``writeback_hit``, ``chains``, ``chains_evict``, ``same_cycle_miss``,
        ``hot_line``, ``one_way_wait``, ``read_write_one_port``, and the tag

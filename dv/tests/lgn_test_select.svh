@@ -8,6 +8,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_config config_test;
   lgn_test_maint maint;
   lgn_test_credit credit;
+  lgn_test_credit_lag credit_lag;
   lgn_test_errors errors;
   lgn_test_framing framing;
   lgn_test_array_events array_events;
@@ -66,6 +67,10 @@ function automatic lgn_test lgn_select_test(string name);
     "credit_other_class", "credit_grant_timeout", "credit_grant_before_retry": begin
       credit = new(name, name.substr(7, name.len() - 1));
       test   = credit;
+    end
+    "credit_lag_walk", "credit_lag_write": begin
+      credit_lag = new(name, name.substr(11, name.len() - 1));
+      test = credit_lag;
     end
     "exact_gap_zero", "exact_rollover", "exact_pause_reuse": begin
       exact = new(name, name.substr(6, name.len() - 1));

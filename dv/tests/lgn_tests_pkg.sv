@@ -10,6 +10,7 @@ package lgn_tests_pkg;
   `include "lgn_test_ecc.svh"
   `include "lgn_test_config.svh"
   `include "lgn_test_credit.svh"
+  `include "lgn_test_credit_lag.svh"
   `include "lgn_test_maint.svh"
   `include "lgn_test_errors.svh"
   `include "lgn_test_framing.svh"
