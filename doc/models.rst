@@ -235,7 +235,11 @@ Retry and credit:
 The grant rule of the interface now reads the counts of the cycle before.
 It keeps the rules above, but the grant no longer comes first for a tracker
 that has just become free, because admission sees that tracker a cycle
-earlier (see CR-5 and CR-6).
+earlier (see CR-5 and CR-6). The specification must state that the grant
+sees a freed tracker no later than admission of a maintenance step or an
+uncredited request does, and give a minimum tracker lifetime or another
+bound that keeps the pessimistic view from hiding a due grant for good
+(CR-7).
 
 Tag pipeline:
 
@@ -303,13 +307,15 @@ verification plan.
        next cycle admission sees the free tracker and the next step takes it,
        while the grant still reads the counts from before, so port 0 gets
        nothing. The states repeat, and port 0 is overtaken without bound.
-     - None yet. Test ``credit_lag_walk``.
+     - None in the specification. Test ``credit_lag_walk``, which the
+       design passes.
    * - CR-6
      - ``credit_fair_no_maint``. The same loop with requests in place of
        maintenance. Port 0 owes a WRITE credit, and each time a tracker
        frees, an uncredited READ of port 1 is admitted in that cycle, ahead
        of the grant.
-     - None yet. Test ``credit_lag_write`` (classes swapped).
+     - None in the specification. Test ``credit_lag_write`` (classes
+       swapped), which the design passes.
    * - CR-7
      - ``credit_wait_no_maint``. Port 0 owes a READ credit and streams
        WRITEs, each taken from the WRITE reserve and ended before the next
@@ -318,7 +324,7 @@ verification plan.
        that the interface allows, so the due grant stays hidden for good.
        The loop needs a tracker that ends in the cycle after its
        allocation, which the slice does not do.
-     - None yet. No test, see below.
+     - None in the specification. No test, see below.
    * - TP-1
      - Port 1 reads line A twice. The first read misses. When its fill lands,
        the chained second read is woken, hits, and its DATA leaves before the
@@ -341,10 +347,14 @@ verification plan.
 CR-5 and CR-6 do not depend on short tracker lifetimes. Whenever a tracker
 frees, admission sees it one cycle before the grant does, and a maintenance
 step or an uncredited request of another class or port that is waiting in
-that cycle takes it. The tests reproduce them in the top-level bench
-(``credit_lag_walk`` with a clean walk that waits for trackers,
-``credit_lag_write`` with one WRITE sent at each of 32 offsets after a
-freed tracker). CR-7 needs an allocation from a reserve in every cycle. The
+that cycle takes it. The tests set both up in the top-level bench, and the
+design passes them. In ``credit_lag_walk`` a clean walk runs on the
+maintenance reserve while a READ credit is owed, and the READ is granted at
+the first tracker that a released fill frees. In ``credit_lag_write`` one
+full-line WRITE is sent at each of 32 offsets after a released READ fill,
+some accepted before the owed READ's grant and some after, and every one is
+retried. The design therefore gives the grant a freed tracker ahead of
+admission in these cases, which the interface's rule does not require. CR-7 needs an allocation from a reserve in every cycle. The
 reserves of one class and of maintenance hold six trackers, and a tracker
 passes T0 to T5 and the two cycles before the counts drop it, so the six
 cannot give one allocation a cycle for long, and CR-7 has no top-level

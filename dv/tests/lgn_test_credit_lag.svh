@@ -66,6 +66,8 @@ class lgn_test_credit_lag extends lgn_test_credit;
                        env.port[0].last_grant_cycle - first_release,
                        released
                        ));
+    env.regs.read_checked(REG_MAINT_STATUS, status);
+    if (!status[0]) fail("case not reached: the walk ended before the grant");
 
     // WIND DOWN
     release_all();
@@ -77,15 +79,19 @@ class lgn_test_credit_lag extends lgn_test_credit;
   // slice holds 58 READs and 4 partial WRITEs behind held fills, so only the maintenance
   // reserve is left. Each round starts from reset, releases one READ fill and sends one
   // full-line WRITE a given number of cycles after that fill's last R beat. Grants come
-  // before admission, so the WRITE must be retried at every offset.
+  // before admission, so the WRITE must be retried at every offset. The offsets must
+  // place the WRITE both before and after the READ's grant, or the race was missed.
   task write_race();
     int unsigned overtaken = 0;
+    longint earliest = 0;  // WRITE acceptance against the READ's grant, over the rounds
+    longint latest = 0;
     for (int unsigned offset = 0; offset < RACE_OFFSETS; offset++) begin
       lgn_tb_request owed_read;
       lgn_tb_request write;
       longint start;
       int unsigned first_filler;
       int unsigned reads_done = 0;
+      int unsigned grants_before;
       if (offset != 0) begin
         env.reset_dut(4);
         env.wait_ready();
@@ -102,6 +108,7 @@ class lgn_test_credit_lag extends lgn_test_credit;
       end
 
       // RACE
+      grants_before = env.port[0].grants;
       env.mem[0].release_reads = 1;
       start = env.cycle;
       while (env.mem[0].release_reads != 0 && env.cycle - start < 1000) env.wait_cycles(1);
@@ -117,6 +124,11 @@ class lgn_test_credit_lag extends lgn_test_credit;
         fail($sformatf("case not reached: %0d READ fills completed, expected 1", reads_done));
         break;
       end
+      if (write.accept_cycle >= 0 && env.port[0].grants != grants_before) begin
+        longint lead = write.accept_cycle - env.port[0].last_grant_cycle;
+        if (lead < earliest) earliest = lead;
+        if (lead > latest) latest = lead;
+      end
       if (write.accept_cycle < 0) begin
         fail($sformatf("the WRITE sent at offset %0d was not accepted", offset));
       end else if (write.retries == 0) begin
@@ -128,6 +140,11 @@ class lgn_test_credit_lag extends lgn_test_credit;
                          ));
       end
     end
+    lgn_report::info(
+        $sformatf("WRITEs accepted from %0d to %0d cycles after the READ's grant", earliest, latest
+        ));
+    if (earliest >= 0 || latest <= 0)
+      fail("case not reached: the WRITEs did not come both before and after the READ's grant");
     if (overtaken != 0)
       fail($sformatf(
            "a WRITE took the tracker freed for the owed READ at %0d of %0d offsets",
