@@ -271,9 +271,9 @@ Each of CR-1 to CR-4 was produced by a model run without the rule that now
 fixes it. They were found with an earlier form of the retry model, at two
 and three trackers with grants decided on exact counts, no maintenance, the
 lowest free tracker and no symmetry. The present model has not been run
-without those rules. CR-5 and CR-6 come from the present model and the
+without those rules. CR-5 to CR-7 come from the present model and the
 grant rule of the interface, which no rule of the specification fixes yet.
-The directed top-level test that reproduces each case is listed with the
+The directed top-level test that sets up each case is listed with the
 verification plan.
 
 .. list-table::
@@ -350,17 +350,20 @@ step or an uncredited request of another class or port that is waiting in
 that cycle takes it. The tests set both up in the top-level bench, and the
 design passes them. In ``credit_lag_walk`` a clean walk runs on the
 maintenance reserve while a READ credit is owed, and the READ is granted at
-the first tracker that a released fill frees. In ``credit_lag_write`` one
+the first tracker that a released fill frees (the bench cannot see whether
+the walk had a step waiting for a tracker in that cycle). In
+``credit_lag_write`` one
 full-line WRITE is sent at each of 32 offsets after a released READ fill,
 some accepted before the owed READ's grant and some after, and every one is
-retried. The design therefore gives the grant a freed tracker ahead of
-admission in these cases, which the interface's rule does not require. CR-7 needs an allocation from a reserve in every cycle. The
-reserves of one class and of maintenance hold six trackers, and a tracker
-passes T0 to T5 and the two cycles before the counts drop it, so the six
-cannot give one allocation a cycle for long, and CR-7 has no top-level
-test. It shows that the pessimistic view alone gives no bound on
-the wait without a minimum tracker lifetime, which the specification does
-not state.
+retried. In these cases the design gives the freed tracker to the grant,
+which the interface's rule does not require.
+
+CR-7 needs an allocation from a reserve in every cycle. The reserves of one
+class and of maintenance hold six trackers, and a tracker passes T0 to T5
+and the two cycles before the counts drop it, so the six cannot give one
+allocation a cycle for long, and CR-7 has no top-level test. It shows that
+the pessimistic view alone gives no bound on the wait without a minimum
+tracker lifetime, which the specification does not state.
 
 After the T5 stage was added, two rules of it were removed in turn from a copy of
 the tag pipeline model (``tag_empty_read_part``). Without the forwarding of the
