@@ -15,7 +15,8 @@ rtl/chk/lgn_repl_part_chk.sv
 rtl/chk/lgn_repl_victim_chk.sv
 rtl/chk/lgn_rr_arb_chk.sv
 rtl/chk/lgn_slice_chk.sv
-rtl/chk/lgn_slice_resp_chk.sv
+rtl/chk/lgn_slice_resp_queue_chk.sv
+rtl/chk/lgn_slice_resp_ctrl_chk.sv
 rtl/chk/lgn_tag_pipe_chk.sv
 rtl/chk/lgn_tracker_chk.sv
 rtl/chk/lgn_slice_flow_chk.sv

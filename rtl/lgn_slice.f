@@ -31,6 +31,8 @@ rtl/lgn_data_bank.sv
 rtl/lgn_data_array.sv
 rtl/lgn_line_buffer.sv
 rtl/lgn_axi_master.sv
+rtl/lgn_slice_resp_queue.sv
+rtl/lgn_slice_resp_ctrl.sv
 rtl/lgn_slice_resp.sv
 rtl/lgn_maint.sv
 rtl/lgn_slice.sv

@@ -19,7 +19,7 @@ UNITS = {
     "lgn_data_array": ["lgn_data_*"],
     "lgn_line_buffer": ["lgn_line_buffer"],
     "lgn_axi_master": ["lgn_axi_master"],
-    "lgn_slice_resp": ["lgn_slice_resp"],
+    "lgn_slice_resp": ["lgn_slice_resp*"],
     "lgn_maint": ["lgn_maint"],
 }
 

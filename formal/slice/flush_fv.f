@@ -30,6 +30,8 @@ lgn_data_bank.sv
 lgn_data_array.sv
 lgn_line_buffer.sv
 lgn_axi_master.sv
+lgn_slice_resp_queue.sv
+lgn_slice_resp_ctrl.sv
 lgn_slice_resp.sv
 lgn_maint.sv
 lgn_slice.sv
