@@ -5,8 +5,8 @@ PNR_ORFS = env TMPDIR=/tmp NUM_CORES=$(PNR_THREADS) $(MAKE) --no-print-directory
 	DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_BUILD)
 
 # Smallest first, at the sizes set in syn/pnr/config.mk
-PNR_UNITS ?= lgn_maint lgn_axi_master lgn_ingress lgn_tracker lgn_tag_pipe lgn_line_buffer \
-             lgn_slice_resp lgn_data_array
+PNR_UNITS ?= lgn_maint lgn_axi_master lgn_slice_resp_ctrl lgn_ingress lgn_slice_resp_queue \
+             lgn_tracker lgn_data_bank lgn_tag_pipe lgn_line_buffer
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 

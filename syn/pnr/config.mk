@@ -11,7 +11,9 @@ export SDC_FILE = $(LGN_ROOT)/syn/pnr/lgn_unit.sdc
 
 # UNIT SIZES
 # Every unit is laid out at 512 sets. The units that would not route here in reasonable
-# time are laid out with fewer ways, trackers or queue entries, set here and nowhere else.
+# time are laid out with fewer ways or trackers, set here and nowhere else. The slice
+# response buffer is laid out as one port's queue and the selection logic in front of the
+# queues, both at the slice's size, and the data array as one of its four banks.
 # The line buffer keeps 64 trackers, because with fewer its line RAMs fall back to flops
 # and the unit grows. lgn_slice is synthesized whole only for the netlist tests.
 LGN_SETS := 512
@@ -19,9 +21,10 @@ LGN_PARAMS_lgn_maint ?= SETS $(LGN_SETS)
 LGN_PARAMS_lgn_axi_master ?=
 LGN_PARAMS_lgn_line_buffer ?=
 LGN_PARAMS_lgn_ingress ?= TRACKERS 9
-LGN_PARAMS_lgn_slice_resp ?= DEPTH 4
+LGN_PARAMS_lgn_slice_resp_queue ?= DEPTH 10
+LGN_PARAMS_lgn_slice_resp_ctrl ?=
 LGN_PARAMS_lgn_tag_pipe ?= SETS $(LGN_SETS) WAYS 4
-LGN_PARAMS_lgn_data_array ?= SETS $(LGN_SETS) WAYS 4
+LGN_PARAMS_lgn_data_bank ?= SETS $(LGN_SETS) WAYS 16
 LGN_PARAMS_lgn_tracker ?= SETS $(LGN_SETS) TRACKERS 9
 LGN_PARAMS_lgn_slice ?= SETS $(LGN_SETS) WAYS 4 TRACKERS 9
 

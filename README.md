@@ -258,11 +258,26 @@ timed whole in the slice netlist by `make synth-sta-slice`.
 
 Each unit is laid out at the size set by its `LGN_PARAMS_<unit>` line in
 `syn/pnr/config.mk`, the one place where unit parameters are given. The units too large to
-route here in reasonable time are laid out with fewer ways, trackers or response queue
-entries. The line buffer keeps 64 trackers, because with fewer its line RAMs fall back to
-flops and the unit grows (91,952 cells at 9 trackers against 41,102 at 64). Every
-`make pnr-<unit>` starts again from synthesis, and its signoff report lists the
-parameters the unit was built with, which `make pnr-report` prints under each unit.
+route here in reasonable time are laid out with fewer ways or trackers. The line buffer
+keeps 64 trackers, because with fewer its line RAMs fall back to flops and the unit grows
+(91,952 cells at 9 trackers against 41,102 at 64). Every `make pnr-<unit>` starts again
+from synthesis, and its signoff report lists the parameters the unit was built with,
+which `make pnr-report` prints under each unit.
+
+We keep every layout run below about 40,000 cells. A unit that is larger than that at its
+smallest legal size is laid out as its parts, and the logic around them as a run of its own:
+
+- The slice response buffer holds its eight per-port queues in flops (136,925 cells in
+  `make synth-slice`). `lgn_slice_resp` only instantiates eight `lgn_slice_resp_queue`
+  (one port's entries, pointers, counts and reservation state) and one
+  `lgn_slice_resp_ctrl` (source selection, the line buffer pair hold, the delayed release
+  and the reservation decode). The two runs stand for the buffer, with
+  the queue counted eight times. The queue is laid out at the slice's depth of ten
+  entries, because `lgn_slice` builds it at no other depth.
+- The data array is laid out as one bank, `lgn_data_bank` at 512 sets and 16 ways with its
+  macros, which stands for each of its four banks. The request steering, write-data fetch
+  and in-order hit return around the banks are in `lgn_data_array` itself, so they are not
+  laid out on their own.
 
 | Unit (`make pnr-<unit>`) | Size as laid out | Cells | Macros | Die area (um2) | Utilization | Routed nets, DRC | Setup WC / BC (ps) | Hold WC / BC (ps) |
 |---|---|---|---|---|---|---|---|---|
@@ -272,8 +287,9 @@ parameters the unit was built with, which `make pnr-report` prints under each un
 | `lgn_tracker` | 512 sets, 9 trackers | 25,613 after global routing | 0 | 7,463 | 43.4% | not finished: stopped in placement, then in detailed routing | +162.3 / not timed (after global routing) | no violation (after global routing) |
 | `lgn_tag_pipe` | 512 sets, 4 ways | not run | | | | | | |
 | `lgn_line_buffer` | 64 trackers | not run | | | | | | |
-| `lgn_slice_resp` | 4 entries a port | not run | | | | | | |
-| `lgn_data_array` | 512 sets, 4 ways | not run | | | | | | |
+| `lgn_slice_resp_ctrl` | 8 ports | not run | | | | | | |
+| `lgn_slice_resp_queue` | 10 entries | not run | | | | | | |
+| `lgn_data_bank` | 512 sets, 16 ways | not run | | | | | | |
 
 Cells count every standard cell after the flow's buffering and clock tree, without fill
 and tap cells. For a unit whose routing did not finish, the figures are those the flow
@@ -290,9 +306,10 @@ attempt reached detailed routing, with 8,014 violations after the first pass, an
 stopped there after about 50 minutes to free the machine for the CI run. It was laid out from
 the RTL before this version's tracker search change and repair port. The other
 units' synthesized sizes at the sizes above, from the layout configuration run by hand
-outside the make targets, are `lgn_tag_pipe` 40,479, `lgn_line_buffer` 41,102,
-`lgn_slice_resp` 68,573 and `lgn_data_array` 93,118 cells (`lgn_data_array` mapped with
-the flow's area script, the others with its timing script).
+outside the make targets, are `lgn_tag_pipe` 40,479 and `lgn_line_buffer` 41,102 cells.
+Before the split, the same runs gave `lgn_slice_resp` 68,573 cells at four entries a port
+and `lgn_data_array` 93,118 cells at 4 ways (`lgn_data_array` mapped with the flow's area
+script, the others with its timing script).
 
 ## Netlist tests
 
