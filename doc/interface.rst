@@ -895,6 +895,24 @@ Errors
 A word is reported as poisoned, and not as an error, only when its syndrome equals the
 poison pattern exactly. A real double-bit error never has that syndrome.
 
+Reads beside corrected words
+----------------------------
+
+A read of a data array beat that finds a correctable or uncorrectable word writes the
+beat back into its bank, corrected or with the sticky pattern, as one atomic read,
+correct and write. The bank port is single, so the write takes one cycle of that bank
+from the reads queued behind it. Reads of the other banks are not held by it. A partial
+write writes its beat anyway, and the correction goes out with the merged beat at no
+extra cost.
+
+We promise the following bound, which the testbench checks exactly:
+
+- Every beat read by a read request or by a victim read that finds an error, of either
+  kind, delays the block by at most one cycle.
+- A burst of requests in which K such beat reads find an error therefore gives its last
+  read DATA beat at most K cycles later than the same burst on the same lines without
+  errors, started from the same state with the same memory timing.
+
 Response time
 -------------
 

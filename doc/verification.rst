@@ -199,12 +199,15 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        cycles before it, told by the DATA beat, the ACK of a partial write or the last W
        beat of a victim. The final counts equal the beats read with an error (a beat with
        both kinds counts as uncorrectable). Each burst runs first on clean lines with
-       memory at a fixed latency and in order, and the read hits of the burst with
-       errors may take at most 1% and 8 cycles longer. The ``data_ue_*`` bursts read
-       the same hit lines both times, each beside victim and partial-write lines of its
-       own. The ``data_ce_ue_*`` bursts run twice on the same lines, with a reset of the
-       design between them and the lines written again in the same order, so both
-       start from the same state.
+       memory at a fixed latency and in order. The ``data_ue_*`` bursts read the same
+       hit lines both times, each beside victim and partial-write lines of its own, and
+       the read hits of the burst with errors may take at most 1% and 8 cycles longer.
+       The ``data_ce_ue_*`` bursts run twice on the same lines, with a reset of the
+       design between them and the lines written again in the same order, so both start
+       from the same state. Their read hits with errors may end at most K cycles after
+       the clean burst's, K being the beat reads of read requests and victim reads that
+       find an error, counted from the planted words (the bound of the specification's
+       section on reads beside corrected words).
    * - Configuration and counters
      - ``waymask_dirty``, ``quota_occupancy``, ``stash_enable``, ``apb_registers``,
        ``counters_partition``.

@@ -175,7 +175,8 @@ class lgn_test_array_events extends lgn_test_checked;
   // Every port reads whole hit lines round after round. The evicting reads and partial
   // writes go out spread over the rounds, so victim reads and read-modify-writes meet
   // the hits in the array.
-  task run_burst(burst_t burst, string what, output longint hit_cycles);
+  task run_burst(burst_t burst, string what, output longint hit_cycles,
+                 output int unsigned error_reads);
     lgn_tb_request reads[$];
     lgn_tb_request partials[$];
     lgn_tb_request evictors[$];
@@ -185,6 +186,7 @@ class lgn_test_array_events extends lgn_test_checked;
     longint last_hit;
     int unsigned victims = 0;
 
+    error_reads = 0;
     env.regs.clear_record(1, slice);
     env.regs.clear_record(2, slice);
     samples[0].delete();
@@ -251,9 +253,10 @@ class lgn_test_array_events extends lgn_test_checked;
     foreach (reads[index]) begin
       for (int unsigned beat = 0; beat < 2; beat++) begin
         int unsigned kind = beat_event(reads[index].line(), beat);
-        if (kind != 0)
-          due[kind-1].push_back((beat == 0) ? reads[index].first_beat_cycle :
-                                    reads[index].done_cycle);
+        if (kind == 0) continue;
+        due[kind-1].push_back((beat == 0) ? reads[index].first_beat_cycle :
+                                  reads[index].done_cycle);
+        error_reads++;
       end
     end
     foreach (partials[index]) begin
@@ -268,7 +271,9 @@ class lgn_test_array_events extends lgn_test_checked;
         memory_matches(line, {what, ", victim"});
         for (int unsigned beat = 0; beat < 2; beat++) begin
           int unsigned kind = beat_event(line, beat);
-          if (kind != 0) due[kind-1].push_back(env.mem[slice].w_done_cycle[line]);
+          if (kind == 0) continue;
+          due[kind-1].push_back(env.mem[slice].w_done_cycle[line]);
+          error_reads++;
         end
       end
     end
@@ -287,7 +292,7 @@ class lgn_test_array_events extends lgn_test_checked;
                               int'(count), -1, int'(count > 1));
     end
     lgn_report::info($sformatf(
-                     "%s: %0d read hits in %0d cycles, %0d evictions, %0d partial writes, %0d correctable and %0d uncorrectable events, %0d and %0d status reads",
+                     "%s: %0d read hits in %0d cycles, %0d evictions, %0d partial writes, %0d correctable and %0d uncorrectable events, %0d beat reads with an error outside partial writes, %0d and %0d status reads",
                      what,
                      reads.size(),
                      hit_cycles,
@@ -295,6 +300,7 @@ class lgn_test_array_events extends lgn_test_checked;
                      partials.size(),
                      due[0].size(),
                      due[1].size(),
+                     error_reads,
                      samples[0].size(),
                      samples[1].size()
                      ));
@@ -307,6 +313,25 @@ class lgn_test_array_events extends lgn_test_checked;
            what,
            flipped,
            clean
+           ));
+  endfunction
+
+  // Each beat read that finds an error may hold its bank one cycle to write the beat back,
+  // so from the same start state the burst with errors may end that many cycles later
+  function void check_correction_cost(longint clean, longint flipped, int unsigned error_reads);
+    lgn_report::info($sformatf(
+                     "read hits took %0d cycles with flipped words and %0d without, limit %0d (%0d beat reads with an error)",
+                     flipped,
+                     clean,
+                     clean + error_reads,
+                     error_reads
+                     ));
+    if (flipped > clean + error_reads)
+      fail($sformatf(
+           "mixed words: the read hits took %0d cycles with flipped words, more than %0d without them and one for each of %0d beat reads with an error",
+           flipped,
+           clean,
+           error_reads
            ));
   endfunction
 
@@ -337,6 +362,7 @@ class lgn_test_array_events extends lgn_test_checked;
     burst_t flipped;
     longint clean_cycles;
     longint flipped_cycles;
+    int unsigned error_reads;
 
     slice = 3;
     steady_memory();
@@ -346,7 +372,7 @@ class lgn_test_array_events extends lgn_test_checked;
     write_burst_lines(clean);
     write_burst_lines(flipped);
     flipped.hits = clean.hits;
-    run_burst(clean, "clean lines", clean_cycles);
+    run_burst(clean, "clean lines", clean_cycles, error_reads);
 
     foreach (flipped.hits[index])
       for (int unsigned beat = 0; beat < 2; beat++)
@@ -362,7 +388,7 @@ class lgn_test_array_events extends lgn_test_checked;
       plant(flipped.partials[index], index % 2, 2 + index % 2, 1'b1, 13 + index);
     env.wait_cycles(2);
 
-    run_burst(flipped, "uncorrectable words", flipped_cycles);
+    run_burst(flipped, "uncorrectable words", flipped_cycles, error_reads);
     compare_cycles(clean_cycles, flipped_cycles, "uncorrectable words");
   endtask
 
@@ -379,12 +405,14 @@ class lgn_test_array_events extends lgn_test_checked;
     burst_t mixed;
     longint clean_cycles;
     longint mixed_cycles;
+    int unsigned clean_errors;
+    int unsigned error_reads;
 
     slice = 5;
     steady_memory();
     mixed = make_burst(100, 2, beside ? 32 : 96, 1, 200, beside ? 12 : 0, 212, beside ? 64 : 0);
     write_burst_lines(mixed);
-    run_burst(mixed, "clean lines", clean_cycles);
+    run_burst(mixed, "clean lines", clean_cycles, clean_errors);
 
     env.reset_dut(4);
     env.wait_ready();
@@ -415,8 +443,8 @@ class lgn_test_array_events extends lgn_test_checked;
     end
     env.wait_cycles(2);
 
-    run_burst(mixed, "correctable and uncorrectable words", mixed_cycles);
-    compare_cycles(clean_cycles, mixed_cycles, "mixed words");
+    run_burst(mixed, "correctable and uncorrectable words", mixed_cycles, error_reads);
+    check_correction_cost(clean_cycles, mixed_cycles, error_reads);
     expect_irq_status(32'h6, 32'h6, "interrupt status after the burst");
   endtask
 endclass
