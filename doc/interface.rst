@@ -905,7 +905,7 @@ from the reads queued behind it. Reads of the other banks are not held by it. A 
 write writes its beat anyway, and the correction goes out with the merged beat at no
 extra cost.
 
-We promise the following bound, which the testbench checks exactly:
+The cost is bounded as follows:
 
 - Every beat read by a read request or by a victim read that finds an error, of either
   kind, delays the block by at most one cycle.
