@@ -217,7 +217,23 @@ PASSED`` or ``TEST FAILED`` with its first reason.
      - ``perf_hit_latency``, ``perf_hit_bandwidth_uniform``,
        ``perf_hit_bandwidth_one_slice``, ``perf_miss_throughput_clean``,
        ``perf_miss_throughput_dirty``, ``perf_isolation``, ``perf_isolation_512``,
-       ``perf_isolation_pause``.
+       ``perf_isolation_pause``. The quota forms run at 512 sets with partitions 0 to 3
+       holding every way of the sets in use in slice 0. Each quota is the partition's
+       quarter of those lines, and partition 3 has one line more, so one partition is
+       always a line short. When its miss evicts a line of another partition, that one
+       becomes the one short. Allocations are then limited and the quota flags change
+       while the window runs.
+       ``perf_quota_hit_bandwidth_uniform`` and ``perf_quota_hit_bandwidth_one_slice``
+       are the hit bandwidth tests with the footprint spread over the four partitions
+       and, every 200 cycles, one one-beat miss of each partition into 16 full sets of
+       slice 0 above the footprint. The beats of those misses are left out of the
+       figure, and every memory read in the window must be one of them.
+       ``perf_quota_miss_throughput_clean`` runs the clean miss test into slice 0 only,
+       with random partitions, and a miss without allocation counts as a fill. In all
+       three, the occupancy of each partition in slice 0 is read over APB throughout the
+       window, and each must be seen at its quota and below it and never above it. The
+       runner prints the quota replay rate of every slice from the tag pipeline checker's
+       ``quota replays: N of M lookups`` line, or says that the count is not available.
    * - Data array (``dv/unit/data_array``)
      - ``data_array_random_1`` to ``_3`` (fills, hits, victims, partial writes and
        scrubs against a beat-level model of the array, the race of a read and a

@@ -4,10 +4,10 @@
 #
 # usage: dv/run_tests.sh BUILD_DIR [NAME_PATTERN]
 #
-# A list line is "name bench sets seed [known] [cycles=N]". bench is "top" for the
-# top-level bench or "unit/<dir>" for a unit bench in dv/unit/<dir> (files.f and a file
+# A list line is "name bench sets seed [known] [cycles=N] [replays]". bench is "top" for
+# the top-level bench or "unit/<dir>" for a unit bench in dv/unit/<dir> (files.f and a file
 # "top" naming its top module). cycles=N sets the top-level bench's cycle budget in place
-# of its default. Each bench is built once per sets value and shared by every list.
+# of its default. replays prints the quota replay rate of every slice from the test's log. Each bench is built once per sets value and shared by every list.
 # LGN_DESIGN_F may name another file list for the design. LGN_BUILD_ONLY=1 builds the
 # benches and runs no test. LGN_SKIP_BUILD=1 runs the tests on the benches already built
 # in BUILD_DIR. LGN_UNIT_FLAGS adds Verilator options to the unit bench builds, and
@@ -139,7 +139,7 @@ for unit_list in dv/unit/*/list.txt; do
 done
 
 declare -A built
-declare -a names setses seeds marks budgets keys binaries build_keys
+declare -a names setses seeds marks budgets replays keys binaries build_keys
 
 # TEST LIST
 count=0
@@ -149,10 +149,12 @@ while read -r name bench sets seed rest; do
 
   mark=""
   budget=""
+  replay=""
   for field in $rest; do
     case "$field" in
       known) mark=known ;;
       cycles=*) budget=${field#cycles=} ;;
+      replays) replay=1 ;;
     esac
   done
 
@@ -171,6 +173,7 @@ while read -r name bench sets seed rest; do
   seeds[count]=$seed
   marks[count]=$mark
   budgets[count]=$budget
+  replays[count]=$replay
   keys[count]=$key
   binaries[count]=$binary
   count=$((count + 1))
@@ -363,6 +366,21 @@ for ((index = 0; index < count; index++)); do
     else
       blocking=$((blocking + 1))
       echo "FAIL $name: $reason"
+    fi
+  fi
+
+  # The tag pipeline's bound checker prints "quota replays: N of M lookups" for its slice
+  # at the end of the simulation. A build without that line is reported, not failed.
+  if [ -n "${replays[index]}" ]; then
+    if grep -qE 'quota replays: [0-9]+ of [0-9]+ lookups' "$log" 2>/dev/null; then
+      grep -E 'quota replays: [0-9]+ of [0-9]+ lookups' "$log" | awk -v name="$name" '{
+        for (field = 1; field < NF; field++)
+          if ($field == "replays:") { replayed = $(field + 1); lookups = $(field + 3) }
+        rate = (lookups > 0) ? 100 * replayed / lookups : 0
+        printf "  %s: %s (%.2f%% replayed)\n", name, $0, rate
+      }'
+    else
+      echo "  $name: replay count not available"
     fi
   fi
 done

@@ -15,11 +15,19 @@ function automatic lgn_test lgn_select_perf_test(string name);
       return latency;
     end
     "perf_hit_bandwidth_uniform", "perf_hit_bandwidth_one_slice": begin
-      bandwidth = new(name, name == "perf_hit_bandwidth_one_slice");
+      bandwidth = new(name, name == "perf_hit_bandwidth_one_slice", 1'b0);
+      return bandwidth;
+    end
+    "perf_quota_hit_bandwidth_uniform", "perf_quota_hit_bandwidth_one_slice": begin
+      bandwidth = new(name, name == "perf_quota_hit_bandwidth_one_slice", 1'b1);
       return bandwidth;
     end
     "perf_miss_throughput_clean", "perf_miss_throughput_dirty": begin
-      throughput = new(name, name == "perf_miss_throughput_dirty");
+      throughput = new(name, name == "perf_miss_throughput_dirty", 1'b0);
+      return throughput;
+    end
+    "perf_quota_miss_throughput_clean": begin
+      throughput = new(name, 1'b0, 1'b1);
       return throughput;
     end
     "perf_isolation", "perf_isolation_512", "perf_isolation_pause": begin
