@@ -20,3 +20,4 @@ rtl/chk/lgn_tag_pipe_chk.sv
 rtl/chk/lgn_tracker_chk.sv
 rtl/chk/lgn_slice_flow_chk.sv
 rtl/chk/lgn_slice_answer_chk.sv
+rtl/chk/lgn_slice_start_chk.sv
