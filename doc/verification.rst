@@ -1570,6 +1570,57 @@ therefore not covered, and the harness asserts that the sweep has ended when the
 neighbours open. Yosys builds the slice with ``SYNTHESIS`` defined, which selects the
 flop RAM models, so no fault injection is compiled in.
 
+The ownership and quota tasks and the slice cover task then start from a symbolic idle
+state (``LGN_FV_START``). After the warm cycles, ``formal/slice/slice_start.ys`` frees
+the rows of the tag and replacement RAMs and the occupancy counters, and
+``lgn_slice_fv`` assumes in the first cycle of traffic that they hold what an idle slice
+can hold. It instances
+``lgn_slice_start_chk`` with its assumptions on, so the start state is stated once, by
+the predicates that the checker asserts in simulation:
+
+- every tag entry is a good code word. Formal runs flip no bit, and the design writes
+  the poison pattern only after an uncorrectable read, so no entry is poisoned;
+- the valid entries of a set hold different lines;
+- every way entry and every 16-bit recency chunk of a replacement row has good parity;
+- each replacement way is valid exactly when its tag entry is, and a valid way has the
+  tag entry's owner;
+- the recency list of a set holds each of the 16 partitions once;
+- each occupancy counter equals the valid lines that its partition owns.
+
+Under the narrowed stimulus the stored tags are also below 8 and the owners below 4, so
+requests can hit stored lines. Every other flop keeps its value from the sweep. The
+trackers, queues and pipelines are empty, the quota flags are clear and every quota holds
+its reset value of 65,535, so a quota below the occupancy comes from a boundary
+(``CMD.END_INTERVAL``) during traffic. The memory stays free and can answer an AR in the
+next cycle. The HG fields, dirty bits and the owners of invalid ways are free.
+
+From this start a lookup can meet a full set at once. The cover task reaches a hit, a
+miss that evicts a clean line of a full set and one that evicts a dirty line in cycle 7
+of traffic, and a drain step in cycle 10. An install and a failed fill were not reached in
+cycles 0 to 21 of a cover run of the same harness, which we stopped after 5 minutes in
+cycle 22. The fill of a miss decided in cycle 7 and the write of the filled line take
+about 20 more cycles, so no bounded slice task sees an install or a failed fill.
+
+``slice_occ`` and the response tasks keep the warm start, because the symbolic start
+does not fit the processor time of ``make formal`` for them:
+
+- from the symbolic start, ``abc bmc3`` solved the first 9 cycles of ``slice_occ`` in
+  136 s and was stopped after two more minutes on cycle 9. Stated as equal changes of a
+  counter and of the written row on every edge, which with the start state gives the
+  same result, it solved 10 cycles in 35 s and had not finished cycle 10 when it was
+  stopped seven minutes later;
+- ``resp_once`` passed its 12 cycles from the symbolic start with 128 s of processor time
+  against 93 s from the warm start (in two runs at different loads), but a cover run of
+  the same harness, with the symbolic request alone, popped the first ACK in cycle 12
+  and no DATA response up to cycle 14, so 12 cycles still show no DATA or ACK response.
+
+Every slice task also cuts the outputs of the data array and line buffer decoders and the
+hit and miss counters (``formal/slice/slice_cut.ys``). The reads of both RAMs are
+already free, so free decoder outputs add only combinations of data and check outcome
+that a read cannot give, and a counter is seen only by a counter read, which then
+returns a free value. This takes the decoders and counters out of the model and pays for
+part of the longer solving from the symbolic start.
+
 The properties read the tag RAM rows and decode each entry against its check bits, the
 allocations in flight from the trackers (``way_busy``, line and way), and the occupancy
 and active quota of ``lgn_repl_part``. A row decided at T4 reaches the RAM one cycle
@@ -1587,39 +1638,49 @@ array one cycle late.
      - No stored tag entry has a flipped bit. The valid entries of a set hold
        different lines. Two allocations in flight never hold one line or one way. A line
        being installed is valid in no other way of its set.
-     - bounded, 11 cycles of traffic, 813 s
+     - bounded, 11 cycles of traffic from the symbolic start, 110 s
    * - ``slice_occ``
      - Each partition's occupancy counter equals the valid lines it owns in the tag
        array.
-     - bounded, 11 cycles of traffic, 831 s
+     - bounded, 11 cycles of traffic after the reset sweep, 80 s
    * - ``slice_quota``
      - An allocation never takes an occupancy above the active quota, where an
        allocation decided in the cycle of a boundary may use the quota of either side. A
-       drain step
-       never takes it below. A settled partition is within its quota, where settled means
-       that no drain of it is due or running, none has ended with
+       drain step never takes it below. A settled partition is within its quota, where
+       settled means that no drain of it is due or running, none has ended with
        ``ERR_DRAIN_OVER_QUOTA`` since the quota last changed, and a new quota has had two
        cycles to reach the maintenance engine.
-     - bounded, 11 cycles of traffic, 791 s
+     - bounded, 11 cycles of traffic from the symbolic start, 88 s
    * - ``slice_cover``
-     - Covers: an allocation whose line is written valid into its way while the way is
-       busy, a partition owning a line that its counter shows, and an allocation that
-       brings an occupancy to a nonzero quota.
-     - all reached, the quota cover in cycle 8 and the others in cycle 9, 633 s
+     - Covers from the symbolic start: a hit, a miss that evicts a clean line of a full
+       set, a miss that evicts a dirty line, a drain step, an allocation whose line is
+       written valid into its way while the way is busy, a partition owning a line that
+       its counter shows, and an allocation that brings an occupancy to a nonzero quota.
+     - every cover reached within 11 cycles (the hit and both evictions in cycle 7, the
+       drain step in cycle 10), 87 s
 
-The times are the wall-clock times of one run of the four tasks side by side on the
-8-core build machine at a load average near 30, with 150 s to 184 s of processor time
-each, most of it in building the AIG. These are bounded proofs, and the bound is short. ``abc bmc3`` reached 11 cycles
-of traffic in about two minutes of solving, and each further cycle took about three times
-as long as the one before. The first request takes
-about 8 cycles from the sweep to its outcome, so the bound covers the first lookups,
-allocations, misses without allocation and set waits, but no install, no eviction of a
-valid line, no fill that fails and no drain step, which all need about 20 cycles or more.
-Those events are checked only by the same properties in simulation (below). A PDR run of
-the ownership properties (``abc pdr``) was still in frame 3 at its limit of 880 s and was
-undecided.
-The k-induction of the whole slice was not tried, because its state (about 11,000 latches
-after folding) has no invariants stated for the trackers and the tag pipeline.
+The times are processor time (user and system, ``/usr/bin/time``) of one ``sby`` run of
+each task, run side by side with the same task of the previous version on the 8-core
+build machine at a load average of 20 to 30. The previous version, from the warm start
+and without the cuts below, took 91 s, 93 s, 85 s and 71 s. About 80 s of each run is
+the build of the model. The rest is solving, which from the symbolic start is about 30 s
+for ``slice_own``, 6 s for ``slice_quota`` and 20 s for ``slice_cover``, against 2 s to
+3 s from the warm start. Each further cycle of ``slice_own`` took about twice as long as
+the one before. The ten slice, response and flow tasks took 752 s of processor time
+together, against 763 s for the previous version beside them. The difference is smaller
+than the spread between repeated runs of one task (``slice_own`` took 91 s and 107 s in
+two runs of the previous version, and 110 s and 131 s in two runs of this one), so the
+cuts pay for the symbolic start with no margin to spare.
+
+These are bounded proofs, and the bound is short. From the symbolic start the bound
+covers hits, evictions of clean and dirty lines, allocations at a quota and drain steps
+after a boundary that lowers a quota, but no install and no failed fill. ``slice_occ``
+still covers only the first lookups, allocations, misses without allocation and set
+waits. The events that the bound does not reach are checked only by the same properties
+in simulation (below). A PDR run of the ownership properties (``abc pdr``) from the warm
+start was still in frame 3 at its limit of 880 s and was undecided. The k-induction of
+the whole slice was not tried, because its state (about 11,000 latches after folding)
+has no invariants stated for the trackers and the tag pipeline.
 
 The same properties are concurrent assertions in ``lgn_slice_chk``, bound into every
 ``lgn_slice`` of the Verilator benches at full size, where they see installs, evictions,
@@ -1671,6 +1732,37 @@ have finished in time. ``rand_backpressure`` was started once and ended at the r
 900 s wall-clock limit with no assertion in its log, which was the machine load and not
 a verdict.
 
+``lgn_slice_start_chk`` asserts the predicates of the symbolic start in every
+``lgn_slice`` of the Verilator benches. It reads the behavioural tag and replacement RAMs
+and the occupancy counters, and scans them whenever the slice becomes idle, which is when
+the sweep is done, every tracker is free, the tag pipeline is empty from T0 to the T5
+result, and no replacement row write or occupancy change is pending. The arrays cannot
+change while the slice stays idle, and a scan in every cycle would slow the large
+benches. A flip leaves a bad word for the slice to find later, so the checks stop in a
+slice from the first flip queued anywhere in the bench or the first tag or replacement
+error event of the slice, until the next reset, whose sweep rewrites both arrays. Each
+predicate has its own assertion:
+
+- ``a_idle_tag_codes``: every tag entry is a good code word;
+- ``a_idle_lines_unique``: the valid entries of a set hold different lines;
+- ``a_idle_repl_parity``: every way entry and recency chunk has good parity;
+- ``a_idle_repl_match``: replacement valid bits and owners agree with the tag entries;
+- ``a_idle_recency_order``: each recency list holds every partition once;
+- ``a_idle_occ_owned``: each occupancy counter equals the valid lines its partition owns.
+
+With the checker bound, 25 top-level tests at 512 sets passed: the six smoke tests, the
+eight ``maint_*`` tests, ``rand_mix``, ``rand_flush``, and nine tests with flips, failed
+fills, quota changes or resets (``ecc_tag_double_occupancy``, ``ecc_repl_parity``,
+``scrub_double_bit``, ``ecc_drain_over_quota``, ``ecc_tag_busy_failed_fill``,
+``rand_axi_errors``, ``rand_reset``, ``quota_occupancy`` and ``exact_quota``). In the
+flip tests the checks stop at the first flip. The other top-level tests and the 2048-set
+build were not run with it. The final checker, which adds the count of idle points
+printed at the end, ran ``rand_mix``, ``rand_flush``, ``rand_reset``,
+``ecc_repl_parity`` and ``maint_rand_flush`` again, and all passed. The random tests keep
+the slices busy, so the checks are few: each slice of ``rand_mix``, ``rand_flush`` and
+``rand_reset`` was checked at 3 or 4 idle points, and each slice of
+``maint_rand_flush`` at 7 to 9.
+
 Slice flow proofs
 ~~~~~~~~~~~~~~~~~
 
@@ -1719,11 +1811,18 @@ load average of 7 to 10. At a load average of 20 to 30 the credit tasks took 424
        after an allocation went ahead of it (step 6).
      - every cover reached, 103 s
 
+The times in the table are wall-clock times of the version before the decoder and
+counter cuts. Measured as processor time beside that version, ``flow_credit``,
+``flow_credit_cover``, ``flow_grant`` and ``flow_grant_cover`` now take 90 s, 59 s, 53 s
+and 37 s, against 90 s, 65 s, 60 s and 43 s.
+
 ``flow_credit`` adds no assumption to the environment. Stray R and B beats, RRESP and
 RUSER errors, maintenance commands, the scrub period, counter reads and any legal
 configuration stay free. It cuts the read data of the data array and line buffer RAMs
 (``cutpoint`` on their read registers), so every read returns free data with any ECC
-outcome. The properties must hold whatever the data, and the two arrays hold most of the
+outcome, and like every slice task it cuts the decoders of both and the hit and miss
+counters (``formal/slice/slice_cut.ys``). The properties must hold whatever the data,
+and the two arrays hold most of the
 state bits of the slice.
 
 The grant rule checked is the one the credit block implements: it decides on the
@@ -1782,22 +1881,24 @@ beside it, but none of its own port.
      - No beat of the request is offered before its header is taken, and none after the
        beat with ``last`` has been popped. A response has at most two beats, and a beat
        without ``last`` is DATA.
-     - bounded, 12 cycles of traffic, 966 s
+     - bounded, 12 cycles of traffic, 100 s
    * - ``resp_cover``
      - The request gets ERROR (step 3) and RETRY (step 6).
-     - every cover reached, 480 s
+     - every cover reached, 48 s
 
-The times are from runs of the two tasks with ``sby``, side by side with other formal and
-simulation work on the 8-core build machine at a load average of 25 to 37. Most of each
-run is the build of the model. ``resp_once`` used 214 s of processor time, and
-``abc bmc3`` spent 155 s on its 12 frames, 95 s of it on the last one. An earlier run of
-the same task at a lower load took 756 s.
+The times are processor time of one ``sby`` run of each task, measured as for the slice
+proofs. The previous version, without the decoder and counter cuts, took 114 s and 51 s.
+Most of each run is the build of the model.
 
 What the response proofs do not show:
 
 - a DATA or ACK response. A cover run for them to 20 steps had checked 11 without
   reaching either when it stopped at the 2,700 s limit in step 12, because a request to
-  the empty cache needs a fill or an install, which take about 20 cycles. Within its depth ``resp_once`` therefore checks
+  the empty cache needs a fill or an install, which take about 20 cycles. From the
+  symbolic start of the slice tasks, with the symbolic request alone, a cover run popped
+  the first ACK (a write hit) in cycle 12 and no DATA response in cycles 0 to 14, and we
+  stopped it after five minutes in cycle 15. The response tasks therefore keep the warm
+  start (see Slice proofs). Within its depth ``resp_once`` therefore checks
   ERROR and RETRY only, and says nothing about the form or the number of DATA and ACK
   responses;
 - a response at all. A bounded run cannot show that something comes, only that nothing

@@ -30,6 +30,7 @@ credit: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u
 credit_cover: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
 grant: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
 grant_cover: cutpoint w:u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.rdata_q w:u_slice.u_line_buffer.g_bank*.u_ram.g_flops.rdata_q
+script slice_cut.ys
 async2sync
 chformal -lower
 sim -clock clk_i -n 12 -w
@@ -70,8 +71,10 @@ rtl/lgn_axi_master.sv
 rtl/lgn_slice_resp.sv
 rtl/lgn_maint.sv
 rtl/lgn_slice.sv
+rtl/chk/lgn_slice_start_chk.sv
 formal/slice/lgn_slice_env_fv.sv
 formal/slice/lgn_slice_fv.sv
 formal/slice/lgn_slice_own_fv.sv
 formal/slice/slice_fv.f
+formal/slice/slice_cut.ys
 formal/slice/lgn_slice_flow_fv.sv

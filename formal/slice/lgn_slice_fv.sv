@@ -246,6 +246,61 @@ module lgn_slice_fv
       .slice_regs_cnt_valid_o   (slice_regs_cnt_valid)
   );
 
+  // SYMBOLIC START
+  // With LGN_FV_START the script frees the tag and replacement RAMs and the occupancy
+  // counters after the warm cycles. They are assumed in the first open cycle to hold what
+  // an idle slice can hold, as lgn_slice_start_chk asserts at every idle point in
+  // simulation. Every other flop keeps its value after the sweep, so the trackers, queues
+  // and pipelines start empty and the quotas at their reset value.
+`ifdef LGN_FV_START
+  localparam int unsigned STORED_TAG_W = LINE_ADDR_W - $clog2(SETS);
+  localparam int unsigned TAG_CODE_W = STORED_TAG_W + 2 + PART_W + 7;
+  localparam int unsigned RECENCY_W = NUM_PARTS * PART_W;
+  localparam int unsigned REPL_ROW_W = WAYS * (2 + PART_W + HG_W) + RECENCY_W + RECENCY_W / 16;
+
+  logic                       opened_q = 1'b0;
+  logic [WAYS*TAG_CODE_W-1:0] start_tag_rows [SETS];
+  logic [    REPL_ROW_W-1:0]  start_repl_rows[SETS];
+
+  always_ff @(posedge clk_i) opened_q <= open;
+
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      start_tag_rows[set]  = u_slice.u_tag_pipe.u_tag_ram.g_flops.mem_q[set];
+      start_repl_rows[set] = u_slice.u_tag_pipe.u_repl.u_ram.g_flops.mem_q[set];
+    end
+  end
+
+  lgn_slice_start_chk #(
+      .SETS   (SETS),
+      .WAYS   (WAYS),
+      .ASSUME (1'b1)
+  ) u_start (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .idle     (open && !opened_q),
+      .array_err(1'b0),
+      .tag_rows (start_tag_rows),
+      .repl_rows(start_repl_rows),
+      .occ      (u_slice.u_tag_pipe.u_repl.u_part.occ_q)
+  );
+
+  // Stored lines use the narrowed tags and partitions of the stimulus, so they can hit
+`ifdef LGN_FV_LINES
+  always_comb begin
+    if (open && !opened_q) begin
+      for (int set = 0; set < SETS; set++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          assume (start_tag_rows[set][way*TAG_CODE_W+TAG_BITS+:STORED_TAG_W-TAG_BITS] == '0);
+          assume (start_tag_rows[set][way*TAG_CODE_W+STORED_TAG_W+PART_BITS+:PART_W-PART_BITS] ==
+                  '0);
+        end
+      end
+    end
+  end
+`endif
+`endif
+
   // The sweep has ended when the neighbours open
 `ifdef LGN_FV_WARM
   always_ff @(posedge clk_i) begin

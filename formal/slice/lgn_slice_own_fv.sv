@@ -250,8 +250,9 @@ module lgn_slice_own_fv
   end
 
   // COVERS
-  // Within the bound an allocation reaches the tag array and the occupancy. An install, an
-  // eviction of a valid line and a drain step need about twice the bound.
+  // Within the bound an allocation reaches the tag array and the occupancy. From the
+  // symbolic start, hits, evictions of valid lines and drain steps come as well, while an
+  // install or a failed fill needs about twice the bound.
   logic alloc_written;
 
   always_comb begin
@@ -268,6 +269,30 @@ module lgn_slice_own_fv
       end
     end
   end
+
+`ifdef LGN_FV_START
+`ifdef LGN_FV_OWN
+  // EVENTS FROM THE SYMBOLIC START
+  // Outcomes at T4, where the tag RAM still holds the row that the lookup read
+  logic        outcome_valid;
+  lgn_tp_out_t outcome;
+  logic        outcome_set_full;
+
+  assign outcome_valid = u_slice.u_tag_pipe.tp_out_valid_o;
+  assign outcome = u_slice.u_tag_pipe.tp_out_o;
+  assign outcome_set_full = &entry_valid[outcome.line[SET_W-1:0]];
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && swept_q) begin
+      cover (outcome_valid && outcome.kind inside {TP_OUT_READ_HIT, TP_OUT_WRITE_HIT});
+      cover (outcome_valid && outcome.kind == TP_OUT_MISS && outcome_set_full &&
+             !outcome.victim_wb);
+      cover (outcome_valid && outcome.kind == TP_OUT_MISS && outcome.victim_wb);
+      cover (u_slice.u_tag_pipe.s4_q.valid && u_slice.u_tag_pipe.s4_q.mt_drain);
+    end
+  end
+`endif
+`endif
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && checked_q) begin

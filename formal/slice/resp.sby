@@ -18,6 +18,7 @@ cover: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_RESP_COV
 prep -top lgn_slice_fv
 cutpoint lgn_slice_fv/u_slice.u_data_array.g_bank[*].u_bank.u_ram.g_flops.mem_q
 cutpoint lgn_slice_fv/u_slice.u_line_buffer.g_bank[*].u_ram.g_flops.mem_q
+script slice_cut.ys
 async2sync
 chformal -lower
 sim -clock clk_i -n 12 -w
@@ -58,8 +59,10 @@ rtl/lgn_axi_master.sv
 rtl/lgn_slice_resp.sv
 rtl/lgn_maint.sv
 rtl/lgn_slice.sv
+rtl/chk/lgn_slice_start_chk.sv
 formal/slice/lgn_slice_env_fv.sv
 formal/slice/lgn_slice_fv.sv
 formal/slice/lgn_slice_own_fv.sv
 formal/slice/slice_fv.f
+formal/slice/slice_cut.ys
 formal/slice/lgn_slice_resp_fv.sv

@@ -12,7 +12,7 @@ occ: depth 11
 quota: mode bmc
 quota: depth 11
 cover: mode cover
-cover: depth 10
+cover: depth 11
 
 [engines]
 own: abc bmc3
@@ -21,16 +21,20 @@ quota: abc bmc3
 cover: smtbmc yices
 
 [script]
-own: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_OWN -f slice_fv.f --top lgn_slice_fv
+own: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_START -D LGN_FV_OWN -f slice_fv.f --top lgn_slice_fv
 occ: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_OCC -f slice_fv.f --top lgn_slice_fv
-quota: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_QUOTA -f slice_fv.f --top lgn_slice_fv
-cover: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_OWN -D LGN_FV_OCC -D LGN_FV_QUOTA -f slice_fv.f --top lgn_slice_fv
+quota: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_START -D LGN_FV_QUOTA -f slice_fv.f --top lgn_slice_fv
+cover: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_START -D LGN_FV_OWN -D LGN_FV_OCC -D LGN_FV_QUOTA -f slice_fv.f --top lgn_slice_fv
 prep -top lgn_slice_fv
 cutpoint lgn_slice_fv/u_slice.u_data_array.g_bank[*].u_bank.u_ram.g_flops.mem_q
 cutpoint lgn_slice_fv/u_slice.u_line_buffer.g_bank[*].u_ram.g_flops.mem_q
+script slice_cut.ys
 async2sync
 chformal -lower
-sim -clock clk_i -n 12 -w
+own: script slice_start.ys
+quota: script slice_start.ys
+cover: script slice_start.ys
+occ: sim -clock clk_i -n 12 -w
 
 [files]
 rtl/lgn_pkg.sv
@@ -68,7 +72,10 @@ rtl/lgn_axi_master.sv
 rtl/lgn_slice_resp.sv
 rtl/lgn_maint.sv
 rtl/lgn_slice.sv
+rtl/chk/lgn_slice_start_chk.sv
 formal/slice/lgn_slice_env_fv.sv
 formal/slice/lgn_slice_fv.sv
 formal/slice/lgn_slice_own_fv.sv
 formal/slice/slice_fv.f
+formal/slice/slice_cut.ys
+formal/slice/slice_start.ys

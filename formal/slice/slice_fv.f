@@ -33,6 +33,7 @@ lgn_axi_master.sv
 lgn_slice_resp.sv
 lgn_maint.sv
 lgn_slice.sv
+lgn_slice_start_chk.sv
 lgn_slice_env_fv.sv
 lgn_slice_fv.sv
 lgn_slice_own_fv.sv
