@@ -1601,6 +1601,13 @@ cycles 0 to 21 of a cover run of the same harness, which we stopped after 5 minu
 cycle 22. The fill of a miss decided in cycle 7 and the write of the filled line take
 about 20 more cycles, so no bounded slice task sees an install or a failed fill.
 
+A fault planted in a copy of ``lgn_tag_check`` (a deliberate test fault, not part of the
+design), in which the last way never matches, shows the difference. ``slice_own`` from
+the symbolic start fails in frame 9, while the previous ``slice_own`` from the warm start
+passes its 11 cycles with the same fault. As
+with the response faults below, ``abc bmc3`` found the frame and SymbiYosys stopped with
+an internal error while writing the trace, so the runner shows ERROR.
+
 ``slice_occ`` and the response tasks keep the warm start, because the symbolic start
 does not fit the processor time of ``make formal`` for them:
 
