@@ -1768,7 +1768,10 @@ printed at the end, ran ``rand_mix``, ``rand_flush``, ``rand_reset``,
 ``ecc_repl_parity`` and ``maint_rand_flush`` again, and all passed. The random tests keep
 the slices busy, so the checks are few: each slice of ``rand_mix``, ``rand_flush`` and
 ``rand_reset`` was checked at 3 or 4 idle points, and each slice of
-``maint_rand_flush`` at 7 to 9.
+``maint_rand_flush`` at 7 to 9. A fault planted in a copy of ``lgn_repl`` (a deliberate
+test fault), which writes an allocated way's replacement owner with the low bit of the
+partition flipped, failed ``smoke_write_miss`` and ``rand_mix`` on
+``a_idle_repl_match``, ahead of every other check.
 
 Slice flow proofs
 ~~~~~~~~~~~~~~~~~
