@@ -191,6 +191,19 @@ An entry's next state then depends on the registered selects, the registered out
 fields and its own flops. The outcome kind is decoded once to one-hot bits in the T5
 register. Every field and select of the T5 register is reset.
 
+The fields that the entries read (the kind bits, way, link, join, fill and victim fields
+and the search results) are held in four copies, one per group of 16 trackers, besides
+the T5 register itself, so no flop drives more than 16 entries. A copy loads only when
+the outcome's tracker is in its group. The copies therefore have different enables, and
+synthesis cannot merge them back into one flop. A group without an outcome keeps the
+fields of an older one, which its entries never read, because every entry reads them
+only under its own select. The tracker checker asserts that the copy of the outcome's
+group equals the T5 register.
+
+The trackers send fills to the data array through an issue slot of their own. The
+array's ready comes from registers only (see the data array section), so a fill that
+leaves the slot and the round-robin grant that refills it never wait on the T4 outcome.
+
 The class-busy counts are popcounts of the trackers that stay busy in the next cycle
 without this cycle's allocation. The allocation of the cycle is added after the
 popcount, as a choice between the count and the count plus one, so the request path
@@ -368,6 +381,59 @@ most five ops are then still in the tag pipeline, and they always find room. The
 registered to keep the queue counts off the tag pipeline's issue path, and it is
 decoded from the counts of the next cycle so that it changes in the same cycles as an
 unregistered flag would.
+
+Besides the tag pipeline's op, the array takes one op a cycle from the trackers (a fill
+write) or the maintenance engine (a scrub read), alternating between the two when both
+wait. That op must not share a bank with the tag pipeline's op of the same cycle, and
+only one op a cycle can enter the queue of writes awaiting data. The tag pipeline's op
+leaves at T4 from the outcome, which is decided late in the cycle, so the array does not
+compare against it. Instead the tag pipeline registers a claim with the op that enters
+T4, decoded from the T3 op alone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Op entering T4
+     - Banks claimed
+     - Write-data push claimed
+   * - lookup of a read
+     - both banks of its set (s[0] and 2 + s[0])
+     - no
+   * - any other lookup (a write or stash)
+     - both banks of its set
+     - yes
+   * - clean or invalidate step
+     - both banks of its set
+     - no
+   * - install, failed fill, sweep, scrub step
+     - none
+     - no
+
+Every data array request that the outcome can send (a hit on the requested beats, or the
+two-beat victim read of a dirty miss or a clean step) lies inside this claim, so the
+array accepts a tracker or maintenance op when its banks are outside the claimed banks
+and have more than eight free entries, and, for a fill, when the write-data push is not
+claimed and that queue has more than eight free entries. All of these are flops, so
+``da_trk_req_ready`` and the bank queue selects start each cycle from registers, and the
+outcome only gates the tag pipeline's own push. The data array checker asserts that the
+T4 request never leaves its claim.
+
+A claim that the outcome does not use (a clean miss, a parked, set wait, no-allocation,
+victim or replay outcome, a write lookup that does not hit, or the other bank of a
+one-beat hit) is given back at T4, and the bank stays idle for that cycle. Each such
+lookup costs a waiting fill or scrub of its set parity one cycle, and it never costs a
+hit or the tag pipeline anything. A fill writes both banks of its set, so it already
+could not enter beside a hit of the same set parity, and its added wait comes only from
+lookups that do not hit. A miss
+takes three or four tag slots, of which one is its lookup, so under misses about two
+cycles in three carry no claim, against the one fill in four cycles that miss throughput
+needs.
+
+A correction or merge write that leaves a bank's C stage takes the macro port in place of
+that bank's issue. Acceptance reads only the queue's free count, so such a write delays
+the queue head by a cycle and never the acceptance of an op. The eight entries of margin
+cover it, as they cover an op that is claimed and not sent.
 
 The line buffer gives each tracker a request line and a victim line in
 one-read-one-write RAMs, banked by line kind and beat. Fills, victim reads, write-backs

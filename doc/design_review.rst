@@ -770,3 +770,99 @@ ran nothing.
      - timing
      - Open. The unit has not been timed with the fix.
      - ``make synth-unit-lgn_tag_pipe``
+
+Review of the data array acceptance
+-----------------------------------
+
+Every failing endpoint of the buffered slice netlist lay on one path family. The T4
+outcome decided whether the tag pipeline sent a data array request, the array's
+acceptance of a tracker or scrub op compared its banks against that request, and the
+ready ran on through the trackers' fill slot and grant into all 64 entries and into the
+bank queues. The change has the tag pipeline register a claim of banks and of the
+write-data push with the op that enters T4, and the array accepts the other op against
+the claim. The T5 outcome fields that every entry reads are also held in four copies.
+The cases below come with the change note, ahead of its RTL, and have not been reviewed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - TR-30
+     - A read hit of beat 0 in a set of parity p and a fill of another set of parity p
+       reach the array in the same cycle. Both need bank p.
+     - data corruption (if both were pushed)
+     - The lookup entered T4 with banks p and 2 + p claimed, so the fill is not ready
+       in that cycle and enters in the next. A fill of the other parity enters beside
+       the hit.
+     - ``data_array_random_*``, ``lgn_data_array_chk`` in every test
+   * - TR-31
+     - A T4 request that touched a bank outside its claim, or wrote without the
+       write-data claim, would be pushed beside an accepted op into one queue, and one
+       of the two would be lost.
+     - data corruption
+     - The claim covers every request the outcome can send, both beats for a victim
+       read. The data array checker asserts that the request's banks lie in the claim
+       and that a write hit had the write claim. The bank queues select the accepted op
+       by its own accept, not by the tag pipeline's banks.
+     - ``lgn_data_array_chk`` in every test, ``data_array_random_*``
+   * - TR-32
+     - A lookup of parity p misses a clean line while a fill of parity p waits and bank p
+       has nine free entries. The claim is given back at T4, but the fill still waits.
+     - performance
+     - None. The fill enters one cycle later. The banks stay idle for that cycle and no
+       queue count changes, so the full flag and the margin of eight are as before.
+     - ``perf_miss_throughput_clean``, ``perf_miss_throughput_dirty``
+   * - TR-33
+     - The same lookup meets a bank p queue with eight free entries. The fill waits for
+       room, and in the cycle the room returns a new lookup of parity p may claim it.
+     - performance
+     - None. Room and claim are both flops of the same cycle, and a fill waits only for
+       lookups of its parity that hold T4, at most one a cycle.
+     - ``data_array_random_*`` (fill wait counts in its summary)
+   * - TR-34
+     - A write or stash lookup claims the write-data push, so a fill of either parity
+       waits beside it even when the lookup misses.
+     - performance
+     - None. Only one op a cycle can enter the write-data queue, which already held a
+       fill back beside every write hit.
+     - ``perf_miss_throughput_dirty``
+   * - TR-35
+     - A correction write leaves bank p's C stage in the cycle a fill of parity p is
+       accepted beside a claim of the other parity.
+     - minor
+     - The write takes the port in place of the bank's issue and delays the queue head
+       by one cycle. Acceptance reads only the free count, so the fill enters as before.
+     - ``data_array_errors_*``, ``ecc_*`` top-level tests
+   * - TR-36
+     - A scrub read waits on the same rule as a fill, although it reads only one bank.
+     - performance
+     - None. The maintenance engine has one scrub read in flight at a time, and it
+       waits only for lookups of its parity that hold T4.
+     - ``scrub_*`` top-level tests
+   * - TR-37
+     - The outcome kind bits of the T5 register drive all 64 entries from one flop
+       each (-603.0 ps in the unbuffered slice netlist).
+     - timing
+     - The fields that entries read are copied per group of 16 trackers. A copy loads
+       only for an outcome of its group, so the copies have different enables and
+       cannot be merged in synthesis.
+     - ``make synth-unit-lgn_tracker``
+   * - TR-38
+     - A group's copy keeps an older outcome's fields while another group has the
+       outcome. An entry that read them without its select would take a stale outcome.
+     - hang or data corruption (if read)
+     - Every entry reads the fields only under its own select. The tracker checker
+       asserts that the copy of the outcome's group equals the T5 register.
+     - ``lgn_tracker_chk`` in every test, ``tracker_*`` unit tests
+   * - TR-39
+     - The tag pipeline gains a register beside its T4 stage, and a fill can enter the
+       array a cycle later than before.
+     - minor
+     - None. The claim adds no stage, stall or bypass that the tag pipeline sees, and the
+       tag pipeline model already lets a fill land in the data array at any later step.
+     - ``make model``
