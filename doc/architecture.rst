@@ -198,7 +198,8 @@ the outcome's tracker is in its group. The copies therefore have different enabl
 synthesis cannot merge them back into one flop. A group without an outcome keeps the
 fields of an older one, which its entries never read, because every entry reads them
 only under its own select. The tracker checker asserts that the copy of the outcome's
-group equals the T5 register.
+group equals the T5 register. The error bit of a registered B is copied per group in
+the same way, loaded only for a B of the group's trackers.
 
 The trackers send fills to the data array through an issue slot of their own. The
 array's ready comes from registers only (see the data array section), so a fill that

@@ -86,18 +86,32 @@ module lgn_tracker
   localparam int unsigned COUNT_W = TRK_W + 1;
   localparam int unsigned IDX_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam int unsigned NUM_OUT_KINDS = 1 << $bits(lgn_tp_out_e);
+  localparam int unsigned GROUP_BITS = 4;  // 16 entries per copy of the broadcast flops
+  localparam int unsigned NUM_GROUPS = (TRACKERS + (1 << GROUP_BITS) - 1) >> GROUP_BITS;
 
-  // Outcome register at the tracker boundary, with the searches made for it at T4
+  // Outcome register at the tracker boundary
   typedef struct packed {
     logic                     valid;
     lgn_tp_out_t              out;
     logic [NUM_OUT_KINDS-1:0] kind;
+  } out_stage_t;
+
+  // Outcome fields that the entries read, with the searches made for them at T4, copied
+  // per group of trackers
+  typedef struct packed {
+    logic [NUM_OUT_KINDS-1:0] kind;
+    logic [WAY_W-1:0]         way;
+    logic                     need_fill;
+    logic                     victim_wb;
+    logic [LINE_ADDR_W-1:0]   victim_line;
+    logic [TRK_W-1:0]         link;
+    logic                     joins;
     logic                     link_vic_ok;
     logic                     mo_hit;
     logic [TRK_W-1:0]         mo_trk;
     logic                     vic_order_hit;
     logic [TRK_W-1:0]         vic_order_trk;
-  } out_stage_t;
+  } group_out_t;
 
   // EVENTS PER TRACKER
   logic          [     TRACKERS-1:0]                  alloc_vec;
@@ -160,7 +174,13 @@ module lgn_tracker
   logic          [     TRACKERS-1:0]                  out_sel_q;
   logic          [     TRACKERS-1:0]                  lose_tail_q;
   logic          [     TRACKERS-1:0]                  reader_inc_q;
+  // The entries read their group's kind bits, and every bit here is read by the checker
+  // verilator lint_off UNUSEDSIGNAL
   logic          [NUM_OUT_KINDS-1:0]                  out_kind;
+  // verilator lint_on UNUSEDSIGNAL
+  group_out_t                                         group_out_d;
+  group_out_t    [   NUM_GROUPS-1:0]                  group_out_q;
+  logic          [   NUM_GROUPS-1:0]                  group_bdone_err_q;
 
   // DATA ARRAY BEATS
   logic          [    NUM_BANKS-1:0][   TRACKERS-1:0] da_done_vec;
@@ -294,6 +314,19 @@ module lgn_tracker
     end
   end
 
+  // Entries read the error bit from their group's copy, which loads only for a B of the
+  // group, so the copies cannot be merged into one flop.
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_bdone_err
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        group_bdone_err_q[group] <= 1'b0;
+      end else if (axi_trk_bdone_valid_i &&
+                   (32'(axi_trk_bdone_i.trk) >> GROUP_BITS) == group) begin
+        group_bdone_err_q[group] <= axi_trk_bdone_i.err;
+      end
+    end
+  end
+
   // OUTCOME AT T4
   // Everything that the entries need from the outcome is decoded here and registered,
   // so an entry's next state reads flops only: the outcome's one-hot select, the old
@@ -303,15 +336,10 @@ module lgn_tracker
   // holder, which the tag pipeline gives straight from its T4 registers. The outcome's line
   // and link are the same for every outcome that reads those results, but they arrive late.
   always_comb begin
-    out_d               = '0;
-    out_d.valid         = tp_out_valid_i;
-    out_d.out           = tp_out_i;
-    out_d.kind          = tp_out_valid_i ? (NUM_OUT_KINDS'(1) << tp_out_i.kind) : '0;
-    out_d.link_vic_ok   = link_vic_ok;
-    out_d.mo_hit        = order_hit;
-    out_d.mo_trk        = order_trk;
-    out_d.vic_order_hit = vic_order_hit;
-    out_d.vic_order_trk = vic_order_trk;
+    out_d       = '0;
+    out_d.valid = tp_out_valid_i;
+    out_d.out   = tp_out_i;
+    out_d.kind  = tp_out_valid_i ? (NUM_OUT_KINDS'(1) << tp_out_i.kind) : '0;
   end
 
   assign out_sel_d = tp_out_valid_i ? (TRACKERS'(1) << tp_out_i.trk) : '0;
@@ -336,6 +364,36 @@ module lgn_tracker
   end
 
   assign out_kind = out_q.kind;
+
+  // GROUP COPIES OF THE OUTCOME
+  // Each copy drives the 16 entries of its group and loads only for an outcome of one of
+  // them. A copy keeps an older outcome otherwise, and its entries read it only under
+  // their own select.
+  always_comb begin
+    group_out_d               = '0;
+    group_out_d.kind          = NUM_OUT_KINDS'(1) << tp_out_i.kind;
+    group_out_d.way           = tp_out_i.way;
+    group_out_d.need_fill     = tp_out_i.need_fill;
+    group_out_d.victim_wb     = tp_out_i.victim_wb;
+    group_out_d.victim_line   = tp_out_i.victim_line;
+    group_out_d.link          = tp_out_i.link;
+    group_out_d.joins         = tp_out_i.joins;
+    group_out_d.link_vic_ok   = link_vic_ok;
+    group_out_d.mo_hit        = order_hit;
+    group_out_d.mo_trk        = order_trk;
+    group_out_d.vic_order_hit = vic_order_hit;
+    group_out_d.vic_order_trk = vic_order_trk;
+  end
+
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group_out
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        group_out_q[group] <= '0;
+      end else if (tp_out_valid_i && (32'(tp_out_i.trk) >> GROUP_BITS) == group) begin
+        group_out_q[group] <= group_out_d;
+      end
+    end
+  end
 
   // DATA ARRAY BEATS
   always_comb begin
@@ -374,18 +432,18 @@ module lgn_tracker
         .alloc_i            (alloc_vec[trk]),
         .alloc_attr_i       (ing_trk_alloc_attr_i),
         .out_valid_i        (out_sel_q[trk]),
-        .out_kind_i         (out_kind),
-        .out_way_i          (out_q.out.way),
-        .out_need_fill_i    (out_q.out.need_fill),
-        .out_victim_wb_i    (out_q.out.victim_wb),
-        .out_victim_line_i  (out_q.out.victim_line),
-        .out_link_i         (out_q.out.link),
-        .out_join_i         (out_q.out.joins),
-        .out_link_vic_ok_i  (out_q.link_vic_ok),
-        .out_mo_hit_i       (out_q.mo_hit),
-        .out_mo_trk_i       (out_q.mo_trk),
-        .out_vic_order_hit_i(out_q.vic_order_hit),
-        .out_vic_order_trk_i(out_q.vic_order_trk),
+        .out_kind_i         (group_out_q[trk>>GROUP_BITS].kind),
+        .out_way_i          (group_out_q[trk>>GROUP_BITS].way),
+        .out_need_fill_i    (group_out_q[trk>>GROUP_BITS].need_fill),
+        .out_victim_wb_i    (group_out_q[trk>>GROUP_BITS].victim_wb),
+        .out_victim_line_i  (group_out_q[trk>>GROUP_BITS].victim_line),
+        .out_link_i         (group_out_q[trk>>GROUP_BITS].link),
+        .out_join_i         (group_out_q[trk>>GROUP_BITS].joins),
+        .out_link_vic_ok_i  (group_out_q[trk>>GROUP_BITS].link_vic_ok),
+        .out_mo_hit_i       (group_out_q[trk>>GROUP_BITS].mo_hit),
+        .out_mo_trk_i       (group_out_q[trk>>GROUP_BITS].mo_trk),
+        .out_vic_order_hit_i(group_out_q[trk>>GROUP_BITS].vic_order_hit),
+        .out_vic_order_trk_i(group_out_q[trk>>GROUP_BITS].vic_order_trk),
         .lose_tail_i        (lose_tail_q[trk]),
         .reader_inc_i       (reader_inc_q[trk]),
         .reader_dec_i       (reader_dec_vec[trk]),
@@ -393,7 +451,7 @@ module lgn_tracker
         .fill_err_i         (lbuf_trk_fill_done_i.err),
         .vic_done_i         (vic_done_vec[trk]),
         .bdone_i            (bdone_vec_q[trk]),
-        .bdone_err_i        (bdone_err_q),
+        .bdone_err_i        (group_bdone_err_q[trk>>GROUP_BITS]),
         .rsp_done_i         (rsp_done_vec[trk]),
         .hit_beats_i        (hit_beats[trk]),
         .fill_beats_i       (fill_beats[trk]),

@@ -6,7 +6,12 @@ module lgn_tracker_chk
 #(
     parameter int unsigned SETS = DEFAULT_SETS,
     parameter int unsigned TRACKERS = NUM_TRK,
-    localparam int unsigned SET_BITS = $clog2(SETS)
+    parameter int unsigned GROUP_BITS = 4,
+    localparam int unsigned SET_BITS = $clog2(SETS),
+    localparam int unsigned NUM_GROUPS = (TRACKERS + (1 << GROUP_BITS) - 1) >> GROUP_BITS,
+    localparam int unsigned NUM_OUT_KINDS = 1 << $bits(lgn_tp_out_e),
+    localparam int unsigned OUT_FIELDS_W = NUM_OUT_KINDS + WAY_W + 2 + LINE_ADDR_W + TRK_W + 1,
+    localparam int unsigned SEARCH_W = 2 + 2 * TRK_W + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -68,7 +73,16 @@ module lgn_tracker_chk
     input logic [TRACKERS-1:0]                  out_sel_q,
     input logic [(1 << $bits(lgn_tp_out_e))-1:0] out_kind_q,
     input logic [TRACKERS-1:0]                  reader_inc_q,
-    input logic [TRACKERS-1:0]                  lose_tail_q
+    input logic [TRACKERS-1:0]                  lose_tail_q,
+
+    // GROUP COPIES
+    input logic                                 out_valid_q,
+    input logic [    OUT_FIELDS_W+SEARCH_W-1:0] group_out_q,        // copy of the T5 group
+    input logic [             OUT_FIELDS_W-1:0] out_fields_q,
+    input logic [                 SEARCH_W-1:0] search_d,           // search results at T4
+    input logic [TRACKERS-1:0]                  bdone_vec_q,
+    input logic                                 bdone_err_q,
+    input logic [  NUM_GROUPS-1:0]              group_bdone_err_q
 );
 
   typedef struct packed {
@@ -254,6 +268,27 @@ module lgn_tracker_chk
       ((out_kind_q[int'(TP_OUT_FILL_FAIL):0] != '0) || out_kind_q[TP_OUT_INSTALL]) |->
       (out_sel_q & free) == '0);
 
+  // GROUP COPIES
+  // The entries read their group's copies, which must hold the outcome of the T5 register
+  // and the B error of the registered completion.
+  logic bdone_err_copied;
+
+  always_comb begin
+    bdone_err_copied = 1'b1;
+    for (int trk = 0; trk < TRACKERS; trk++) begin
+      if (bdone_vec_q[trk] && group_bdone_err_q[trk>>GROUP_BITS] != bdone_err_q) begin
+        bdone_err_copied = 1'b0;
+      end
+    end
+  end
+
+  a_group_out_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_q |-> group_out_q == {out_fields_q, $past(search_d)});
+
+  a_group_bdone_err_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bdone_err_copied);
+
   a_one_tail_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tail_pairs == 0);
 
@@ -381,8 +416,9 @@ endmodule
 // verilator lint_on UNUSEDSIGNAL
 
 bind lgn_tracker lgn_tracker_chk #(
-    .SETS    (SETS),
-    .TRACKERS(TRACKERS)
+    .SETS      (SETS),
+    .TRACKERS  (TRACKERS),
+    .GROUP_BITS(GROUP_BITS)
 ) u_lgn_tracker_chk (
     .clk_i                     (clk_i),
     .rst_ni                    (rst_ni),
@@ -438,5 +474,20 @@ bind lgn_tracker lgn_tracker_chk #(
     .out_sel_q                 (out_sel_q),
     .out_kind_q                (out_kind),
     .reader_inc_q              (reader_inc_q),
-    .lose_tail_q               (lose_tail_q)
+    .lose_tail_q               (lose_tail_q),
+    .out_valid_q               (out_q.valid),
+    .group_out_q               (group_out_q[out_q.out.trk>>GROUP_BITS]),
+    .out_fields_q              ({
+      out_kind,
+      out_q.out.way,
+      out_q.out.need_fill,
+      out_q.out.victim_wb,
+      out_q.out.victim_line,
+      out_q.out.link,
+      out_q.out.joins
+    }),
+    .search_d                  ({link_vic_ok, order_hit, order_trk, vic_order_hit, vic_order_trk}),
+    .bdone_vec_q               (bdone_vec_q),
+    .bdone_err_q               (bdone_err_q),
+    .group_bdone_err_q         (group_bdone_err_q)
 );

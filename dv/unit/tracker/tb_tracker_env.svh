@@ -988,12 +988,12 @@ endfunction
 function automatic void observe();
   int unsigned latency;
 
-  // Search results in the outcome register, counted to show that the compared cases occur
+  // Search results in the outcome's group copy, counted to show that the compared cases occur
   if (u_dut.out_q.valid && (u_dut.out_q.kind[TP_OUT_VIC_HIT] || u_dut.out_q.kind[TP_OUT_VIC_WAIT]) &&
-      !u_dut.out_q.link_vic_ok)
+      !u_dut.group_out_q[u_dut.out_q.out.trk>>u_dut.GROUP_BITS].link_vic_ok)
     cover_holder_gone++;
   if (u_dut.out_q.valid && (u_dut.out_q.kind[TP_OUT_MISS] || u_dut.out_q.kind[TP_OUT_NO_ALLOC]) &&
-      u_dut.out_q.mo_hit)
+      u_dut.group_out_q[u_dut.out_q.out.trk>>u_dut.GROUP_BITS].mo_hit)
     cover_own_write_back++;
 
   // Output slots
