@@ -12,9 +12,11 @@ module lgn_data_array
     input logic rst_ni,
 
     // TAG PIPELINE
-    input  logic        tp_da_req_valid_i,
-    input  lgn_da_req_t tp_da_req_i,
-    output logic        da_tp_full_o,
+    input  logic                        tp_da_req_valid_i,
+    input  lgn_da_req_t                 tp_da_req_i,
+    input  logic        [NUM_BANKS-1:0] tp_da_claim_banks_i,  // banks the T4 op may use
+    input  logic                        tp_da_claim_write_i,  // the T4 op may push write data
+    output logic                        da_tp_full_o,
 
     // TRACKERS
     input  logic        trk_da_req_valid_i,
@@ -80,6 +82,8 @@ module lgn_data_array
   lgn_da_req_t                                                      sec_req;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                             sec_accept;
+  logic                                                             sec_fetch;
+  logic          [                NUM_BANKS-1:0]                    sec_take;
   logic                                                             sec_room;
   logic                                                             prefer_mt_q;
   logic                                                             tp_write;
@@ -161,7 +165,9 @@ module lgn_data_array
 
   // STEERING
   // The tag pipeline has no ready and always goes in. One tracker or maintenance op may
-  // join it in the same cycle when it touches other banks and leaves the full margin intact.
+  // join it in the same cycle when it touches no bank that the T4 op claimed and leaves
+  // the full margin intact. The claim is registered with the T4 op, so acceptance never
+  // waits on the outcome, and a claim that the outcome does not use stays idle.
   assign tp_banks  = tp_da_req_valid_i ? banks_of(tp_da_req_i.beats, tp_da_req_i.line[0]) : '0;
   assign tp_write  = tp_da_req_valid_i && is_write(tp_da_req_i.op);
 
@@ -177,9 +183,12 @@ module lgn_data_array
     end
   end
 
-  assign sec_room = ((sec_banks & tp_banks) == '0) && ((sec_banks & ~bank_room) == '0) &&
-      !(sec_write && (tp_write || 32'(FETCH_DEPTH) - 32'(fetch_count) <= FULL_MARGIN));
+  assign sec_room = ((sec_banks & tp_da_claim_banks_i) == '0) &&
+      ((sec_banks & ~bank_room) == '0) &&
+      !(sec_write && (tp_da_claim_write_i || 32'(FETCH_DEPTH) - 32'(fetch_count) <= FULL_MARGIN));
   assign sec_accept = sec_valid && sec_room;
+  assign sec_fetch = sec_accept && sec_write;
+  assign sec_take = sec_accept ? sec_banks : '0;
   assign da_trk_req_ready_o = sec_room && !sec_is_mt;
   assign da_mt_req_ready_o = sec_room && sec_is_mt;
 
@@ -199,7 +208,7 @@ module lgn_data_array
     int unsigned fetch_next;
     order_next = 32'(order_count) + 32'(tp_da_req_valid_i && tp_da_req_i.op == DA_RD_HIT) -
         32'(order_pop);
-    fetch_next = 32'(fetch_count) + 32'(tp_write || (sec_accept && sec_write)) - 32'(fetch_pop);
+    fetch_next = 32'(fetch_count) + 32'(tp_write || sec_fetch) - 32'(fetch_pop);
     tp_full = ORDER_DEPTH - order_next < FULL_MARGIN || FETCH_DEPTH - fetch_next < FULL_MARGIN;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (32'(bank_free_next[bank]) < FULL_MARGIN) tp_full = 1'b1;
@@ -216,15 +225,15 @@ module lgn_data_array
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_push[bank] = tp_banks[bank] || (sec_accept && sec_banks[bank]);
-      if (tp_banks[bank]) begin
-        bank_op[bank]  = tp_da_req_i.op;
-        bank_row[bank] = {tp_da_req_i.line[SET_BITS-1:1], tp_da_req_i.way[WAY_BITS-1:0]};
-        bank_trk[bank] = tp_da_req_i.trk;
-      end else begin
+      bank_push[bank] = tp_banks[bank] || sec_take[bank];
+      if (sec_take[bank]) begin
         bank_op[bank]  = sec_req.op;
         bank_row[bank] = {sec_req.line[SET_BITS-1:1], sec_req.way[WAY_BITS-1:0]};
         bank_trk[bank] = sec_req.trk;
+      end else begin
+        bank_op[bank]  = tp_da_req_i.op;
+        bank_row[bank] = {tp_da_req_i.line[SET_BITS-1:1], tp_da_req_i.way[WAY_BITS-1:0]};
+        bank_trk[bank] = tp_da_req_i.trk;
       end
     end
   end
@@ -272,14 +281,14 @@ module lgn_data_array
   // only when its bank has room for the data, counting beats still on their way.
   always_comb begin
     fetch_in = '0;
-    if (tp_write) begin
-      fetch_in.set_low = tp_da_req_i.line[0];
-      fetch_in.beats   = tp_da_req_i.beats;
-      fetch_in.trk     = tp_da_req_i.trk;
-    end else begin
+    if (sec_fetch) begin
       fetch_in.set_low = sec_req.line[0];
       fetch_in.beats   = sec_req.beats;
       fetch_in.trk     = sec_req.trk;
+    end else begin
+      fetch_in.set_low = tp_da_req_i.line[0];
+      fetch_in.beats   = tp_da_req_i.beats;
+      fetch_in.trk     = tp_da_req_i.trk;
     end
   end
 
@@ -289,7 +298,7 @@ module lgn_data_array
   ) u_fetch (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (tp_write || (sec_accept && sec_write)),
+      .in_valid_i (tp_write || sec_fetch),
       .in_ready_o (fetch_ready),
       .in_data_i  (fetch_in),
       .out_valid_o(fetch_valid),

@@ -114,6 +114,8 @@ module lgn_slice
   logic              [      TRK_W-1:0]            tp_trk_vic_link;
   logic                                           tp_da_req_valid;
   lgn_da_req_t                                    tp_da_req;
+  logic              [  NUM_BANKS-1:0]            tp_da_claim_banks;
+  logic                                           tp_da_claim_write;
   logic                                           tp_rsp_rsv_valid;
   logic              [     PORT_W-1:0]            tp_rsp_rsv_port;
   logic                                           tp_rsp_rel_valid;
@@ -251,6 +253,8 @@ module lgn_slice
       .tp_trk_vic_link_t4_o  (tp_trk_vic_link),
       .tp_da_req_valid_o     (tp_da_req_valid),
       .tp_da_req_o           (tp_da_req),
+      .tp_da_claim_banks_o   (tp_da_claim_banks),
+      .tp_da_claim_write_o   (tp_da_claim_write),
       .da_tp_full_i          (da_tp_full),
       .rsp_tp_can_rsv_i      (rsp_tp_can_rsv),
       .tp_rsp_rsv_valid_o    (tp_rsp_rsv_valid),
@@ -339,6 +343,8 @@ module lgn_slice
       .rst_ni             (rst_ni),
       .tp_da_req_valid_i  (tp_da_req_valid),
       .tp_da_req_i        (tp_da_req),
+      .tp_da_claim_banks_i(tp_da_claim_banks),
+      .tp_da_claim_write_i(tp_da_claim_write),
       .da_tp_full_o       (da_tp_full),
       .trk_da_req_valid_i (trk_da_req_valid),
       .da_trk_req_ready_o (da_trk_req_ready),

@@ -48,6 +48,8 @@ module lgn_tag_pipe
     output lgn_tp_out_t                 tp_out_o,
     output logic                        tp_da_req_valid_o,
     output lgn_da_req_t                 tp_da_req_o,
+    output logic        [NUM_BANKS-1:0] tp_da_claim_banks_o,  // banks the T4 op may use
+    output logic                        tp_da_claim_write_o,  // the T4 op may write data
     input  logic                        da_tp_full_i,
     input  logic        [NUM_PORTS-1:0] rsp_tp_can_rsv_i,
     output logic                        tp_rsp_rsv_valid_o,
@@ -403,6 +405,33 @@ module lgn_tag_pipe
       if (s3_q.valid) begin
         s4_q <= s3_q;
       end
+    end
+  end
+
+  // DATA ARRAY CLAIM
+  // Both beats of the set for any op whose outcome can read a victim, so that the data
+  // array accepts tracker and scrub ops against flops rather than against the outcome.
+  logic [NUM_BANKS-1:0] claim_banks;
+  logic                 claim_write;
+
+  always_comb begin
+    claim_banks = '0;
+    claim_write = 1'b0;
+    if (s3_q.valid && (s3_q.op inside {TP_OP_REQ, TP_OP_MT_CLEAN, TP_OP_MT_INVAL})) begin
+      for (int beat = 0; beat < NUM_BEATS; beat++) begin
+        claim_banks[beat*2+int'(s3_q.attr.line[0])] = 1'b1;
+      end
+      claim_write = s3_q.op == TP_OP_REQ && s3_q.attr.kind != KIND_READ;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tp_da_claim_banks_o <= '0;
+      tp_da_claim_write_o <= 1'b0;
+    end else if (s3_q.valid || s4_q.valid) begin
+      tp_da_claim_banks_o <= claim_banks;
+      tp_da_claim_write_o <= claim_write;
     end
   end
 

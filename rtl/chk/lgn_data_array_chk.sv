@@ -11,6 +11,12 @@ module lgn_data_array_chk
     input logic                                        rst_ni,
     input logic                                        tp_da_req_valid_i,
     input lgn_da_req_t                                 tp_da_req_i,
+    input logic           [NUM_BANKS-1:0]              tp_da_claim_banks_i,
+    input logic                                        tp_da_claim_write_i,
+    input logic           [NUM_BANKS-1:0]              tp_banks,
+    input logic           [NUM_BANKS-1:0]              sec_take,
+    input logic                                        tp_write,
+    input logic                                        sec_fetch,
     input logic                                        trk_da_req_valid_i,
     input logic                                        da_trk_req_ready_o,
     input lgn_da_req_t                                 trk_da_req_i,
@@ -56,6 +62,22 @@ module lgn_data_array_chk
   a_one_secondary :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(da_trk_req_ready_o && da_mt_req_ready_o));
+
+  // CLAIM
+  // The tracker and scrub ops are accepted against the claim, so a T4 request outside it
+  // would share a bank queue with them.
+  a_tp_in_claim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tp_banks & ~tp_da_claim_banks_i) == '0);
+
+  a_tp_write_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_da_req_valid_i && tp_da_req_i.op == DA_WR_HIT |-> tp_da_claim_write_i);
+
+  a_one_push_per_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tp_banks & sec_take) == '0);
+
+  a_one_fetch_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tp_write && sec_fetch));
 
   // LINE BUFFER READS
   a_lbuf_rd_hold :
@@ -148,35 +170,41 @@ bind lgn_data_array lgn_data_array_chk #(
     .FULL_MARGIN(FULL_MARGIN),
     .COUNT_W    (QUEUE_COUNT_W)
 ) u_lgn_data_array_chk (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .tp_da_req_valid_i (tp_da_req_valid_i),
-    .tp_da_req_i       (tp_da_req_i),
-    .trk_da_req_valid_i(trk_da_req_valid_i),
-    .da_trk_req_ready_o(da_trk_req_ready_o),
-    .trk_da_req_i      (trk_da_req_i),
-    .mt_da_req_valid_i (mt_da_req_valid_i),
-    .da_mt_req_ready_o (da_mt_req_ready_o),
-    .mt_da_req_i       (mt_da_req_i),
-    .da_lbuf_rd_valid_o(da_lbuf_rd_valid_o),
-    .lbuf_da_rd_ready_i(lbuf_da_rd_ready_i),
-    .da_lbuf_rd_o      (da_lbuf_rd_o),
-    .lbuf_da_rd_valid_i(lbuf_da_rd_valid_i),
-    .da_rsp_valid_o    (da_rsp_valid_o),
-    .da_rsp_o          (da_rsp_o),
-    .bank_scrub_done   (bank_scrub_done),
-    .order_ready       (order_ready),
-    .order_push        (tp_da_req_valid_i && tp_da_req_i.op == DA_RD_HIT),
-    .fetch_ready       (fetch_ready),
-    .fetch_push        (tp_write || (sec_accept && sec_write)),
-    .pending_ready     (pending_ready),
-    .pending_valid     (pending_valid),
-    .bank_err_ue       (bank_err_ue),
-    .bank_err_ce       (bank_err_ce),
-    .da_err_o          (da_err_o),
-    .da_ce_err_o       (da_ce_err_o),
-    .da_tp_full_o      (da_tp_full_o),
-    .order_count       (order_count),
-    .fetch_count       (fetch_count),
-    .bank_free         (bank_free)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .tp_da_req_valid_i  (tp_da_req_valid_i),
+    .tp_da_req_i        (tp_da_req_i),
+    .tp_da_claim_banks_i(tp_da_claim_banks_i),
+    .tp_da_claim_write_i(tp_da_claim_write_i),
+    .tp_banks           (tp_banks),
+    .sec_take           (sec_take),
+    .tp_write           (tp_write),
+    .sec_fetch          (sec_fetch),
+    .trk_da_req_valid_i (trk_da_req_valid_i),
+    .da_trk_req_ready_o (da_trk_req_ready_o),
+    .trk_da_req_i       (trk_da_req_i),
+    .mt_da_req_valid_i  (mt_da_req_valid_i),
+    .da_mt_req_ready_o  (da_mt_req_ready_o),
+    .mt_da_req_i        (mt_da_req_i),
+    .da_lbuf_rd_valid_o (da_lbuf_rd_valid_o),
+    .lbuf_da_rd_ready_i (lbuf_da_rd_ready_i),
+    .da_lbuf_rd_o       (da_lbuf_rd_o),
+    .lbuf_da_rd_valid_i (lbuf_da_rd_valid_i),
+    .da_rsp_valid_o     (da_rsp_valid_o),
+    .da_rsp_o           (da_rsp_o),
+    .bank_scrub_done    (bank_scrub_done),
+    .order_ready        (order_ready),
+    .order_push         (tp_da_req_valid_i && tp_da_req_i.op == DA_RD_HIT),
+    .fetch_ready        (fetch_ready),
+    .fetch_push         (tp_write || sec_fetch),
+    .pending_ready      (pending_ready),
+    .pending_valid      (pending_valid),
+    .bank_err_ue        (bank_err_ue),
+    .bank_err_ce        (bank_err_ce),
+    .da_err_o           (da_err_o),
+    .da_ce_err_o        (da_ce_err_o),
+    .da_tp_full_o       (da_tp_full_o),
+    .order_count        (order_count),
+    .fetch_count        (fetch_count),
+    .bank_free          (bank_free)
 );

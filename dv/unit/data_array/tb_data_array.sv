@@ -20,6 +20,8 @@ module tb_data_array
   // DUT PORTS
   logic                           tp_da_req_valid_i;
   lgn_da_req_t                    tp_da_req_i;
+  logic           [NUM_BANKS-1:0] tp_da_claim_banks_i;
+  logic                           tp_da_claim_write_i;
   logic                           da_tp_full_o;
   logic                           trk_da_req_valid_i;
   logic                           da_trk_req_ready_o;
@@ -50,6 +52,8 @@ module tb_data_array
       .rst_ni             (rst_ni),
       .tp_da_req_valid_i  (tp_da_req_valid_i),
       .tp_da_req_i        (tp_da_req_i),
+      .tp_da_claim_banks_i(tp_da_claim_banks_i),
+      .tp_da_claim_write_i(tp_da_claim_write_i),
       .da_tp_full_o       (da_tp_full_o),
       .trk_da_req_valid_i (trk_da_req_valid_i),
       .da_trk_req_ready_o (da_trk_req_ready_o),
@@ -175,9 +179,14 @@ module tb_data_array
   int unsigned ops_tp;
   int unsigned ops_trk;
   int unsigned ops_mt;
+  int unsigned claims_unused;  // T4 claims with no request
+  int unsigned fill_waits;  // cycles a fill waits
+  int unsigned fill_waits_unused;  // ... on its banks claimed by a lookup that sent nothing
+  int unsigned fill_waits_unused_full;  // ... with one of its banks also short of room
 
   // KNOBS
   int unsigned tp_rate;  // percent of cycles with a T0 issue
+  int unsigned tp_empty_rate;  // percent of idle T4 cycles with a lookup that sends nothing
   int unsigned trk_rate;
   int unsigned mt_rate;
   int unsigned lbuf_ready_rate;
@@ -196,6 +205,10 @@ module tb_data_array
 
   function automatic int unsigned rand_below(input int unsigned limit);
     return $urandom % limit;
+  endfunction
+
+  function automatic logic [NUM_BANKS-1:0] set_banks(input logic set_low);
+    return set_low ? 4'b1010 : 4'b0101;
   endfunction
 
   function automatic beat_data_t rand_beat();
@@ -576,6 +589,20 @@ module tb_data_array
     // Tag pipeline: the op chosen at T0 reaches the array at T4
     tp_da_req_valid_i = tp_pipe_valid[TP_DELAY-1];
     tp_da_req_i = tp_pipe[TP_DELAY-1];
+
+    // Claim of the T4 op: both banks of the set for a request, and the write-data push for a
+    // write hit and for some victim reads (a write that missed). An idle T4 may hold a lookup
+    // that sends nothing.
+    tp_da_claim_banks_i = '0;
+    tp_da_claim_write_i = 1'b0;
+    if (tp_da_req_valid_i) begin
+      tp_da_claim_banks_i = set_banks(tp_da_req_i.line[0]);
+      tp_da_claim_write_i = tp_da_req_i.op == DA_WR_HIT ||
+          (tp_da_req_i.op == DA_RD_VICTIM && rand_below(2) == 0);
+    end else if (tp_enable && rand_below(100) < tp_empty_rate) begin
+      tp_da_claim_banks_i = set_banks(1'(rand_below(2)));
+      tp_da_claim_write_i = rand_below(2) == 0;
+    end
     for (int stage = TP_DELAY - 1; stage > 0; stage--) begin
       tp_pipe[stage] = tp_pipe[stage-1];
       tp_pipe_valid[stage] = tp_pipe_valid[stage-1];
@@ -650,6 +677,21 @@ module tb_data_array
 
   // Handshakes of the coming edge, in arrival order: tag pipeline first
   function automatic void take_handshakes();
+    if (!tp_da_req_valid_i && tp_da_claim_banks_i != '0) claims_unused++;
+    if (trk_da_req_valid_i && !da_trk_req_ready_o) begin
+      logic [NUM_BANKS-1:0] banks;
+      logic short;
+      banks = set_banks(trk_da_req_i.line[0]);
+      short = 1'b0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (banks[bank] && 32'(u_dut.bank_free[bank]) <= 8) short = 1'b1;
+      end
+      fill_waits++;
+      if (!tp_da_req_valid_i && (tp_da_claim_banks_i & banks) != '0) begin
+        fill_waits_unused++;
+        if (short) fill_waits_unused_full++;
+      end
+    end
     if (tp_da_req_valid_i) begin
       apply_op(tp_da_req_i);
       ops_tp++;
@@ -977,6 +1019,10 @@ module tb_data_array
     drain(2000);
     $display("random: %0d tp, %0d fill, %0d scrub ops; %0d hit beats, %0d victim beats", ops_tp,
              ops_trk, ops_mt, rsp_beats, vic_beats);
+    $display("random: %0d unused claims, %0d fill waits, %0d on an unused claim, %0d of them %s",
+             claims_unused, fill_waits, fill_waits_unused, fill_waits_unused_full,
+             "beside a bank short of room");
+    if (fill_waits_unused == 0) fail("no fill waited on a claim that was not used");
 
     // Single and double flips, then traffic that reads, merges and overwrites them
     for (int round = 0; round < 40; round++) begin
@@ -1076,6 +1122,8 @@ module tb_data_array
     rsp_beats = 0;
     tp_da_req_valid_i = 1'b0;
     tp_da_req_i = '0;
+    tp_da_claim_banks_i = '0;
+    tp_da_claim_write_i = 1'b0;
     trk_da_req_valid_i = 1'b0;
     trk_da_req_i = '0;
     mt_da_req_valid_i = 1'b0;
@@ -1089,6 +1137,11 @@ module tb_data_array
     tp_pair_mode = 1'b0;
     tp_hits_only = 1'b0;
     tp_enable = 1'b0;
+    tp_empty_rate = 20;
+    claims_unused = 0;
+    fill_waits = 0;
+    fill_waits_unused = 0;
+    fill_waits_unused_full = 0;
     scrub_pending = 0;
     for (int stage = 0; stage < int'(TP_DELAY); stage++) tp_pipe_valid[stage] = 1'b0;
     for (int trk = 0; trk < int'(NUM_TRK); trk++) begin
