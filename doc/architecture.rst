@@ -201,9 +201,11 @@ only under its own select. The tracker checker asserts that the copy of the outc
 group equals the T5 register. The error bit of a registered B is copied per group in
 the same way, loaded only for a B of the group's trackers.
 
-The trackers send fills to the data array through an issue slot of their own. The
-array's ready comes from registers only (see the data array section), so a fill that
-leaves the slot and the round-robin grant that refills it never wait on the T4 outcome.
+The trackers send fills to the data array through an issue slot of their own, which
+keeps the fill's set parity in a register beside the tracker index. The array's ready
+comes from registers only (see the data array section), so a fill that leaves the slot
+and the round-robin grant that refills it never wait on the T4 outcome or on the
+attribute mux.
 
 The class-busy counts are popcounts of the trackers that stay busy in the next cycle
 without this cycle's allocation. The allocation of the cycle is added after the

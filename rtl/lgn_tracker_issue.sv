@@ -89,6 +89,7 @@ module lgn_tracker_issue
   logic                da_load;
   logic                da_fire;
   logic [   TRK_W-1:0] da_trk;
+  logic                da_set_low_q;  // set parity of the fill in the slot
   logic                rsp_cand_valid;
   logic [   TRK_W-1:0] rsp_cand_trk;
   logic [TRACKERS-1:0] rsp_gnt;
@@ -178,10 +179,20 @@ module lgn_tracker_issue
       .fire_o      (da_fire)
   );
 
+  // The data array's bank check reads the set parity from this register rather than through
+  // the attribute mux, because its ready runs on into every entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      da_set_low_q <= 1'b0;
+    end else if (da_load) begin
+      da_set_low_q <= attr_i[da_cand_trk].line[0];
+    end
+  end
+
   always_comb begin
     trk_da_req_o = '0;
     trk_da_req_o.op = DA_WR_FILL;
-    trk_da_req_o.line = attr_i[da_trk].line;
+    trk_da_req_o.line = {attr_i[da_trk].line[LINE_ADDR_W-1:1], da_set_low_q};
     trk_da_req_o.way = way_i[da_trk];
     trk_da_req_o.beats = '1;
     trk_da_req_o.trk = da_trk;

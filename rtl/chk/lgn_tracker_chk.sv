@@ -286,6 +286,10 @@ module lgn_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_q |-> group_out_q == {out_fields_q, $past(search_d)});
 
+  a_fill_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_da_req_valid_o |-> trk_da_req_o.line == line[trk_da_req_o.trk]);
+
   a_group_bdone_err_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bdone_err_copied);
 
