@@ -199,7 +199,10 @@ synthesis cannot merge them back into one flop. A group without an outcome keeps
 fields of an older one, which its entries never read, because every entry reads them
 only under its own select. The tracker checker asserts that the copy of the outcome's
 group equals the T5 register. The error bit of a registered B is copied per group in
-the same way, loaded only for a B of the group's trackers.
+the same way, loaded only for a B of the group's trackers. The end of an allocation
+(valid bit and set), which every set waiter compares, is also copied per group, and a
+copy loads only while its group has a busy tracker. That covers every set waiter of the
+next cycle, because a tracker is never a set waiter in the cycle after it was free.
 
 The trackers send fills to the data array through an issue slot of their own, which
 keeps the fill's set parity in a register beside the tracker index. The array's ready

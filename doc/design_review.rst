@@ -866,3 +866,13 @@ The cases below come with the change note, ahead of its RTL, and have not been r
      - None. The claim adds no stage, stall or bypass that the tag pipeline sees, and the
        tag pipeline model already lets a fill land in the data array at any later step.
      - ``make model``
+   * - TR-40
+     - The end of an allocation (valid bit and set) also reaches all 64 set-wait
+       compares from one register, and its copies would load together, so synthesis
+       could merge them.
+     - timing
+     - A group's copy loads only while the group has a busy tracker. The tracker checker
+       asserts that every tracker busy in the cycle of an end finds it in its group's
+       copy.
+     - ``lgn_tracker_chk`` in every test, ``tracker_set_wait``,
+       ``set_wait_line_burst``, ``race_set_wait``

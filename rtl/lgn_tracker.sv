@@ -193,8 +193,9 @@ module lgn_tracker
   // ENDS OF ALLOCATIONS
   logic          [     NUM_ENDS-1:0]                  end_valid_d;
   logic          [     NUM_ENDS-1:0][   SET_BITS-1:0] end_set_d;
-  logic          [     NUM_ENDS-1:0]                  end_valid_q;
-  logic          [     NUM_ENDS-1:0][   SET_BITS-1:0] end_set_q;
+  logic          [   NUM_GROUPS-1:0]                  group_busy;
+  logic          [   NUM_GROUPS-1:0][     NUM_ENDS-1:0] group_end_valid_q;
+  logic          [   NUM_GROUPS-1:0][     NUM_ENDS-1:0][SET_BITS-1:0] group_end_set_q;
 
   // ISSUE CHANNELS
   logic          [     TRACKERS-1:0]                  wake_load;
@@ -456,8 +457,8 @@ module lgn_tracker
         .hit_beats_i        (hit_beats[trk]),
         .fill_beats_i       (fill_beats[trk]),
         .fill_banks_i       (fill_banks[trk]),
-        .end_valid_i        (end_valid_q),
-        .end_set_i          (end_set_q),
+        .end_valid_i        (group_end_valid_q[trk>>GROUP_BITS]),
+        .end_set_i          (group_end_set_q[trk>>GROUP_BITS]),
         .lentry_i           (lentry),
         .vic_valid_i        (vic_valid),
         .vic_cap_i          (vic_cap),
@@ -627,20 +628,33 @@ module lgn_tracker
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      end_valid_q <= '0;
-    end else if ((end_valid_d != '0) || (end_valid_q != '0)) begin
-      end_valid_q <= end_valid_d;
+  // Each group has its own copy, loaded only while one of its trackers is busy. That covers
+  // every set waiter of the next cycle, because no tracker waits on a set in the cycle after
+  // it was free, and it keeps the copies apart in synthesis.
+  always_comb begin
+    group_busy = '0;
+    for (int trk = 0; trk < TRACKERS; trk++) begin
+      if (!free[trk]) group_busy[trk>>GROUP_BITS] = 1'b1;
     end
   end
 
-  for (genvar src = 0; src < NUM_ENDS; src++) begin : g_end
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group_end
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        end_set_q[src] <= '0;
-      end else if (end_valid_d[src]) begin
-        end_set_q[src] <= end_set_d[src];
+        group_end_valid_q[group] <= '0;
+      end else if ((group_busy[group] && (end_valid_d != '0)) || (group_end_valid_q[group] != '0))
+      begin
+        group_end_valid_q[group] <= group_busy[group] ? end_valid_d : '0;
+      end
+    end
+
+    for (genvar src = 0; src < NUM_ENDS; src++) begin : g_end
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          group_end_set_q[group][src] <= '0;
+        end else if (group_busy[group] && end_valid_d[src]) begin
+          group_end_set_q[group][src] <= end_set_d[src];
+        end
       end
     end
   end

@@ -7,6 +7,7 @@ module lgn_tracker_chk
     parameter int unsigned SETS = DEFAULT_SETS,
     parameter int unsigned TRACKERS = NUM_TRK,
     parameter int unsigned GROUP_BITS = 4,
+    parameter int unsigned NUM_ENDS = 1,
     localparam int unsigned SET_BITS = $clog2(SETS),
     localparam int unsigned NUM_GROUPS = (TRACKERS + (1 << GROUP_BITS) - 1) >> GROUP_BITS,
     localparam int unsigned NUM_OUT_KINDS = 1 << $bits(lgn_tp_out_e),
@@ -82,7 +83,11 @@ module lgn_tracker_chk
     input logic [                 SEARCH_W-1:0] search_d,           // search results at T4
     input logic [TRACKERS-1:0]                  bdone_vec_q,
     input logic                                 bdone_err_q,
-    input logic [  NUM_GROUPS-1:0]              group_bdone_err_q
+    input logic [  NUM_GROUPS-1:0]              group_bdone_err_q,
+    input logic [    NUM_ENDS-1:0]              end_valid_d,
+    input logic [    NUM_ENDS-1:0][SET_BITS-1:0] end_set_d,
+    input logic [  NUM_GROUPS-1:0][NUM_ENDS-1:0] group_end_valid_q,
+    input logic [  NUM_GROUPS-1:0][NUM_ENDS-1:0][SET_BITS-1:0] group_end_set_q
 );
 
   typedef struct packed {
@@ -286,6 +291,40 @@ module lgn_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_q |-> group_out_q == {out_fields_q, $past(search_d)});
 
+  // Every tracker busy in the cycle of an allocation end finds it in its group's copy
+  logic [NUM_ENDS-1:0] end_valid_past;
+  logic [NUM_ENDS-1:0][SET_BITS-1:0] end_set_past;
+  logic [TRACKERS-1:0] busy_past;
+  logic end_copied;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_valid_past <= '0;
+      end_set_past   <= '0;
+      busy_past      <= '0;
+    end else begin
+      end_valid_past <= end_valid_d;
+      end_set_past   <= end_set_d;
+      busy_past      <= ~free;
+    end
+  end
+
+  always_comb begin
+    end_copied = 1'b1;
+    for (int trk = 0; trk < TRACKERS; trk++) begin
+      for (int src = 0; src < NUM_ENDS; src++) begin
+        if (busy_past[trk] && (group_end_valid_q[trk>>GROUP_BITS][src] != end_valid_past[src] ||
+            (end_valid_past[src] && group_end_set_q[trk>>GROUP_BITS][src] != end_set_past[src])))
+        begin
+          end_copied = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_group_end_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_copied);
+
   a_fill_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       trk_da_req_valid_o |-> trk_da_req_o.line == line[trk_da_req_o.trk]);
@@ -422,7 +461,8 @@ endmodule
 bind lgn_tracker lgn_tracker_chk #(
     .SETS      (SETS),
     .TRACKERS  (TRACKERS),
-    .GROUP_BITS(GROUP_BITS)
+    .GROUP_BITS(GROUP_BITS),
+    .NUM_ENDS  (NUM_ENDS)
 ) u_lgn_tracker_chk (
     .clk_i                     (clk_i),
     .rst_ni                    (rst_ni),
@@ -493,5 +533,9 @@ bind lgn_tracker lgn_tracker_chk #(
     .search_d                  ({link_vic_ok, order_hit, order_trk, vic_order_hit, vic_order_trk}),
     .bdone_vec_q               (bdone_vec_q),
     .bdone_err_q               (bdone_err_q),
-    .group_bdone_err_q         (group_bdone_err_q)
+    .group_bdone_err_q         (group_bdone_err_q),
+    .end_valid_d               (end_valid_d),
+    .end_set_d                 (end_set_d),
+    .group_end_valid_q         (group_end_valid_q),
+    .group_end_set_q           (group_end_set_q)
 );
