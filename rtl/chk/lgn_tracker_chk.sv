@@ -6,7 +6,13 @@ module lgn_tracker_chk
 #(
     parameter int unsigned SETS = DEFAULT_SETS,
     parameter int unsigned TRACKERS = NUM_TRK,
-    localparam int unsigned SET_BITS = $clog2(SETS)
+    parameter int unsigned GROUP_BITS = 4,
+    parameter int unsigned NUM_ENDS = 1,
+    localparam int unsigned SET_BITS = $clog2(SETS),
+    localparam int unsigned NUM_GROUPS = (TRACKERS + (1 << GROUP_BITS) - 1) >> GROUP_BITS,
+    localparam int unsigned NUM_OUT_KINDS = 1 << $bits(lgn_tp_out_e),
+    localparam int unsigned OUT_FIELDS_W = NUM_OUT_KINDS + WAY_W + 2 + LINE_ADDR_W + TRK_W + 1,
+    localparam int unsigned SEARCH_W = 2 + 2 * TRK_W + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -68,7 +74,20 @@ module lgn_tracker_chk
     input logic [TRACKERS-1:0]                  out_sel_q,
     input logic [(1 << $bits(lgn_tp_out_e))-1:0] out_kind_q,
     input logic [TRACKERS-1:0]                  reader_inc_q,
-    input logic [TRACKERS-1:0]                  lose_tail_q
+    input logic [TRACKERS-1:0]                  lose_tail_q,
+
+    // GROUP COPIES
+    input logic                                 out_valid_q,
+    input logic [    OUT_FIELDS_W+SEARCH_W-1:0] group_out_q,        // copy of the T5 group
+    input logic [             OUT_FIELDS_W-1:0] out_fields_q,
+    input logic [                 SEARCH_W-1:0] search_d,           // search results at T4
+    input logic [TRACKERS-1:0]                  bdone_vec_q,
+    input logic                                 bdone_err_q,
+    input logic [  NUM_GROUPS-1:0]              group_bdone_err_q,
+    input logic [    NUM_ENDS-1:0]              end_valid_d,
+    input logic [    NUM_ENDS-1:0][SET_BITS-1:0] end_set_d,
+    input logic [  NUM_GROUPS-1:0][NUM_ENDS-1:0] group_end_valid_q,
+    input logic [  NUM_GROUPS-1:0][NUM_ENDS-1:0][SET_BITS-1:0] group_end_set_q
 );
 
   typedef struct packed {
@@ -254,6 +273,65 @@ module lgn_tracker_chk
       ((out_kind_q[int'(TP_OUT_FILL_FAIL):0] != '0) || out_kind_q[TP_OUT_INSTALL]) |->
       (out_sel_q & free) == '0);
 
+  // GROUP COPIES
+  // The entries read their group's copies, which must hold the outcome of the T5 register
+  // and the B error of the registered completion.
+  logic bdone_err_copied;
+
+  always_comb begin
+    bdone_err_copied = 1'b1;
+    for (int trk = 0; trk < TRACKERS; trk++) begin
+      if (bdone_vec_q[trk] && group_bdone_err_q[trk>>GROUP_BITS] != bdone_err_q) begin
+        bdone_err_copied = 1'b0;
+      end
+    end
+  end
+
+  a_group_out_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_q |-> group_out_q == {out_fields_q, $past(search_d)});
+
+  // Every tracker busy in the cycle of an allocation end finds it in its group's copy
+  logic [NUM_ENDS-1:0] end_valid_past;
+  logic [NUM_ENDS-1:0][SET_BITS-1:0] end_set_past;
+  logic [TRACKERS-1:0] busy_past;
+  logic end_copied;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_valid_past <= '0;
+      end_set_past   <= '0;
+      busy_past      <= '0;
+    end else begin
+      end_valid_past <= end_valid_d;
+      end_set_past   <= end_set_d;
+      busy_past      <= ~free;
+    end
+  end
+
+  always_comb begin
+    end_copied = 1'b1;
+    for (int trk = 0; trk < TRACKERS; trk++) begin
+      for (int src = 0; src < NUM_ENDS; src++) begin
+        if (busy_past[trk] && (group_end_valid_q[trk>>GROUP_BITS][src] != end_valid_past[src] ||
+            (end_valid_past[src] && group_end_set_q[trk>>GROUP_BITS][src] != end_set_past[src])))
+        begin
+          end_copied = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_group_end_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_copied);
+
+  a_fill_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_da_req_valid_o |-> trk_da_req_o.line == line[trk_da_req_o.trk]);
+
+  a_group_bdone_err_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bdone_err_copied);
+
   a_one_tail_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tail_pairs == 0);
 
@@ -381,8 +459,10 @@ endmodule
 // verilator lint_on UNUSEDSIGNAL
 
 bind lgn_tracker lgn_tracker_chk #(
-    .SETS    (SETS),
-    .TRACKERS(TRACKERS)
+    .SETS      (SETS),
+    .TRACKERS  (TRACKERS),
+    .GROUP_BITS(GROUP_BITS),
+    .NUM_ENDS  (NUM_ENDS)
 ) u_lgn_tracker_chk (
     .clk_i                     (clk_i),
     .rst_ni                    (rst_ni),
@@ -438,5 +518,24 @@ bind lgn_tracker lgn_tracker_chk #(
     .out_sel_q                 (out_sel_q),
     .out_kind_q                (out_kind),
     .reader_inc_q              (reader_inc_q),
-    .lose_tail_q               (lose_tail_q)
+    .lose_tail_q               (lose_tail_q),
+    .out_valid_q               (out_q.valid),
+    .group_out_q               (group_out_q[out_q.out.trk>>GROUP_BITS]),
+    .out_fields_q              ({
+      out_kind,
+      out_q.out.way,
+      out_q.out.need_fill,
+      out_q.out.victim_wb,
+      out_q.out.victim_line,
+      out_q.out.link,
+      out_q.out.joins
+    }),
+    .search_d                  ({link_vic_ok, order_hit, order_trk, vic_order_hit, vic_order_trk}),
+    .bdone_vec_q               (bdone_vec_q),
+    .bdone_err_q               (bdone_err_q),
+    .group_bdone_err_q         (group_bdone_err_q),
+    .end_valid_d               (end_valid_d),
+    .end_set_d                 (end_set_d),
+    .group_end_valid_q         (group_end_valid_q),
+    .group_end_set_q           (group_end_set_q)
 );
