@@ -131,7 +131,8 @@ with the outcome, so the row encoder and the T1 and T2 forwarding start from flo
      - SECDED correction of the 16 tag entries, forwarding of same-set writes, tag
        compare, CAM result, busy-way query
    * - T3
-     - hit way, per-way victim keys, victim choice among the idle candidates
+     - hit way, per-way victim keys, victim choice among the idle candidates, quota
+       replay check
    * - T4
      - outcome, replacement update, data array request, write-back order searches
    * - T5
@@ -272,10 +273,10 @@ which are the outcomes decided at T4 up to cycle k-2.
   write of c+3 changed (a stale hit, with or without a chain), a miss in a set whose
   row was written at c+3, and every result formed from the T3 keys and eligible ways
   (miss, no allocation and set wait) when the replacement row of the set was written
-  at c+3, an interval ended at c+3, or a quota flag that the choice read differs from
-  its value after the lookups decided up to c+3. The choice reads the requester's
-  at-quota flag and every over-quota flag, and those flags hold the lookups up to c+1,
-  so a change by either of the two lookups ahead replays the lookup.
+  at c+3, an interval ended at c+3, or a quota flag that the choice read may differ from
+  its value after the lookups decided up to c+3. The quota part is decided at T3 and
+  registered, as described under Replacement, so every term of this rule is a flop at
+  T4.
 - An allocation ends at the outcome of its install op (or of its failed fill), applied
   at T5. The query at T2 sees the ends decided up to c. An end of the same set decided
   in c+1 to c+3 is forwarded with the outcomes, and a lookup that would then be a miss
@@ -340,9 +341,50 @@ the occupancy and the registered flags hold the lookups decided at T4 up to k-2,
 cycle behind the rest of the partition state. A saturated slack (occupancy minus quota,
 6 bits) is registered with the flags. Adding the change still in T5 to it gives the
 flags after every lookup up to k-1, with no wide adder. The drain check at T4 and the
-maintenance engine read these, so a drain step still sees every lookup before it, and
-the victim choice reads the registered flags and is replayed as described under Hazards.
+maintenance engine read these, so a drain step still sees every lookup before it.
 The occupancy counter read over APB holds the lookups up to two cycles before the read.
+
+The victim choice at T3 reads the requester's at-quota flag and every over-quota flag
+from the registers, which miss the two lookups ahead of it. Its lookup must not allocate
+on flags that these lookups changed, because that could take a partition past its quota.
+The check is made at T3, in the cycle of the choice, and its result is registered with
+the choice, so the T4 outcome, the occupancy change and the interval count start from
+flops. The lookup is marked stale when either of the following holds:
+
+- The flags after the lookup two ahead (the registered slack plus the change in T5)
+  differ from the registered flags in the requester's at-quota flag or in any over-quota
+  flag.
+- The operation now at T4 may flip one of those flags. Its change is not known until its
+  outcome, so we take the largest change it can make from T4 registers and compare it
+  with the slack after the lookup two ahead. A lookup that does not hit may add a line
+  to its partition and, when its registered victim way is valid, remove one from that
+  way's owner. The two cancel when the owner is the lookup's own partition. An
+  invalidation that hits removes a line from its way's owner. One added line flips the
+  at-quota flag at a slack of -1 and the over-quota flag at 0, and one removed line
+  flips the at-quota flag at 0 (quota not zero) and the over-quota flag at 1. An
+  operation that clears uncorrectable ways may remove several lines, so it marks the
+  lookup behind it stale at any slack.
+
+The first rule is exact. The second assumes that the operation at T4 allocates whenever
+it does not hit, so it also replays a lookup behind a miss that ended as a replay, a set
+wait or no allocation, and behind a cleared uncorrectable way. A flag that is changed by
+the lookup two ahead and changed back by the next one also replays. Every lookup that
+allocates has therefore read the flags after every lookup before it. A stale lookup is
+replayed like any other, at the cost of another issue slot and another pass through
+the tag pipeline for its request.
+
+An interval boundary reloads the active configuration at the end of its cycle. A lookup
+at T3 in that cycle chose with the old configuration and is replayed from a registered
+boundary flag. A lookup at T3 in the next cycle reads the new way masks and quotas, and
+the registered quota flags were already computed against the pending quota.
+
+The replacement unit merges the rows written in the two previous cycles into T1 and the
+row written in the previous cycle into T2, T3 and T4, with the set compares registered a
+cycle ahead. The compare against the new T0 set starts from a copy of the replacement
+RAM's address register, so the macro address pins and the compare do not share one
+flop. The T4 merge and the row update read a copy of the write register that drives
+nothing else, and the bypass selects have copies of their own, so the row update loop
+carries no fanout of the RAM write data or of the earlier merges.
 
 Data array and line buffer
 --------------------------

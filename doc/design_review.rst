@@ -770,3 +770,119 @@ ran nothing.
      - timing
      - Open. The unit has not been timed with the fix.
      - ``make synth-unit-lgn_tag_pipe``
+
+Review of the quota replay at T3
+--------------------------------
+
+The quota replay held the T4 outcome for about 740 ps, because the flags after the two
+lookups ahead were added up and compared in T4. The change decides it at T3 from the
+flags after the lookup two ahead and the largest change that the operation at T4 can
+make, and registers it with the victim choice. It also gives the replacement unit's
+bypass compares and row update loop flops of their own. The note is the Replacement
+section of the architecture. The rows below are the cases that the note must handle,
+written before the RTL for a reviewer to check against the note, and the fix column gives
+the rule that handles each. Cycles are counted as in the hazard rules, with the lookup
+L at T3 in cycle c+3, the lookup one ahead at T4 and the lookup two ahead at T5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - TR-18
+     - Partition P is one line below its quota. The lookup one ahead misses in P and
+       evicts a line of partition Q, so P reaches its quota. L misses in P and its choice
+       read P's at-quota flag clear, so it would evict another partition's line and take
+       P past its quota.
+     - quota rule
+     - The operation at T4 adds a line to P with a victim of another owner, and P's
+       slack after the lookup two ahead is -1, so L is marked stale at T3 and replayed.
+     - ``repl_quota``, ``repl_quota_lag``, ``repl_random_*``, ``exact_quota``
+   * - TR-19
+     - The same allocation is two lookups ahead of L instead of one.
+     - quota rule
+     - The flags after the lookup two ahead come from the registered slack plus the
+       change in T5 and differ from the flags that the choice read, so L is replayed.
+       This is the old comparison, made one cycle earlier.
+     - ``repl_quota_lag``, ``repl_random_*``
+   * - TR-20
+     - Partition Q is one line over its quota and the lookup one ahead evicts a line of Q
+       for another partition. L's choice read Q's over-quota flag set and may prefer Q's
+       lines, which the reference model, with the new flags, would not.
+     - wrong victim
+     - A removed line at slack 1 flips the over-quota flag, so L is replayed. Every
+       over-quota flag is checked, whatever L's partition.
+     - ``repl_random_*``, ``exact_quota``, ``quota_occupancy``
+   * - TR-21
+     - A partition held at its quota misses over and over, each miss evicting its own
+       line. If the check replayed every lookup behind a miss at slack 0, every second
+       miss of that stream would be replayed.
+     - performance
+     - The added and the removed line cancel when the registered victim's owner is the
+       missing partition, and a hit changes no occupancy, so neither replays L.
+     - quota replay line of ``perf_miss_throughput_clean``, ``exact_quota``
+   * - TR-22
+     - The operation one ahead does not hit but ends as a replay, a set wait or no
+       allocation, or the tag outcome cancels it. Its change was assumed, so L replays
+       without need.
+     - performance
+     - None. The T3 check cannot wait for the outcome of the operation ahead. The rate
+       is printed by the tag pipeline checker as ``quota replays: N of M lookups`` per
+       slice.
+     - ``perf_miss_throughput_clean``, ``repl_random_*`` (the bench predicts the rule)
+   * - TR-23
+     - The lookup two ahead flips a flag and the lookup one ahead flips it back, so the
+       flags after both equal the flags that L read. The old comparison did not replay.
+     - performance
+     - None. The case needs two allocations at the same slack edge in two cycles.
+     - ``repl_random_*``
+   * - TR-24
+     - The miss one ahead of L ends the interval at T4, so the configuration reloads at
+       the end of the cycle in which L chose with the old way masks, quotas and PHG.
+     - wrong victim
+     - The registered boundary flag replays L, as before.
+     - ``exact_rollover``, ``repl_rollover``
+   * - TR-25
+     - The interval ends two lookups ahead of L and the new quota of P is lower. L reads
+       the new configuration, but a check against the old quota would pass L on flags
+       that do not hold.
+     - quota rule
+     - The registered flags and slack are computed against the pending quota in the
+       boundary cycle, and the zero-quota test reads the active quota, which is already
+       the new one, so both terms of the check use the new quota.
+     - ``exact_rollover``, ``exact_quota``, ``repl_rollover``
+   * - TR-26
+     - L is replayed for its quota flags while the lookup behind it hits in the same set.
+     - wrong row
+     - A replayed lookup changes no recency, HG or valid bit, and writes a row only to
+       repair a parity or tag error, so the hit behind it is replayed only after such a
+       repair, as before the change.
+     - ``race_stale_hit``, ``race_set_wait``, ``repl_random_*``
+   * - TR-27
+     - The operation one ahead clears several uncorrectable ways, so its decrement is
+       larger than one line.
+     - quota rule
+     - Any operation at T4 with an uncorrectable way marks L stale, whatever the slack.
+       Such clears occur only after tag errors.
+     - ``ecc_drain_over_quota``, ``repl_parity``
+   * - TR-28
+     - The copies of the address register, the write register and the bypass selects
+       must hold the same value as their originals in every cycle, or a lookup would
+       merge the wrong row with no error.
+     - wrong row
+     - The replacement unit checker asserts that each copy equals its original.
+     - ``lgn_repl_chk`` in the unit bench and every top-level test
+   * - TR-29
+     - A lookup is replayed whenever the operation ahead of it may change a flag, so a
+       lookup that keeps landing behind misses at a slack edge could be replayed many
+       times.
+     - hang
+     - A replay changes no occupancy, and the oldest lookup with no operation ahead of
+       it that does not hit is decided on exact flags, so the first lookup of every
+       stream proceeds. The tag pipeline model replays a lookup behind a lookup that
+       does not hit and checks that every request still completes.
+     - ``make model``, the cycle watchdog of every top-level test
