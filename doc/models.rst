@@ -149,6 +149,12 @@ and goes round again when the link has ended. The busy ways are those at the sta
 is the lowest invalid way, else any way that is not busy (the replacement
 policy is left free).
 
+Quotas are not modeled, but their replay is. The quota check made at T3 is
+registered into T4, and the model may set it for a lookup whenever one of the
+two outcomes ahead of it is a miss, because only an allocation changes the
+flags in the model's one set. A lookup with the check set that would take a
+victim is replayed instead.
+
 Data is one value per line. A write stores a value unique to its tracker, and
 a reference image takes the value of each write at the point where it
 takes effect in tag pipeline order. The checks are:
@@ -275,13 +281,10 @@ Results
 -------
 
 The table gives the last ``make model`` run. The tag pipeline runs were made
-again after the outcome register at T5 was added to the model, one run of
-each through its ``make model`` target. The machine was shared and
-heavily loaded at the time (load average between 25 and 48 on 8 cores, with
-unit bench builds of our own running beside it), so the times are wall-clock
-times under load and vary by a factor of two from run to run. The retry runs
-come from a second ``make model`` after the liveness split, which rebuilt
-only them.
+again after the quota replay was added to the model, one run of each through
+its ``make model`` target, on a shared machine with a layout run beside them
+(load average about 30 on 8 cores), so the times are wall-clock times under load. The retry runs come from a
+second ``make model`` after the liveness split, which rebuilt only them.
 
 .. list-table::
    :header-rows: 1
@@ -311,29 +314,29 @@ only them.
      - pass
      - 12 s
    * - tag_empty_read_full
-     - 812,341
+     - 1,107,088
      - pass
-     - 40 s
+     - 54 s
    * - tag_empty_read_part
-     - 2,010,043
+     - 2,624,989
      - pass
-     - 77 s
+     - 122 s
    * - tag_empty_full_part
-     - 755,344
+     - 929,356
      - pass
-     - 25 s
+     - 42 s
    * - tag_filled_read_full
-     - 1,034,219
-     - pass
-     - 14 s
-   * - tag_filled_read_part
-     - 2,077,393
+     - 1,092,643
      - pass
      - 24 s
-   * - tag_filled_full_part
-     - 1,037,337
+   * - tag_filled_read_part
+     - 2,169,237
      - pass
-     - 11 s
+     - 46 s
+   * - tag_filled_full_part
+     - 1,093,489
+     - pass
+     - 24 s
 
 Before the liveness split, the two-tracker run with both liveness properties
 took 273 s for 1,055,664 states in the same conditions, too close to the
@@ -362,8 +365,9 @@ What the models leave out
   state gave no result within five minutes through ``make model``, and the
   one from the empty set passed with 2,928,475 states in 255 s.
 - Tag pipeline contents: one set, no replacement state (the victim is free),
-  no way masks, quotas or no-allocation outcome, no stashing, no maintenance,
-  scrubbing or draining, no ECC or poison, and one data value per line. A
+  no way masks, quotas (only their replay) or no-allocation outcome, no
+  stashing, no maintenance, scrubbing or draining, no ECC or poison, and one
+  data value per line. A
   partial write therefore wins the whole fill merge, and stale memory data
   shows up only through reads.
 - The busy-way query at T2 and the masks added at T3 are modeled as the busy

@@ -98,6 +98,7 @@ type
     cam_victim: link_t;
     busy: array [way_t] of boolean;   -- taken into T4
     woke: boolean;       -- a wake event for the set came while in T4
+    quota_stale: boolean;   -- quota check of T3, registered into T4
   end;
 
   wake_entry_t: record
@@ -171,6 +172,7 @@ begin
   undefine stage[s].cam_victim;
   undefine stage[s].busy;
   undefine stage[s].woke;
+  undefine stage[s].quota_stale;
 end;
 
 procedure clear_out();
@@ -520,6 +522,12 @@ begin
     return;
   end;
 
+  -- Quota flags that the lookups ahead may have changed
+  if stage[4].quota_stale then
+    out5.action := A_REPLAY;
+    return;
+  end;
+
   -- Victim choice
   found := false;
   for w: way_t do
@@ -587,14 +595,18 @@ begin
   end;
 end;
 
-ruleset choice: way_t do
+-- Quotas are not modeled, so the quota check at T3 may mark a lookup stale whenever one
+-- of the two outcomes ahead of it is a miss, which is when the flags it reads can change.
+ruleset choice: way_t; quota: boolean do
   rule "clock"
     pipe_busy()
   ==>
   var t: trk_t;
       c: boolean;
+      miss_ahead: boolean;
   begin
     -- T5
+    miss_ahead := out5.valid & out5.action = A_MISS;
     if out5.valid then
       apply_out();
     end;
@@ -603,6 +615,7 @@ ruleset choice: way_t do
     if stage[4].valid then
       outcome(choice);
     end;
+    miss_ahead := miss_ahead | (out5.valid & out5.action = A_MISS);
 
     -- Advance. The allocation of the outcome in T5 is added to the busy ways, and the
     -- outcome is forwarded to the op that takes its CAM view now.
@@ -612,6 +625,7 @@ ruleset choice: way_t do
         stage[4].busy[w] := busy_way(w) | (out5.valid & out5.action = A_MISS & out5.way = w);
       end;
       stage[4].woke := false;
+      stage[4].quota_stale := quota & miss_ahead & stage[4].op = OP_REQ;
     end;
     stage[3] := stage[2];
     stage[2] := stage[1];
@@ -662,6 +676,7 @@ ruleset choice: way_t do
       undefine stage[0].cam_victim;
       undefine stage[0].busy;
       undefine stage[0].woke;
+      undefine stage[0].quota_stale;
     end;
   end;
 end;

@@ -13,6 +13,7 @@ module lgn_repl
     // OPERATION AT T0
     input logic                    tp_repl_valid_i,
     input logic       [ SET_W-1:0] tp_repl_set_i,
+    input logic       [ SET_W-1:0] tp_repl_match_set_i,  // copy of the set for the bypass
     input lgn_tp_op_e              tp_repl_op_i,
     input logic       [PART_W-1:0] tp_repl_part_i,
     input lgn_kind_e               tp_repl_kind_i,
@@ -122,6 +123,7 @@ module lgn_repl
 
   write_t                            write1_q;
   row_t                              write2_row_q;
+  row_t                              update_row_q;  // copy of write1_q.row for T4 alone
 
   // Bypass selects, decided one cycle ahead: stage N meets the row written this cycle
   logic                              s1_write1_q;
@@ -129,6 +131,7 @@ module lgn_repl
   logic                              s2_write1_q;
   logic                              s3_write1_q;
   logic                              s4_write1_q;
+  logic                              s4_update_q;  // copy of s4_write1_q for the row merge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,7 +145,7 @@ module lgn_repl
       s3_q.valid <= s2_q.valid;
       s4_q.valid <= s3_q.valid;
       if (tp_repl_valid_i) begin
-        s1_q.set  <= tp_repl_set_i;
+        s1_q.set  <= tp_repl_match_set_i;
         s1_q.op   <= tp_repl_op_i;
         s1_q.part <= tp_repl_part_i;
         s1_q.kind <= tp_repl_kind_i;
@@ -310,7 +313,7 @@ module lgn_repl
   logic [NUM_PARTS-1:0]               at_quota;
   logic [NUM_PARTS-1:0]               over_quota;
   logic [NUM_PARTS-1:0]               over_quota_now;
-  logic                               quota_changed;
+  logic                               quota_stale_q;
   logic                               boundary_q;
 
   logic                               hit_commit;
@@ -321,6 +324,10 @@ module lgn_repl
   logic                               victim_dec;
   logic [   PART_W-1:0]               victim_owner;
   logic [NUM_PARTS-1:0][     WAY_W:0] early_dec_count;
+  logic                               may_inc;
+  logic                               may_dec;
+  logic [   PART_W-1:0]               may_dec_part;
+  logic                               may_dec_many;
 
   lgn_repl_part u_part (
       .clk_i                   (clk_i),
@@ -341,11 +348,17 @@ module lgn_repl
       .occ_dec_valid_i         (victim_dec),
       .occ_dec_part_i          (victim_owner),
       .occ_dec_count_i         (early_dec_count),
+      .may_inc_valid_i         (may_inc),
+      .may_inc_part_i          (s4_q.part),
+      .may_dec_valid_i         (may_dec),
+      .may_dec_part_i          (may_dec_part),
+      .may_dec_many_i          (may_dec_many),
+      .choice_part_t3_i        (s3_q.part),
       .part_phg_o              (phg),
       .part_at_quota_o         (at_quota),
       .part_over_quota_o       (over_quota),
       .part_over_quota_now_o   (over_quota_now),
-      .part_quota_changed_o    (quota_changed),
+      .part_quota_stale_q_o    (quota_stale_q),
       .part_boundary_q_o       (boundary_q),
       .regs_repl_cnt_valid_i   (regs_repl_cnt_valid_i),
       .regs_repl_cnt_req_i     (regs_repl_cnt_req_i),
@@ -394,34 +407,43 @@ module lgn_repl
   logic [WAYS-1:0][PART_W-1:0] t4_raw_part;
 
   assign t4_hit_write1 = s4_write1_q;
-  assign base          = t4_hit_write1 ? write1_q.row : s4_row_q;
+  assign base          = s4_update_q ? update_row_q : s4_row_q;
   assign t4_parity_err = s4_q.valid && s4_parity_err_q && !t4_hit_write1;
   assign t4_way_ok     = t4_hit_write1 ? '1 : s4_way_ok_q;
-  assign t4_raw_valid  = t4_hit_write1 ? write1_q.row.valid : s4_raw_valid_q;
-  assign t4_raw_part   = t4_hit_write1 ? write1_q.row.part : s4_raw_part_q;
+  assign t4_raw_valid  = s4_update_q ? update_row_q.valid : s4_raw_valid_q;
+  assign t4_raw_part   = s4_update_q ? update_row_q.part : s4_raw_part_q;
 
   // T4 RESULT
+  // Every replay term is a flop, so a miss that takes its victim is known without the
+  // busy ways of T4.
   logic                   lookup;
   logic                   invalidate;
   logic                   sweep;
   logic                   miss;
   logic                   stash_off;
+  logic                   replay_early;
+  logic                   no_alloc;
+  logic                   takes_victim;
   lgn_tp_out_e            result;
   logic        [WAYS-1:0] ue_clear;
 
-  assign lookup     = s4_q.valid && s4_q.op == TP_OP_REQ;
-  assign invalidate = s4_q.valid && (s4_q.op == TP_OP_FILL_FAIL || s4_q.op == TP_OP_MT_INVAL);
-  assign sweep      = s4_q.valid && s4_q.op == TP_OP_SWEEP;
-  assign miss       = lookup && !s4_hit_q;
-  assign stash_off  = s4_q.kind == KIND_STASH && !stash_en[s4_q.part];
-  assign ue_clear   = (s4_q.valid && !sweep) ? (tp_repl_ue_t4_i & ~tp_repl_busy_t4_i) : '0;
+  assign lookup       = s4_q.valid && s4_q.op == TP_OP_REQ;
+  assign invalidate   = s4_q.valid && (s4_q.op == TP_OP_FILL_FAIL || s4_q.op == TP_OP_MT_INVAL);
+  assign sweep        = s4_q.valid && s4_q.op == TP_OP_SWEEP;
+  assign miss         = lookup && !s4_hit_q;
+  assign stash_off    = s4_q.kind == KIND_STASH && !stash_en[s4_q.part];
+  assign ue_clear     = (s4_q.valid && !sweep) ? (tp_repl_ue_t4_i & ~tp_repl_busy_t4_i) : '0;
+
+  assign replay_early = t4_hit_write1 || boundary_q || quota_stale_q;
+  assign no_alloc     = stash_off || eligible_t4 == '0;
+  assign takes_victim = !replay_early && !no_alloc && avail_t4 != '0;
 
   always_comb begin
-    if (t4_hit_write1 || boundary_q || quota_changed) begin
+    if (replay_early) begin
       result = TP_OUT_REPLAY;
-    end else if (stash_off || eligible_t4 == '0) begin
+    end else if (no_alloc) begin
       result = TP_OUT_NO_ALLOC;
-    end else if (avail_t4 != '0) begin
+    end else if (takes_victim) begin
       result = TP_OUT_MISS;
     end else if ((eligible_t4 & tp_repl_busy_t4_i) != '0) begin
       result = TP_OUT_SET_WAIT;
@@ -457,6 +479,14 @@ module lgn_repl
   // OCCUPANCY CHANGES
   assign victim_dec = alloc_commit && |(victim_t4 & base.valid);
   assign victim_owner = base.part[victim_way_t4];
+
+  // Largest change of this operation, for the quota check of the lookup behind it. The
+  // tag outcome may still cancel a miss, which is taken as an allocation here.
+  assign may_inc = miss && takes_victim;
+  assign may_dec = (may_inc && |(victim_t4 & base.valid))
+                || (invalidate && s4_hit_q && base.valid[s4_way_q]);
+  assign may_dec_part = invalidate ? base.part[s4_way_q] : victim_owner;
+  assign may_dec_many = ue_clear != '0;
 
   always_comb begin
     logic [WAYS-1:0]             dec;
@@ -545,19 +575,29 @@ module lgn_repl
     end
   end
 
+  // The row registers load with every operation at T4, not only with a write, because
+  // they are read only behind the registered write flag. This keeps the late write
+  // enable off their enable pins.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write1_q <= '0;
       write2_row_q <= '0;
     end else begin
       write1_q.valid <= write_enable;
-      if (write_enable) begin
+      if (s4_q.valid) begin
         write1_q.set <= s4_q.set;
         write1_q.row <= next_row;
       end
       if (write1_q.valid) begin
         write2_row_q <= write1_q.row;
       end
+    end
+  end
+
+  // The T4 copy has no reset, which also keeps synthesis from merging it with write1_q
+  always_ff @(posedge clk_i) begin
+    if (s4_q.valid) begin
+      update_row_q <= next_row;
     end
   end
 
@@ -570,11 +610,21 @@ module lgn_repl
       s3_write1_q <= 1'b0;
       s4_write1_q <= 1'b0;
     end else begin
-      s1_write1_q <= tp_repl_valid_i && write_enable && tp_repl_set_i == s4_q.set;
-      s1_write2_q <= tp_repl_valid_i && write1_q.valid && tp_repl_set_i == write1_q.set;
+      s1_write1_q <= tp_repl_valid_i && write_enable && tp_repl_match_set_i == s4_q.set;
+      s1_write2_q <= tp_repl_valid_i && write1_q.valid && tp_repl_match_set_i == write1_q.set;
       s2_write1_q <= s1_q.valid && write_enable && s1_q.set == s4_q.set;
       s3_write1_q <= s2_q.valid && write_enable && s2_q.set == s4_q.set;
       s4_write1_q <= s3_q.valid && write_enable && s3_q.set == s4_q.set;
+    end
+  end
+
+  // The merge select copy loads only with a valid T3 stage, which keeps synthesis from
+  // merging it with s4_write1_q. Its value matters only while T4 holds an operation.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_update_q <= 1'b0;
+    end else if (s3_q.valid) begin
+      s4_update_q <= write_enable && s3_q.set == s4_q.set;
     end
   end
 

@@ -25,12 +25,20 @@ module lgn_repl_part
     input logic [   PART_W-1:0]          occ_dec_part_i,
     input logic [NUM_PARTS-1:0][WAY_W:0] occ_dec_count_i,
 
+    // LARGEST CHANGE OF THE OPERATION AT T4
+    input logic              may_inc_valid_i,
+    input logic [PART_W-1:0] may_inc_part_i,
+    input logic              may_dec_valid_i,
+    input logic [PART_W-1:0] may_dec_part_i,
+    input logic              may_dec_many_i,
+
     // STATE SEEN BY THE VICTIM CHOICE
+    input  logic [   PART_W-1:0]           choice_part_t3_i,
     output logic [NUM_PARTS-1:0][HG_W-1:0] part_phg_o,
     output logic [NUM_PARTS-1:0]           part_at_quota_o,
     output logic [NUM_PARTS-1:0]           part_over_quota_o,
     output logic [NUM_PARTS-1:0]           part_over_quota_now_o,
-    output logic                           part_quota_changed_o,
+    output logic                           part_quota_stale_q_o,
     output logic                           part_boundary_q_o,
 
     // COUNTER READS
@@ -316,42 +324,62 @@ module lgn_repl_part
   // These are the flags after every lookup up to the previous cycle. The slack covers the
   // largest decrement of one cycle, so the small sum below gives the same answer as a full
   // compare of the clamped occupancy. A quota of zero is always reached.
-  logic [NUM_PARTS-1:0] at_quota_now;
-  logic [NUM_PARTS-1:0] over_quota_now;
+  logic [NUM_PARTS-1:0][SLACK_W:0] slack_now;
+  logic [NUM_PARTS-1:0]            at_quota_now;
+  logic [NUM_PARTS-1:0]            over_quota_now;
 
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-      logic signed [SLACK_W:0] sum;
-      sum = $signed({slack_q[part][SLACK_W-1], slack_q[part]}) +
+      slack_now[part] = $signed({slack_q[part][SLACK_W-1], slack_q[part]}) +
           $signed({occ_delta_q[part][DELTA_W-1], occ_delta_q[part]});
-      at_quota_now[part] = sum >= 0 || quota_q[part] == '0;
-      over_quota_now[part] = sum > 0;
+      at_quota_now[part] = !slack_now[part][SLACK_W] || quota_q[part] == '0;
+      over_quota_now[part] = !slack_now[part][SLACK_W] && slack_now[part] != '0;
     end
   end
 
-  // FLAGS SEEN AT T3
-  // The victim choice of the lookup now at T4 read the registered flags a cycle ago, which
-  // miss the two lookups ahead of it. The lookup is replayed when the flags its choice used
-  // (its own at-quota flag and every over-quota flag) differ from the flags after those
-  // lookups. miss_part_i carries the partition of every lookup at T4, miss or not.
-  logic [NUM_PARTS-1:0] at_quota_t3_q;
-  logic [NUM_PARTS-1:0] over_quota_t3_q;
+  // QUOTA REPLAY AT T3
+  // The victim choice now at T3 reads the registered flags, which miss the lookups now at
+  // T4 and T5. The lookup is stale when the flags after the one at T5 differ from them in
+  // its own at-quota flag or any over-quota flag, or when the largest change the operation
+  // at T4 can make flips one of those flags. The result is registered for T4.
+  logic [NUM_PARTS-1:0] at_flip;
+  logic [NUM_PARTS-1:0] over_flip;
+  logic                 quota_stale;
+
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      logic inc;
+      logic dec;
+      logic slack_minus_one;
+      logic slack_zero;
+      logic slack_one;
+      inc = may_inc_valid_i && may_inc_part_i == PART_W'(part)
+          && !(may_dec_valid_i && may_dec_part_i == PART_W'(part));
+      dec = may_dec_valid_i && may_dec_part_i == PART_W'(part)
+          && !(may_inc_valid_i && may_inc_part_i == PART_W'(part));
+      slack_minus_one = slack_now[part] == '1;
+      slack_zero = slack_now[part] == '0;
+      slack_one = slack_now[part] == (SLACK_W + 1)'(1);
+      at_flip[part] = (inc && slack_minus_one) || (dec && slack_zero && quota_q[part] != '0);
+      over_flip[part] = (inc && slack_zero) || (dec && slack_one);
+    end
+  end
+
+  assign quota_stale = at_quota_q[choice_part_t3_i] != at_quota_now[choice_part_t3_i]
+                    || over_quota_q != over_quota_now
+                    || at_flip[choice_part_t3_i] || over_flip != '0 || may_dec_many_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      at_quota_t3_q   <= '1;
-      over_quota_t3_q <= '0;
+      part_quota_stale_q_o <= 1'b0;
     end else begin
-      at_quota_t3_q   <= at_quota_q;
-      over_quota_t3_q <= over_quota_q;
+      part_quota_stale_q_o <= quota_stale;
     end
   end
 
   assign part_at_quota_o = at_quota_q;
   assign part_over_quota_o = over_quota_q;
   assign part_over_quota_now_o = over_quota_now;
-  assign part_quota_changed_o  = (at_quota_t3_q[miss_part_i] != at_quota_now[miss_part_i])
-                              || (over_quota_t3_q != over_quota_now);
 
   // HIT AND MISS COUNTERS
   logic [NUM_PARTS-1:0][CNT_W-1:0] hit_count_q;

@@ -274,6 +274,7 @@ module lgn_tag_pipe
   logic [SET_W-1:0] next_req_set;
   logic [SET_W-1:0] tag_addr_q;
   logic [SET_W-1:0] repl_addr_q;
+  logic [SET_W-1:0] repl_match_set_q;  // set of req_q for the replacement bypass compares
 
   assign next_req_set = issue_valid ? set_of(issue_attr.line) : set_of(req_q.attr.line);
 
@@ -284,6 +285,15 @@ module lgn_tag_pipe
     end else begin
       tag_addr_q  <= result.tag_write ? result.set : next_req_set;
       repl_addr_q <= next_req_set;
+    end
+  end
+
+  // A third copy of the set, loaded with req_q, keeps the replacement unit's set compares
+  // off the macro address pins. It has no reset, so synthesis does not merge it with
+  // req_q, and it is read only with a valid req_q.
+  always_ff @(posedge clk_i) begin
+    if (issue_valid) begin
+      repl_match_set_q <= set_of(issue_attr.line);
     end
   end
 
@@ -622,6 +632,7 @@ module lgn_tag_pipe
       .rst_ni                  (rst_ni),
       .tp_repl_valid_i         (t0_valid),
       .tp_repl_set_i           (repl_addr_q),
+      .tp_repl_match_set_i     (repl_match_set_q),
       .tp_repl_op_i            (req_q.op),
       .tp_repl_part_i          (req_q.attr.part),
       .tp_repl_kind_i          (req_q.attr.kind),

@@ -27,7 +27,12 @@ module lgn_repl_chk
     input logic        [NUM_SLOTS-1:0][PART_W-1:0] next_recency,
     input logic        [          3:0]             bypass_stage_valid,
     input logic        [          3:0]             bypass_q,
-    input logic        [          3:0]             bypass_compare
+    input logic        [          3:0]             bypass_compare,
+    input logic                                    t0_valid,
+    input logic                                    match_set_ok,
+    input logic                                    t4_valid,
+    input logic                                    update_select_ok,
+    input logic                                    update_row_ok
 );
 
   function automatic logic is_permutation(input logic [NUM_SLOTS-1:0][PART_W-1:0] list);
@@ -80,6 +85,17 @@ module lgn_repl_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (bypass_stage_valid & (bypass_q ^ bypass_compare)) == '0);
 
+  // The copies of the T0 set, the T4 merge select and the written row agree with their
+  // originals wherever they are read
+  a_match_set_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t0_valid |-> match_set_ok);
+
+  a_update_select_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t4_valid |-> update_select_ok);
+
+  a_update_row_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t4_valid |-> update_row_ok);
+
   // COMMITS AND ROW WRITES
   a_alloc_is_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_commit |-> miss_commit);
@@ -117,7 +133,7 @@ bind lgn_repl lgn_repl_chk #(
     .miss_commit(miss_commit),
     .write_enable(write_enable),
     .t4_parity_err(t4_parity_err),
-    .keys_stale(t4_hit_write1 || boundary_q || quota_changed),
+    .keys_stale(replay_early),
     .base_recency(base.recency),
     .next_recency(next_row.recency),
     .bypass_stage_valid({s1_q.valid, s2_q.valid, s3_q.valid, s4_q.valid}),
@@ -127,5 +143,10 @@ bind lgn_repl lgn_repl_chk #(
       write1_q.valid && write1_q.set == s2_q.set,
       write1_q.valid && write1_q.set == s3_q.set,
       write1_q.valid && write1_q.set == s4_q.set
-    })
+    }),
+    .t0_valid(tp_repl_valid_i),
+    .match_set_ok(tp_repl_match_set_i == tp_repl_set_i),
+    .t4_valid(s4_q.valid),
+    .update_select_ok(s4_update_q == s4_write1_q),
+    .update_row_ok(!s4_update_q || update_row_q == write1_q.row)
 );

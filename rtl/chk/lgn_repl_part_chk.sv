@@ -25,7 +25,10 @@ module lgn_repl_part_chk
     input logic [        NUM_PARTS-1:0]              over_quota_q,
     input logic [        NUM_PARTS-1:0][  WAY_W+1:0] slack_q,
     input logic [        NUM_PARTS-1:0]              at_quota_now,
-    input logic [        NUM_PARTS-1:0]              over_quota_now
+    input logic [        NUM_PARTS-1:0]              over_quota_now,
+    input logic [           PART_W-1:0]              choice_part_t3_i,
+    input logic                                      part_quota_stale_q_o,
+    input logic                                      cfg_load
 );
 
   localparam int SLACK_MAX = 2 ** (WAY_W + 1) - 1;
@@ -122,6 +125,28 @@ module lgn_repl_part_chk
         over_quota_now[part] == (occ_now[part] > int'(quota_q[part])));
   end
 
+  // QUOTA REPLAY
+  // The flags that the choice read a cycle ago must be marked stale whenever they differ
+  // from the flags after every lookup before its own, unless the configuration was loaded
+  // between.
+  logic [   PART_W-1:0] choice_part_q;
+  logic                 choice_at_quota_q;
+  logic [NUM_PARTS-1:0] choice_over_quota_q;
+
+  always_ff @(posedge clk_i) begin
+    choice_part_q       <= choice_part_t3_i;
+    choice_at_quota_q   <= at_quota_q[choice_part_t3_i];
+    choice_over_quota_q <= over_quota_q;
+  end
+
+  a_stale_covers_change :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && !$past(
+      cfg_load
+  ) && (choice_at_quota_q != at_quota_now[choice_part_q] || choice_over_quota_q != over_quota_now)
+      |-> part_quota_stale_q_o);
+
   // INTERVAL
   a_one_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(hit_valid_i && miss_valid_i));
@@ -147,25 +172,28 @@ module lgn_repl_part_chk
 endmodule
 
 bind lgn_repl_part lgn_repl_part_chk u_lgn_repl_part_chk (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .hit_valid_i     (hit_valid_i),
-    .miss_valid_i    (miss_valid_i),
-    .occ_inc_valid_i (occ_inc_valid_i),
-    .occ_inc_part_i  (occ_inc_part_i),
-    .occ_dec_valid_i (occ_dec_valid_i),
-    .occ_dec_part_i  (occ_dec_part_i),
-    .occ_dec_count_i (occ_dec_count_i),
-    .occ_q           (occ_q),
-    .quota_q         (quota_q),
-    .miss_count_q    (miss_count_q),
-    .interval_limit_q(interval_limit_q),
-    .boundary        (boundary),
-    .phg_q           (phg_q),
-    .thrashing_q     (thrashing_q),
-    .at_quota_q      (at_quota_q),
-    .over_quota_q    (over_quota_q),
-    .slack_q         (slack_q),
-    .at_quota_now    (at_quota_now),
-    .over_quota_now  (over_quota_now)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .hit_valid_i         (hit_valid_i),
+    .miss_valid_i        (miss_valid_i),
+    .occ_inc_valid_i     (occ_inc_valid_i),
+    .occ_inc_part_i      (occ_inc_part_i),
+    .occ_dec_valid_i     (occ_dec_valid_i),
+    .occ_dec_part_i      (occ_dec_part_i),
+    .occ_dec_count_i     (occ_dec_count_i),
+    .occ_q               (occ_q),
+    .quota_q             (quota_q),
+    .miss_count_q        (miss_count_q),
+    .interval_limit_q    (interval_limit_q),
+    .boundary            (boundary),
+    .phg_q               (phg_q),
+    .thrashing_q         (thrashing_q),
+    .at_quota_q          (at_quota_q),
+    .over_quota_q        (over_quota_q),
+    .slack_q             (slack_q),
+    .at_quota_now        (at_quota_now),
+    .over_quota_now      (over_quota_now),
+    .choice_part_t3_i    (choice_part_t3_i),
+    .part_quota_stale_q_o(part_quota_stale_q_o),
+    .cfg_load            (cfg_load)
 );

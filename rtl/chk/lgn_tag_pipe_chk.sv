@@ -47,7 +47,9 @@ module lgn_tag_pipe_chk
     input logic                  s4_stale_hit,
     input lgn_tp_op_e            s4_op,
     input logic                  tag_addr_ok,
-    input logic                  repl_addr_ok
+    input logic                  repl_addr_ok,
+    input logic                  repl_miss,
+    input logic                  quota_stale
 );
 
   localparam int unsigned WAIT_W = 8;
@@ -220,23 +222,29 @@ module lgn_tag_pipe_chk
       tp_err_o.valid |-> tp_err_o.code inside {ERR_TAG_CE, ERR_TAG_UE, ERR_REPL_PARITY});
 
   // REPLAY COUNT
-  // Request outcomes and T4 replays of this slice, printed at the end for the performance
-  // tests. The instance path names the slice.
+  // Request outcomes, T4 replays and replays of misses whose quota flags went stale, of
+  // this slice, printed at the end for the performance tests. The instance path names the
+  // slice.
   longint unsigned lookups_q;
   longint unsigned replays_q;
+  longint unsigned quota_replays_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lookups_q <= 0;
-      replays_q <= 0;
+      lookups_q       <= 0;
+      replays_q       <= 0;
+      quota_replays_q <= 0;
     end else if (tp_out_valid_o && tp_out_o.kind <= TP_OUT_REPLAY) begin
       lookups_q <= lookups_q + 1;
       replays_q <= replays_q + longint'(tp_out_o.kind == TP_OUT_REPLAY);
+      quota_replays_q <= quota_replays_q
+          + longint'(tp_out_o.kind == TP_OUT_REPLAY && repl_miss && quota_stale);
     end
   end
 
   final begin
     $display("INFO: %m: %0d T4 replays in %0d request outcomes", replays_q, lookups_q);
+    $display("quota replays: %0d of %0d lookups", quota_replays_q, lookups_q);
   end
 
 endmodule
@@ -288,5 +296,7 @@ bind lgn_tag_pipe lgn_tag_pipe_chk #(
     .s4_stale_hit(s4_q.op == TP_OP_REQ && s4_hit_q && t4_stale),
     .s4_op(s4_q.op),
     .tag_addr_ok(tag_addr_q == (result_q.tag_write ? result_q.set : req_q.attr.line[SET_W-1:0])),
-    .repl_addr_ok(repl_addr_q == req_q.attr.line[SET_W-1:0])
+    .repl_addr_ok(repl_addr_q == req_q.attr.line[SET_W-1:0]),
+    .repl_miss(repl_res_valid),
+    .quota_stale(u_repl.quota_stale_q)
 );

@@ -88,6 +88,7 @@ module lgn_repl_tb;
       .rst_ni                  (rst_n),
       .tp_repl_valid_i         (tp_repl_valid),
       .tp_repl_set_i           (tp_repl_set),
+      .tp_repl_match_set_i     (tp_repl_set),
       .tp_repl_op_i            (tp_repl_op),
       .tp_repl_part_i          (tp_repl_part),
       .tp_repl_kind_i          (tp_repl_kind),
@@ -141,6 +142,15 @@ module lgn_repl_tb;
   int unsigned occ_before_1[NUM_PARTS];
   int unsigned occ_before_2[NUM_PARTS];
   logic [NUM_PARTS-1:0][QUOTA_W-1:0] quota_before_1;
+
+  // Largest occupancy change of the op issued in the previous cycle, as the quota check
+  // of the op behind it assumes: an allocation whenever the miss takes a victim, even if
+  // the tag outcome cancels it
+  bit last_may_inc;
+  logic [PART_W-1:0] last_inc_part;
+  bit last_may_dec;
+  logic [PART_W-1:0] last_dec_part;
+  bit last_dec_many;
 
   function automatic void fail(string message);
     errors++;
@@ -201,22 +211,34 @@ module lgn_repl_tb;
     endcase
   endfunction
 
-  function automatic logic [2*NUM_PARTS-1:0] quota_status();
+  function automatic logic [2*NUM_PARTS-1:0] quota_status_of(int unsigned occ[NUM_PARTS]);
     logic [2*NUM_PARTS-1:0] status;
     for (int p = 0; p < NUM_PARTS; p++) begin
-      status[2*p]   = model.at_quota(PART_W'(p));
-      status[2*p+1] = model.over_quota(PART_W'(p));
+      status[2*p]   = occ[p] >= int'(quota_before_1[p]);
+      status[2*p+1] = occ[p] > int'(quota_before_1[p]);
     end
     return status;
   endfunction
 
-  function automatic logic [2*NUM_PARTS-1:0] quota_status_at_t3();
-    logic [2*NUM_PARTS-1:0] status;
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      status[2*p]   = occ_before_2[p] >= int'(quota_before_1[p]);
-      status[2*p+1] = occ_before_2[p] > int'(quota_before_1[p]);
+  // Flags after the op two ahead, against the flags read at T3, and the flags that the
+  // largest change of the op one ahead would flip
+  function automatic bit quota_stale_at_t3(logic [PART_W-1:0] part);
+    logic [2*NUM_PARTS-1:0] flips;
+    if (quota_choice_stale(part, quota_status_of(occ_before_1), quota_status_of(occ_before_2))) begin
+      return 1'b1;
     end
-    return status;
+    if (last_dec_many) return 1'b1;
+    flips = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      int slack = int'(occ_before_1[p]) - int'(quota_before_1[p]);
+      bit inc = last_may_inc && last_inc_part == PART_W'(p)
+             && !(last_may_dec && last_dec_part == PART_W'(p));
+      bit dec = last_may_dec && last_dec_part == PART_W'(p)
+             && !(last_may_inc && last_inc_part == PART_W'(p));
+      flips[2*p] = (inc && slack == -1) || (dec && slack == 0 && quota_before_1[p] != '0);
+      flips[2*p+1] = (inc && slack == 0) || (dec && slack == 1);
+    end
+    return quota_choice_stale(part, flips, '0);
   endfunction
 
   // The victim choice reads its own partition's at-quota flag and every over-quota flag
@@ -236,6 +258,9 @@ module lgn_repl_tb;
       occ_before_2[p] = model.parts[p].occupancy;
     end
     quota_before_1 = model.active.quota;
+    last_may_inc   = 1'b0;
+    last_may_dec   = 1'b0;
+    last_dec_many  = 1'b0;
   endfunction
 
   // ISSUE
@@ -245,13 +270,15 @@ module lgn_repl_tb;
     stage_t stage;
     repl_op_t op;
     repl_result_t result;
-    logic [2*NUM_PARTS-1:0] status_before;
     int unsigned occ_before[NUM_PARTS];
     logic [NUM_PARTS-1:0][QUOTA_W-1:0] quota_before;
     bit quota_stale;
     bit replay;
     bit parity;
     bit wrote_row;
+    bit may_inc;
+    bit may_dec;
+    logic [PART_W-1:0] dec_part;
     int hit_way;
 
     stage = empty_stage();
@@ -261,8 +288,10 @@ module lgn_repl_tb;
     stage.cfg = slot.cfg;
     stage.new_cfg = slot.new_cfg;
     stage.end_interval = slot.end_interval;
-    status_before = quota_status();
-    quota_stale = quota_choice_stale(slot.part, status_before, quota_status_at_t3());
+    quota_stale = quota_stale_at_t3(slot.part);
+    may_inc = 1'b0;
+    may_dec = 1'b0;
+    dec_part = '0;
     for (int p = 0; p < NUM_PARTS; p++) occ_before[p] = model.parts[p].occupancy;
     quota_before = model.active.quota;
     result = '{outcome: REPL_HIT, rule: RULE_NONE, default: '0};
@@ -329,6 +358,11 @@ module lgn_repl_tb;
             stage.expect_kind = replay ? TP_OUT_REPLAY : outcome_code(result.outcome);
             stage.expect_way = result.way;
           end
+          if (!stage.hit && !replay && result.outcome == REPL_MISS) begin
+            may_inc  = 1'b1;
+            may_dec  = stage.tag_valid[result.way];
+            dec_part = stage.tag_owner[result.way];
+          end
           // A replayed lookup comes back next cycle, as the tag pipeline reissues it in order.
           if (replay) begin
             slot_t again = slot;
@@ -361,6 +395,10 @@ module lgn_repl_tb;
           end
         end
         TP_OP_FILL_FAIL, TP_OP_MT_INVAL: begin
+          if (stage.hit) begin
+            may_dec  = stage.tag_valid[stage.way];
+            dec_part = stage.tag_owner[stage.way];
+          end
           if (parity) model.rebuild_set(slot.set);
           for (int w = 0; w < NUM_WAYS; w++) begin
             if (slot.uncorrectable[w] && !slot.busy[w]) model.invalidate(slot.set, w);
@@ -391,6 +429,11 @@ module lgn_repl_tb;
 
     last_issued = slot.valid;
     last_wrote_row = wrote_row;
+    last_may_inc = may_inc;
+    last_inc_part = slot.part;
+    last_may_dec = may_dec;
+    last_dec_part = dec_part;
+    last_dec_many = slot.valid && slot.op != TP_OP_SWEEP && (slot.uncorrectable & ~slot.busy) != 0;
     last_set = slot.set;
     last_boundary = result.interval_end || slot.end_interval;
     occ_before_2 = occ_before_1;

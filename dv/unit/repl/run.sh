@@ -15,7 +15,7 @@ while read -r name bench sets seed known; do
   obj="$build/repl_$sets"
   if [[ ! -x "$obj/Vlgn_repl_tb" ]]; then
     (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -f dv/unit/repl/files.f --top-module "$(cat dv/unit/repl/top)" -GSETS="$sets" \
+      -f dv/unit/repl/files.f rtl/lib/lgn_sim_dpi.cpp --top-module "$(cat dv/unit/repl/top)" -GSETS="$sets" \
       -Mdir "$obj" -j 4 > "$build/build_$sets.log" 2>&1) || {
       echo "BUILD FAILED at $sets sets, see $build/build_$sets.log"
       exit 2
