@@ -356,18 +356,20 @@ flops. The lookup is marked stale when either of the following holds:
   flag.
 - The operation now at T4 may flip one of those flags. Its change is not known until its
   outcome, so we take the largest change it can make from T4 registers and compare it
-  with the slack after the lookup two ahead. A lookup that does not hit may add a line
-  to its partition and, when its registered victim way is valid, remove one from that
-  way's owner. The two cancel when the owner is the lookup's own partition. An
+  with the slack after the lookup two ahead. A lookup whose replacement result is a miss
+  (every term of that result is a flop) may add a line to its partition and, when its
+  registered victim way is valid, remove one from that way's owner. The two cancel when
+  the owner is the lookup's own partition. An
   invalidation that hits removes a line from its way's owner. One added line flips the
   at-quota flag at a slack of -1 and the over-quota flag at 0, and one removed line
   flips the at-quota flag at 0 (quota not zero) and the over-quota flag at 1. An
   operation that clears uncorrectable ways may remove several lines, so it marks the
   lookup behind it stale at any slack.
 
-The first rule is exact. The second assumes that the operation at T4 allocates whenever
-it does not hit, so it also replays a lookup behind a miss that ended as a replay, a set
-wait or no allocation, and behind a cleared uncorrectable way. A flag that is changed by
+The first rule is exact. The second assumes that a miss of the replacement unit
+allocates, so it also replays a lookup behind a miss that the tag outcome turns into
+another result (parked, victim hit or wait, or a replay of its own), and behind a
+cleared uncorrectable way. A flag that is changed by
 the lookup two ahead and changed back by the next one also replays. Every lookup that
 allocates has therefore read the flags after every lookup before it. A stale lookup is
 replayed like any other, at the cost of another issue slot and another pass through
@@ -382,9 +384,11 @@ The replacement unit merges the rows written in the two previous cycles into T1 
 row written in the previous cycle into T2, T3 and T4, with the set compares registered a
 cycle ahead. The compare against the new T0 set starts from a copy of the replacement
 RAM's address register, so the macro address pins and the compare do not share one
-flop. The T4 merge and the row update read a copy of the write register that drives
-nothing else, and the bypass selects have copies of their own, so the row update loop
-carries no fanout of the RAM write data or of the earlier merges.
+flop. The T4 merge and the row update read a copy of the write register, with a copy of
+its select, that drives nothing else, so the row update loop carries no fanout of the
+RAM write data or of the earlier merges. The write registers load with every operation
+at T4 and are read only behind the registered write flag, which keeps the late write
+enable off their enable pins.
 
 Data array and line buffer
 --------------------------

@@ -826,9 +826,9 @@ L at T3 in cycle c+3, the lookup one ahead at T4 and the lookup two ahead at T5.
        missing partition, and a hit changes no occupancy, so neither replays L.
      - quota replay line of ``perf_miss_throughput_clean``, ``exact_quota``
    * - TR-22
-     - The operation one ahead does not hit but ends as a replay, a set wait or no
-       allocation, or the tag outcome cancels it. Its change was assumed, so L replays
-       without need.
+     - The replacement result of the operation one ahead is a miss, but the tag outcome
+       turns it into another result (parked, victim hit or wait, or a replay of its own).
+       Its change was assumed, so L replays without need.
      - performance
      - None. The T3 check cannot wait for the outcome of the operation ahead. The rate
        is printed by the tag pipeline checker as ``quota replays: N of M lookups`` per
@@ -870,9 +870,9 @@ L at T3 in cycle c+3, the lookup one ahead at T4 and the lookup two ahead at T5.
        Such clears occur only after tag errors.
      - ``ecc_drain_over_quota``, ``repl_parity``
    * - TR-28
-     - The copies of the address register, the write register and the bypass selects
-       must hold the same value as their originals in every cycle, or a lookup would
-       merge the wrong row with no error.
+     - The copies of the T0 set, the write register and its T4 select must hold the
+       same value as their originals wherever they are read, or a lookup would merge the
+       wrong row with no error.
      - wrong row
      - The replacement unit checker asserts that each copy equals its original.
      - ``lgn_repl_chk`` in the unit bench and every top-level test
