@@ -124,6 +124,7 @@ module lgn_repl_tb;
   int unsigned errors;
   int unsigned checked_results;
   int unsigned replays;
+  int unsigned quota_replays;
   int unsigned rule_seen[repl_rule_e];
   int unsigned outcome_seen[repl_outcome_e];
   string test_name;
@@ -371,6 +372,7 @@ module lgn_repl_tb;
             again.way = -1;
             queue.push_front(again);
             replays++;
+            if (quota_stale) quota_replays++;
           end
           if (!stage.hit && !replay && !slot.cancel) begin
             outcome_seen[result.outcome]++;
@@ -710,6 +712,7 @@ module lgn_repl_tb;
     drain();
     $display("%0d results compared, %0d replays, %0d intervals, %0d cycles", checked_results,
              replays, model.intervals, cycle);
+    $display("%0d replays with stale quota flags", quota_replays);
     foreach (outcome_seen[outcome]) $display("%-16s %0d", outcome.name(), outcome_seen[outcome]);
     foreach (rule_seen[rule]) $display("%-16s %0d", rule.name(), rule_seen[rule]);
     if (errors == 0) $display("PASS %s", test_name);
