@@ -781,7 +781,9 @@ make, and registers it with the victim choice. It also gives the replacement uni
 bypass compares and row update loop flops of their own. The note is the Replacement
 section of the architecture. The rows below are the cases that the note must handle,
 written before the RTL for a reviewer to check against the note, and the fix column gives
-the rule that handles each. Cycles are counted as in the hazard rules, with the lookup
+the rule that handles each. The unit bench predicts every replay with these rules. The
+top-level quota tests replay no lookup for its quota flags with their traffic, so they are
+not named below. Cycles are counted as in the hazard rules, with the lookup
 L at T3 in cycle c+3, the lookup one ahead at T4 and the lookup two ahead at T5.
 
 .. list-table::
@@ -801,7 +803,7 @@ L at T3 in cycle c+3, the lookup one ahead at T4 and the lookup two ahead at T5.
      - quota rule
      - The operation at T4 adds a line to P with a victim of another owner, and P's
        slack after the lookup two ahead is -1, so L is marked stale at T3 and replayed.
-     - ``repl_quota``, ``repl_quota_lag``, ``repl_random_*``, ``exact_quota``
+     - ``repl_quota``, ``repl_quota_lag``, ``repl_random_*``
    * - TR-19
      - The same allocation is two lookups ahead of L instead of one.
      - quota rule
@@ -816,7 +818,7 @@ L at T3 in cycle c+3, the lookup one ahead at T4 and the lookup two ahead at T5.
      - wrong victim
      - A removed line at slack 1 flips the over-quota flag, so L is replayed. Every
        over-quota flag is checked, whatever L's partition.
-     - ``repl_random_*``, ``exact_quota``, ``quota_occupancy``
+     - ``repl_random_*``
    * - TR-21
      - A partition held at its quota misses over and over, each miss evicting its own
        line. If the check replayed every lookup behind a miss at slack 0, every second
@@ -824,7 +826,7 @@ L at T3 in cycle c+3, the lookup one ahead at T4 and the lookup two ahead at T5.
      - performance
      - The added and the removed line cancel when the registered victim's owner is the
        missing partition, and a hit changes no occupancy, so neither replays L.
-     - quota replay line of ``perf_miss_throughput_clean``, ``exact_quota``
+     - ``repl_random_*``
    * - TR-22
      - The replacement result of the operation one ahead is a miss, but the tag outcome
        turns it into another result (parked, victim hit or wait, or a replay of its own).
@@ -833,7 +835,7 @@ L at T3 in cycle c+3, the lookup one ahead at T4 and the lookup two ahead at T5.
      - None. The T3 check cannot wait for the outcome of the operation ahead. The rate
        is printed by the tag pipeline checker as ``quota replays: N of M lookups`` per
        slice.
-     - ``perf_miss_throughput_clean``, ``repl_random_*`` (the bench predicts the rule)
+     - ``repl_random_*`` (the bench predicts the rule)
    * - TR-23
      - The lookup two ahead flips a flag and the lookup one ahead flips it back, so the
        flags after both equal the flags that L read. The old comparison did not replay.
@@ -845,7 +847,7 @@ L at T3 in cycle c+3, the lookup one ahead at T4 and the lookup two ahead at T5.
        the end of the cycle in which L chose with the old way masks, quotas and PHG.
      - wrong victim
      - The registered boundary flag replays L, as before.
-     - ``exact_rollover``, ``repl_rollover``
+     - ``repl_rollover``
    * - TR-25
      - The interval ends two lookups ahead of L and the new quota of P is lower. L reads
        the new configuration, but a check against the old quota would pass L on flags
@@ -854,21 +856,21 @@ L at T3 in cycle c+3, the lookup one ahead at T4 and the lookup two ahead at T5.
      - The registered flags and slack are computed against the pending quota in the
        boundary cycle, and the zero-quota test reads the active quota, which is already
        the new one, so both terms of the check use the new quota.
-     - ``exact_rollover``, ``exact_quota``, ``repl_rollover``
+     - ``repl_rollover``, ``repl_random_*``
    * - TR-26
      - L is replayed for its quota flags while the lookup behind it hits in the same set.
      - wrong row
      - A replayed lookup changes no recency, HG or valid bit, and writes a row only to
        repair a parity or tag error, so the hit behind it is replayed only after such a
        repair, as before the change.
-     - ``race_stale_hit``, ``race_set_wait``, ``repl_random_*``
+     - ``repl_random_*``
    * - TR-27
      - The operation one ahead clears several uncorrectable ways, so its decrement is
        larger than one line.
      - quota rule
      - Any operation at T4 with an uncorrectable way marks L stale, whatever the slack.
        Such clears occur only after tag errors.
-     - ``ecc_drain_over_quota``, ``repl_parity``
+     - ``repl_invalidate``
    * - TR-28
      - The copies of the T0 set, the write register and its T4 select must hold the
        same value as their originals wherever they are read, or a lookup would merge the
