@@ -198,6 +198,12 @@ and goes round again when the link has ended. The busy ways are those at the sta
 is the lowest invalid way, else any way that is not busy (the replacement
 policy is left free).
 
+Quotas are not modeled, but their replay is. The quota check made at T3 is
+registered into T4, and the model may set it for a lookup whenever one of the
+two outcomes ahead of it is a miss, because only an allocation changes the
+flags in the model's one set. A lookup with the check set that would take a
+victim is replayed instead.
+
 Data is one value per line. A write stores a value unique to its tracker, and
 a reference image takes the value of each write at the point where it
 takes effect in tag pipeline order. The checks are:
@@ -380,10 +386,10 @@ Results
 -------
 
 The table gives the last run of each model. The tag pipeline runs were made
-after the outcome register at T5 was added to the model, one run of each
-through its ``make model`` target, with the machine shared and heavily loaded
-(load average between 25 and 48 on 8 cores). The retry runs were made after
-the grant decision became lagged, through their ``make model`` targets with
+again after the quota replay was added to the model, one run of each through
+its ``make model`` target, on a shared machine with a layout run beside them
+(load average about 30 on 8 cores). The retry runs were made after the grant
+decision became lagged, through their ``make model`` targets with
 ``MODEL_THREADS=1`` (``make MODEL_THREADS=1 build/model/credit_<run>.result``,
 one after the other), with a load average between 28 and 35 on 8 cores. The
 times are wall-clock times under load and vary by a factor of two from run to
@@ -438,29 +444,29 @@ state count is the part of the space searched up to there.
      - pass
      - 51 s
    * - tag_empty_read_full
-     - 812,341
+     - 1,107,088
      - pass
-     - 40 s
+     - 54 s
    * - tag_empty_read_part
-     - 2,010,043
+     - 2,624,989
      - pass
-     - 77 s
+     - 122 s
    * - tag_empty_full_part
-     - 755,344
+     - 929,356
      - pass
-     - 25 s
+     - 42 s
    * - tag_filled_read_full
-     - 1,034,219
-     - pass
-     - 14 s
-   * - tag_filled_read_part
-     - 2,077,393
+     - 1,092,643
      - pass
      - 24 s
-   * - tag_filled_full_part
-     - 1,037,337
+   * - tag_filled_read_part
+     - 2,169,237
      - pass
-     - 11 s
+     - 46 s
+   * - tag_filled_full_part
+     - 1,093,489
+     - pass
+     - 24 s
 
 Before the grant view was cleared in cycles that leave no credit owed, a
 run with both liveness properties and the bad port sending READs took 221 s
@@ -492,8 +498,9 @@ What the models leave out
   state gave no result within five minutes through ``make model``, and the
   one from the empty set passed with 2,928,475 states in 255 s.
 - Tag pipeline contents: one set, no replacement state (the victim is free),
-  no way masks, quotas or no-allocation outcome, no stashing, no maintenance,
-  scrubbing or draining, no ECC or poison, and one data value per line. A
+  no way masks, quotas (only their replay) or no-allocation outcome, no
+  stashing, no maintenance, scrubbing or draining, no ECC or poison, and one
+  data value per line. A
   partial write therefore wins the whole fill merge, and stale memory data
   shows up only through reads.
 - The busy-way query at T2 and the masks added at T3 are modeled as the busy
