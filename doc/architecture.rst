@@ -99,12 +99,19 @@ into its class queue after the last beat. Each class queue keeps its oldest trac
 head register in front of a FIFO, so the issue arbiter and the tracker attribute lookup
 start from flops. A tracker pushed into an empty queue is its head in the next cycle.
 
-Admission must not wait on the trackers' class counts, which include the allocations
-up to the previous cycle. The credit block computes the spare trackers of each pool a
-cycle ahead and takes off the allocation and the grant of the previous cycle, so the
-request only selects among registered compares. A reservation that times out is picked
-from flops as well, and it waits a cycle when its port and class use a reservation in
-the same cycle.
+Admission must not wait on the trackers' class counts, which include the allocations up
+to the previous cycle. The credit block computes the spare trackers of each pool a cycle
+ahead, as registered compares against one to four. In the same cycle it works out from
+the counts, for every pool, whether an allocation or a grant into any pool would take a
+tracker that pool could have. That is the case unless it goes into another pool's
+reserve that the counts show short. The late allocation and grant only select among
+these, and the result is registered as one bit each per pool. In the next cycle these
+two bits pick the compare that each pool reads. The grant reads it first, and a request
+and a maintenance step read it one step further when the grant fires, so the late
+request only selects. Grant, requests and maintenance thus see the same trackers, and a
+released tracker reaches them all in the same cycle, where the grant takes it for a
+class with credits owed. A reservation that times out is picked from flops as well, and
+it waits a cycle when its port and class use a reservation in the same cycle.
 
 The tag pipeline issues one operation per cycle. Its sources, from the highest
 priority: tag row writes, woken trackers, the two class queue heads in round-robin,

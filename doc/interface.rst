@@ -358,23 +358,30 @@ after its R or B, and its tracker is held for that cycle.
 - An uncredited request that is not admitted, or that arrives while its slice owes any
   credit for its class, gets RETRY with its slice and class. The slice then owes its
   port one credit for that class.
-- Grants come before admission. The grant decision of a cycle reads the tracker counts
-  of the cycle before, which hold the allocations up to two cycles before, and takes one
-  tracker off for an allocation outside a reservation and one for a grant made in the
-  cycle before, whatever their class. When that view shows a tracker free that a class
-  with credits owed may take under the reserves, the slice reserves it for one owed
-  (port, class) and pulses the grant bit slice*2+class of that port for one cycle,
-  whatever made the tracker free (a completion, an expired reservation, or a reserve
-  that stopped binding). A slice makes at most one grant per cycle.
-- The view is never optimistic, so a grant never takes a tracker that the reserves keep
-  for another class. The tracker taken off for an allocation of the cycle before is
-  exact when that allocation came from the trackers that no reserve needs, and
-  pessimistic by one when it came from the other class's or maintenance's own reserve.
-  A grant therefore comes up to two cycles after its tracker became free, or later while
-  such allocations go on. Uncredited requests admitted in a cycle see only the trackers
-  left after that cycle's grant, but because the view lags, a request of the other class
-  can be admitted while a grant that exact counts would already have made is still
-  hidden.
+- Grants come before admission. The grant decision and the admission of uncredited
+  requests and maintenance steps all read one view of the trackers. It is built from the
+  tracker counts of the cycle before, which hold the allocations up to two cycles before.
+  Each allocation outside a reservation and each grant made in the cycle before is taken
+  off the reserve of its own class or of maintenance while those counts show that reserve
+  short, and off the trackers that no reserve needs otherwise. When the view shows a
+  tracker free that a class with credits owed may take under the reserves, the slice
+  reserves it for one owed (port, class) and pulses the grant bit slice*2+class of that
+  port for one cycle, whatever made the tracker free (a completion, an expired
+  reservation, or a reserve that stopped binding). A slice makes at most one grant per
+  cycle.
+- Uncredited requests and maintenance steps admitted in a cycle see only the trackers
+  left in the view after that cycle's grant, which takes one tracker off whatever its
+  class. A freed tracker therefore reaches the view of every requester in the same
+  cycle, and a class with credits owed gets it first. No maintenance step and no request
+  of the other class can take it in the cycle before the grant sees it.
+- The view is the exact pool state of a slice whose trackers are released when the
+  counts drop them, so it is never optimistic, and neither a grant nor an admission
+  takes a tracker that the reserves keep for another class or for maintenance. It is
+  pessimistic only for trackers released since those counts, and by the same trackers
+  for every requester. A tracker that a class with credits owed may take is therefore
+  granted in the cycle after the counts drop it, unless the grant of that cycle goes to
+  the other class, and no stream of allocations from the reserves can hide it for
+  longer, whatever the tracker lifetimes.
 - The owed count falls by one with each grant and the port holds one more reservation
   there.
 - Each class has its own round-robin pointer over the ports, and a class pointer
@@ -400,9 +407,9 @@ every grant within the 4096-cycle time-out and should hold new uncredited reques
 a slice and class while it waits for a grant there, because each would only draw
 another RETRY. The retry and credit rules here come out of a model check of the
 protocol with one well-behaved and one faulty port, which found starvation when
-admission could take a tracker before the grant, a hang when grants were made only on
-a tracker's release, and unbounded overtaking with one round-robin pointer over
-(port, class) pairs.
+admission could take a tracker before the grant or saw a released tracker a cycle
+before it, a hang when grants were made only on a tracker's release, and unbounded
+overtaking with one round-robin pointer over (port, class) pairs.
 
 Memory interface
 ----------------
