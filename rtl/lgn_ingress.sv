@@ -359,6 +359,8 @@ module lgn_ingress
       .trk_ing_busy_maint_i(trk_ing_busy_maint_i),
       .alloc_valid_i       (alloc_any),
       .alloc_pool_i        (mt_gnt || !credited),
+      .alloc_maint_i       (mt_gnt),
+      .alloc_cls_i         (cls),
       .req_valid_i         (complete),
       .req_port_i          (port),
       .req_cls_i           (cls),

@@ -13,6 +13,8 @@ module lgn_ingress_credit
     input logic [TRK_W:0] trk_ing_busy_maint_i,
     input logic           alloc_valid_i,
     input logic           alloc_pool_i,          // the tracker did not come from a reservation
+    input logic           alloc_maint_i,
+    input logic           alloc_cls_i,
 
     // REQUEST
     input logic              req_valid_i,
@@ -61,8 +63,8 @@ module lgn_ingress_credit
   logic [NUM_CLASSES-1:0][RSV_W-1:0] rsv_total_q;
 
   // POOL STATE
-  logic prev_from_pool_q;
-  logic prev_fire_q;
+  logic [NUM_POOLS-1:0] alloc_take_q;  // last allocation takes a tracker the pool could have
+  logic [NUM_POOLS-1:0] fire_take_q;  // the same for the last grant
   logic [NUM_POOLS-1:0][MAX_STEP:1] spare_ge_q;
 
   // THIS CYCLE
@@ -83,23 +85,14 @@ module lgn_ingress_credit
   logic [NUM_PAIRS-1:0] consume;
   logic [NUM_POOLS-1:0] step_ok;
   logic [NUM_POOLS-1:0] step_ok_after_fire;
-  logic [2:0] step_base;
+  logic [NUM_POOLS-1:0][2:0] step_base;
 
   // POOL SPARE
-  // The tracker counts already include the allocations of the previous cycle. The spare
-  // counts are computed from them a cycle ahead, and the allocation and reservation of the
-  // previous cycle are then taken off as one tracker each. That is exact for their own
-  // pool and never optimistic for the others.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prev_from_pool_q <= 1'b0;
-      prev_fire_q <= 1'b0;
-    end else begin
-      prev_from_pool_q <= alloc_valid_i && alloc_pool_i;
-      prev_fire_q <= fire;
-    end
-  end
-
+  // The spare counts are computed a cycle ahead from tracker counts that lack the
+  // allocation and the reservation of the previous cycle. Each of these is then taken off
+  // the reserve of its own pool while the counts show that reserve short, and off the
+  // trackers that no reserve needs otherwise. Every pool, the grant included, therefore
+  // sees the same trackers, and the view misses only those freed since the counts.
   logic signed [SPARE_W-1:0] used_read;
   logic signed [SPARE_W-1:0] used_write;
   logic signed [SPARE_W-1:0] used_maint;
@@ -126,6 +119,43 @@ module lgn_ingress_credit
     spare[POOL_MAINT] = pool_free - need_read - need_write;
   end
 
+  // Whether an allocation or grant into one pool leaves another pool's spare as it is
+  logic [NUM_POOLS-1:0] short_one;
+  logic [NUM_POOLS-1:0] short_two;
+  logic [NUM_POOLS-1:0][NUM_POOLS-1:0] keep_one;  // [into][seen by]
+  logic [NUM_POOLS-1:0][NUM_POOLS-1:0] keep_two;
+  pool_e alloc_into;
+  pool_e fire_into;
+
+  assign short_one = {need_maint >= 1, need_write >= 1, need_read >= 1};
+  assign short_two = {need_maint >= 2, need_write >= 2, need_read >= 2};
+
+  always_comb begin
+    for (int into = 0; into < NUM_POOLS; into++) begin
+      for (int seen = 0; seen < NUM_POOLS; seen++) begin
+        keep_one[into][seen] = (into != seen) && short_one[into];
+        keep_two[into][seen] = (into != seen) && short_two[into];
+      end
+    end
+  end
+
+  // The allocation and the grant arrive late, so they only select
+  assign alloc_into = alloc_maint_i ? POOL_MAINT : alloc_cls_i ? POOL_WRITE : POOL_READ;
+  assign fire_into  = fire_cls ? POOL_WRITE : POOL_READ;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_take_q <= '0;
+      fire_take_q  <= '0;
+    end else begin
+      for (int seen = 0; seen < NUM_POOLS; seen++) begin
+        alloc_take_q[seen] <= alloc_valid_i && alloc_pool_i && !keep_one[alloc_into][seen];
+        fire_take_q[seen] <= fire && !((alloc_valid_i && alloc_pool_i && alloc_into == fire_into) ?
+            keep_two[fire_into][seen] : keep_one[fire_into][seen]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spare_ge_q <= '0;
@@ -138,17 +168,21 @@ module lgn_ingress_credit
     end
   end
 
-  assign step_base = 3'(prev_from_pool_q) + 3'(prev_fire_q) + 3'd1;
-
   always_comb begin
     for (int pool = 0; pool < NUM_POOLS; pool++) begin
-      step_ok[pool] = spare_ge_q[pool][step_base];
+      step_base[pool] = 3'(alloc_take_q[pool]) + 3'(fire_take_q[pool]) + 3'd1;
     end
   end
 
   always_comb begin
     for (int pool = 0; pool < NUM_POOLS; pool++) begin
-      step_ok_after_fire[pool] = spare_ge_q[pool][step_base+3'(fire)];
+      step_ok[pool] = spare_ge_q[pool][step_base[pool]];
+    end
+  end
+
+  always_comb begin
+    for (int pool = 0; pool < NUM_POOLS; pool++) begin
+      step_ok_after_fire[pool] = spare_ge_q[pool][step_base[pool]+3'(fire)];
     end
   end
 

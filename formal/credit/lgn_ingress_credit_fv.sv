@@ -4,11 +4,13 @@ module lgn_ingress_credit_fv
 (
     input logic clk_i,
 
-    input logic [TRK_W:0]    trk_ing_busy_read_i,
-    input logic [TRK_W:0]    trk_ing_busy_write_i,
-    input logic [TRK_W:0]    trk_ing_busy_maint_i,
+    input logic [   TRK_W:0] trk_ing_busy_read_i,
+    input logic [   TRK_W:0] trk_ing_busy_write_i,
+    input logic [   TRK_W:0] trk_ing_busy_maint_i,
     input logic              alloc_valid_i,
     input logic              alloc_pool_i,
+    input logic              alloc_maint_i,
+    input logic              alloc_cls_i,
     input logic              req_valid_i,
     input logic [PORT_W-1:0] req_port_i,
     input logic              req_cls_i,
@@ -21,6 +23,7 @@ module lgn_ingress_credit_fv
   localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
   localparam int unsigned PAIR_W = $clog2(NUM_PAIRS);
   localparam int unsigned SUM_W = TRK_W + 5;
+  localparam int unsigned POOL_MAINT = 2;
 
   // RESET
   // One cycle of reset at the start, then none.
@@ -31,15 +34,15 @@ module lgn_ingress_credit_fv
   assign rst_ni = started_q;
 
   // UNIT
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] owed_sat;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] rsv_avail;
-  logic [NUM_CLASSES-1:0]                owed_any;
-  logic [NUM_CLASSES-1:0]                admit_ok;
-  logic                                  maint_ok;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] grant;
-  logic                                  timeout_valid;
-  logic [PORT_W-1:0]                     timeout_port;
-  logic                                  timeout_cls;
+  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] owed_sat;
+  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] rsv_avail;
+  logic [NUM_CLASSES-1:0]                  owed_any;
+  logic [NUM_CLASSES-1:0]                  admit_ok;
+  logic                                    maint_ok;
+  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] grant;
+  logic                                    timeout_valid;
+  logic [     PORT_W-1:0]                  timeout_port;
+  logic                                    timeout_cls;
 
   lgn_ingress_credit u_credit (
       .clk_i               (clk_i),
@@ -49,6 +52,8 @@ module lgn_ingress_credit_fv
       .trk_ing_busy_maint_i(trk_ing_busy_maint_i),
       .alloc_valid_i       (alloc_valid_i),
       .alloc_pool_i        (alloc_pool_i),
+      .alloc_maint_i       (alloc_maint_i),
+      .alloc_cls_i         (alloc_cls_i),
       .req_valid_i         (req_valid_i),
       .req_port_i          (req_port_i),
       .req_cls_i           (req_cls_i),
@@ -76,8 +81,8 @@ module lgn_ingress_credit_fv
   always_ff @(posedge clk_i) begin
     past_valid_q <= rst_ni;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      past_owed_q[pair]   <= u_credit.owed_q[pair];
-      past_grant_q[pair]  <= u_credit.fire_gnt[pair];
+      past_owed_q[pair] <= u_credit.owed_q[pair];
+      past_grant_q[pair] <= u_credit.fire_gnt[pair];
       past_cancel_q[pair] <= req_valid_i && req_credited_i && !rsv_avail[req_port_i][req_cls_i]
                              && {req_port_i, req_cls_i} == PAIR_W'(pair);
     end
@@ -120,6 +125,15 @@ module lgn_ingress_credit_fv
         assert (!grant[pair/NUM_CLASSES][pair%NUM_CLASSES] || u_credit.rsv_q[pair] != '0);
 `endif
       end
+`ifdef LGN_FV_OWED
+      // Grants come first, and admission sees no tracker that the grant does not
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        assert (!(owed_any[cls] && u_credit.step_ok[cls] && u_credit.slot_free_any)
+                || u_credit.class_eligible[cls]);
+        assert (!admit_ok[cls] || u_credit.step_ok[cls]);
+      end
+      assert (!maint_ok || u_credit.step_ok[POOL_MAINT]);
+`endif
 `ifdef LGN_FV_BOUNDED
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         // Each class total is the sum of its ports' reservations. The induction did not

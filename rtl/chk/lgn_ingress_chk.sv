@@ -51,7 +51,12 @@ module lgn_ingress_chk
     input logic           [NUM_PORTS*NUM_CLASSES-1:0][   TRK_W:0] rsv_q,
     input logic           [          NUM_CLASSES-1:0][   TRK_W:0] rsv_total_q,
     input logic           [NUM_PORTS*NUM_CLASSES-1:0]             fire_gnt,
-    input logic           [NUM_PORTS*NUM_CLASSES-1:0]             consume
+    input logic           [NUM_PORTS*NUM_CLASSES-1:0]             consume,
+    input logic                                                   credited,
+    input logic                                                   req_cls,
+    input logic           [          NUM_CLASSES-1:0]             owed_any,
+    input logic           [          NUM_CLASSES-1:0]             admit_ok,
+    input logic                                                   maint_ok
 );
 
   localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
@@ -98,6 +103,15 @@ module lgn_ingress_chk
   // The credit block's own view of a retry agrees with the response.
   a_retry_same :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retried == (pair_retry != '0));
+
+  // Uncredited requests and maintenance take a tracker only where the grant's view,
+  // after the grant of the cycle, leaves one.
+  a_admit_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_req && !credited |-> admit_ok[req_cls] && !owed_any[req_cls]);
+
+  a_maint_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ing_mt_alloc_gnt_o |-> maint_ok);
 
   // QUEUES NEVER REFUSE
   a_rsp_room :
@@ -290,5 +304,10 @@ bind lgn_ingress lgn_ingress_chk #(
     .rsv_q                (u_credit.rsv_q),
     .rsv_total_q          (u_credit.rsv_total_q),
     .fire_gnt             (u_credit.fire_gnt),
-    .consume              (u_credit.consume)
+    .consume              (u_credit.consume),
+    .credited             (credited),
+    .req_cls              (cls),
+    .owed_any             (owed_any),
+    .admit_ok             (admit_ok),
+    .maint_ok             (maint_ok)
 );
