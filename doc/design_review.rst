@@ -217,6 +217,48 @@ Its result comes from that run and is not recorded here.
        flag and sPHG. Aging and recency follow the requesting partition.
      - repl_victim_rules (replacement unit), stash_enable
 
+Model check of the grant view
+-----------------------------
+
+The retry and credit model, run with the grant reading the counts of the cycle before
+as the interface then stated it, found three starvations and no lost credit. They keep
+the names of the model's counterexamples. The fix was written into the interface and
+then into the model and the credit block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - CR-5
+     - A READ credit is owed while maintenance holds its reserve and the one tracker that
+       no reserve needs. A step ends, and the next step takes the freed tracker in the
+       cycle before the grant's view shows it. The loop repeats, and the READ is never
+       granted.
+     - starvation
+     - The grant and the admission of uncredited requests and maintenance steps read one
+       view, and the grant comes first in the cycle.
+     - ``credit_fair_read``, ``credit_fair_write`` (``make model``), ``credit_lag_walk``
+   * - CR-6
+     - The loop of CR-5 with uncredited requests of the other class taking each freed
+       tracker in place of maintenance steps.
+     - starvation
+     - As CR-5.
+     - ``credit_fair_no_maint`` (``make model``), ``credit_lag_write``
+   * - CR-7
+     - WRITEs stream from the WRITE reserve while a READ credit is owed. The view takes
+       each WRITE off the shared trackers, one too many, so the due grant stays hidden as
+       long as every WRITE ends in the cycle after its allocation, which the slice cannot
+       do.
+     - starvation, not reachable in the slice
+     - The view takes each allocation and grant of the cycle before off its own reserve
+       while the counts show that reserve short, so it lags only released trackers.
+     - ``credit_wait_no_maint`` (``make model``)
+
 Review of the maintenance engine and the response return
 ---------------------------------------------------------
 

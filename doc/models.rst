@@ -86,16 +86,18 @@ interface (admission under the class and maintenance reserves, retry while
 any credit of the class is owed, ERROR and one cancelled owed credit for a
 credited request without a reservation, time-out of an unused reservation,
 per-class port pointers and a class pointer) and the grant rule as the
-interface states it. The grant decision of a cycle sees the counts at the
-start of the cycle before, with one tracker taken off the free count for
-each allocation and for the grant of that cycle, whatever their class.
+interface states it. The grant decision, the admission of uncredited
+requests and the admission of maintenance steps of a cycle all read one
+view, the spare trackers of each class and of maintenance at the end of the
+cycle before. Admission takes one tracker off the view for each tracker
+already taken in the cycle, the grant included, whatever its class.
 
 One ``slice cycle`` rule is one cycle of the slice. It makes the grant, then
 takes at most one request from the head of one port's queue, then starts at
 most one maintenance step, and finally registers the view for the next
 cycle. Completions, maintenance step ends, time-outs and everything the
 ports do happen between these rules. The view therefore misses a tracker
-freed between two cycles for one cycle, while admission sees it at once,
+freed between two cycles for one cycle, for the grant and admission alike,
 which is the lag of the counts register. The rule may also pick no port, so
 idle cycles exist.
 
@@ -106,9 +108,10 @@ maintenance can take that tracker as well. The good port has two requester
 IDs and the bad port one. Owed counts saturate at 2. Trackers are a
 scalarset, so rumur's symmetry reduction stores one state for every
 renumbering of the trackers. Admission and grants take any free tracker.
-The view of a class is cleared in a cycle that leaves no credit of that
-class owed, because only a grant of that class reads it and owed counts rise
-only at ingress. This takes nothing away and cuts the states by about 40%.
+The views are kept in every state, because admission reads them when no
+credit is owed, and this makes the runs several times larger than with the
+grant's view alone. The views are cleared in the runs with exact counts,
+which do not read them.
 
 Each run checks the invariants and deadlock, and one of three further
 properties. The bad port sends requests of one class only, READ in one run
@@ -118,8 +121,9 @@ and WRITE in the other. The checks are:
 - for the good port, owed plus reserved equals its retried requests not yet
   readmitted, and reserved equals grants in flight plus grants it holds plus
   credited resends in flight, so no credit or reservation is lost;
-- the free trackers cover what every reserve still lacks, and no grant takes
-  a tracker that exact counts would not give its class;
+- the free trackers cover what every reserve still lacks, and no grant,
+  request or maintenance step takes a tracker that exact counts would not
+  give it;
 - the good port never receives ERROR, an unexpected RETRY or an unexpected
   response, and its owed count never saturates;
 - no deadlock (stuttering), and from every state the good port can drain
@@ -143,12 +147,10 @@ comes from the lag.
 The specification leaves some timing open, and the model decides it as
 follows:
 
-- Admission of a request or of a maintenance step uses the counts of its own
-  cycle, after that cycle's grant, while the grant reads the counts of the
-  cycle before. A tracker that frees is therefore seen by admission one cycle
-  before the grant sees it. This is how we read the interface, which gives
-  admission in terms of the counts and the grant in terms of the counts of
-  the cycle before.
+- The view holds every allocation of the cycle before exactly and misses
+  only the trackers freed since. This is the interface's view, which takes
+  each allocation off the reserve it came from, with the frees lagging by
+  one cycle in place of the counts' delay.
 - A request and a maintenance step can both take a tracker in one cycle, and
   the view takes one tracker off for each.
 - A maintenance step is admitted under the maintenance formula of the
@@ -157,8 +159,8 @@ follows:
 - Only the bad port's reservations time out, at any time after their grant,
   which stands for the 4096 cycles.
 - A tracker can end in any cycle after its allocation, also the next one.
-  The slice holds a tracker for several cycles. CR-5 and CR-6 below do not
-  depend on short lifetimes, but CR-7 does.
+  The slice holds a tracker for several cycles, so the model covers shorter
+  lifetimes than the slice has.
 
 Tag pipeline model
 ------------------
@@ -232,14 +234,12 @@ Retry and credit:
 - A well-behaved port spends a grant within the 4096-cycle time-out. The
   model lets only the misbehaving port's reservations expire.
 
-The grant rule of the interface now reads the counts of the cycle before.
-It keeps the rules above, but the grant no longer comes first for a tracker
-that has just become free, because admission sees that tracker a cycle
-earlier (see CR-5 and CR-6). The specification must state that the grant
-sees a freed tracker no later than admission of a maintenance step or an
-uncredited request does, and give a minimum tracker lifetime or another
-bound that keeps the pessimistic view from hiding a due grant for good
-(CR-7).
+- The grant and the admission of uncredited requests and maintenance steps
+  read one view, so a freed tracker reaches them in the same cycle and the
+  grant takes it first (CR-5 and CR-6).
+- The view takes each allocation of the cycle before off the reserve it came
+  from, so it is pessimistic only for freed trackers and never hides a due
+  grant behind allocations from the reserves (CR-7).
 
 Tag pipeline:
 
@@ -271,10 +271,11 @@ Each of CR-1 to CR-4 was produced by a model run without the rule that now
 fixes it. They were found with an earlier form of the retry model, at two
 and three trackers with grants decided on exact counts, no maintenance, the
 lowest free tracker and no symmetry. The present model has not been run
-without those rules. CR-5 to CR-7 come from the present model and the
-grant rule of the interface, which no rule of the specification fixes yet.
-The directed top-level test that sets up each case is listed with the
-verification plan.
+without those rules. CR-5 to CR-7 were found by the model with the grant
+reading the counts of the cycle before, admission reading the counts of its
+own cycle, and one tracker taken off the view for each allocation of the
+cycle before, whatever its reserve. The directed top-level test that sets
+up each case is listed with the verification plan.
 
 .. list-table::
    :header-rows: 1
@@ -307,15 +308,15 @@ verification plan.
        next cycle admission sees the free tracker and the next step takes it,
        while the grant still reads the counts from before, so port 0 gets
        nothing. The states repeat, and port 0 is overtaken without bound.
-     - None in the specification. Test ``credit_lag_walk``, which the
-       design passes.
+     - One view for grant and admission. Runs ``credit_fair_read`` and
+       ``credit_fair_write`` pass, test ``credit_lag_walk``.
    * - CR-6
      - ``credit_fair_no_maint``. The same loop with requests in place of
        maintenance. Port 0 owes a WRITE credit, and each time a tracker
        frees, an uncredited READ of port 1 is admitted in that cycle, ahead
        of the grant.
-     - None in the specification. Test ``credit_lag_write`` (classes
-       swapped), which the design passes.
+     - One view for grant and admission. Run ``credit_fair_no_maint``
+       passes, test ``credit_lag_write`` (classes swapped).
    * - CR-7
      - ``credit_wait_no_maint``. Port 0 owes a READ credit and streams
        WRITEs, each taken from the WRITE reserve and ended before the next
@@ -324,7 +325,8 @@ verification plan.
        that the interface allows, so the due grant stays hidden for good.
        The loop needs a tracker that ends in the cycle after its
        allocation, which the slice does not do.
-     - None in the specification. No test, see below.
+     - Allocations taken off their own reserve in the view. Run
+       ``credit_wait_no_maint`` passes. No test, see below.
    * - TP-1
      - Port 1 reads line A twice. The first read misses. When its fill lands,
        the chained second read is woken, hits, and its DATA leaves before the
@@ -345,25 +347,29 @@ verification plan.
      - VIC_WAIT takes a line entry.
 
 CR-5 and CR-6 do not depend on short tracker lifetimes. Whenever a tracker
-frees, admission sees it one cycle before the grant does, and a maintenance
-step or an uncredited request of another class or port that is waiting in
-that cycle takes it. The tests set both up in the top-level bench, and the
-design passes them. In ``credit_lag_walk`` a clean walk runs on the
-maintenance reserve while a READ credit is owed, and the READ is granted at
-the first tracker that a released fill frees (the bench cannot see whether
-the walk had a step waiting for a tracker in that cycle). In
-``credit_lag_write`` one
-full-line WRITE is sent at each of 32 offsets after a released READ fill,
-some accepted before the owed READ's grant and some after, and every one is
-retried. In these cases the design gives the freed tracker to the grant,
-which the interface's rule does not require.
+frees, admission under the old rule sees it one cycle before the grant does,
+and a maintenance step or an uncredited request of another class or port
+that is waiting in that cycle takes it. The ingress already read the grant's
+view for admission, so the design passed both tests before the interface
+required it. In ``credit_lag_walk`` a clean walk runs on the maintenance
+reserve while a READ credit is owed, and the READ must be granted by the
+second tracker that a released fill frees (the bench cannot see whether the
+walk had a step waiting for a tracker in that cycle). In
+``credit_lag_write`` one full-line WRITE is sent at each of 32 offsets after
+a released READ fill, some accepted before the owed READ's grant and some
+after, and every one must be retried.
 
 CR-7 needs an allocation from a reserve in every cycle. The reserves of one
 class and of maintenance hold six trackers, and a tracker passes T0 to T5
 and the two cycles before the counts drop it, so the six cannot give one
-allocation a cycle for long, and CR-7 has no top-level test. It shows that
-the pessimistic view alone gives no bound on the wait without a minimum
-tracker lifetime, which the specification does not state.
+allocation a cycle for long, and CR-7 has no top-level test. It showed that
+a view that takes every allocation off the shared trackers gives no bound on
+the wait without a minimum tracker lifetime. With each allocation taken off
+its own reserve the view lags only the frees, and the bound no longer
+depends on tracker lifetimes. The model's view takes each allocation off
+exactly, while the slice decides the reserve from its registered counts,
+which can still hold a tracker of that reserve that has just ended. That is
+the same lag for every reader, and it is not modeled separately.
 
 After the T5 stage was added, two rules of it were removed in turn from a copy of
 the tag pipeline model (``tag_empty_read_part``). Without the forwarding of the
@@ -383,12 +389,13 @@ The table gives the last run of each model. The tag pipeline runs were made
 after the outcome register at T5 was added to the model, one run of each
 through its ``make model`` target, with the machine shared and heavily loaded
 (load average between 25 and 48 on 8 cores). The retry runs were made after
-the grant decision became lagged, through their ``make model`` targets with
-``MODEL_THREADS=1`` (``make MODEL_THREADS=1 build/model/credit_<run>.result``,
-one after the other), with a load average between 28 and 35 on 8 cores. The
-times are wall-clock times under load and vary by a factor of two from run to
-run. A known failure stops at the first state that breaks the watch, so its
-state count is the part of the space searched up to there.
+grant, requests and maintenance steps came to read one view, through their
+``make model`` targets with ``MODEL_THREADS=1`` and ``MODEL_TIMEOUT=900``
+(``make MODEL_THREADS=1 MODEL_TIMEOUT=900 build/model/credit_<run>.result``,
+one after the other), with a load average between 14 and 24 on 8 cores. The
+time limit was raised because the view is now kept in every state, which
+took ``credit_fair_read`` past five minutes at that load. The times are
+wall-clock times under load and vary by a factor of two from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -398,45 +405,45 @@ state count is the part of the space searched up to there.
      - Result
      - Time
    * - credit_drain_read
-     - 529,020
-     - pass
-     - 75 s
+     - -
+     - not run with one view
+     - -
    * - credit_drain_write
-     - 510,516
-     - pass
-     - 72 s
+     - -
+     - not run with one view
+     - -
    * - credit_return_read
-     - 529,020
-     - pass
-     - 72 s
+     - -
+     - not run with one view
+     - -
    * - credit_return_write
-     - 510,516
-     - pass
-     - 71 s
+     - -
+     - not run with one view
+     - -
    * - credit_fair_read
-     - 24,293
-     - known failure (overtakes)
-     - 2 s
+     - 1,965,702
+     - pass
+     - 390 s
    * - credit_fair_write
-     - 21,484
-     - known failure (overtakes)
-     - 1 s
+     - 1,884,480
+     - pass
+     - 429 s
    * - credit_fair_no_maint
-     - 83,667
-     - known failure (overtakes)
-     - 5 s
+     - 393,138
+     - pass
+     - 66 s
    * - credit_wait_no_maint
-     - 97,959
-     - known failure (waits)
-     - 6 s
+     - 492,106
+     - pass
+     - 57 s
    * - credit_exact_read
-     - 412,192
-     - pass
-     - 53 s
+     - -
+     - not run with one view
+     - -
    * - credit_exact_write
-     - 405,156
-     - pass
-     - 51 s
+     - -
+     - not run with one view
+     - -
    * - tag_empty_read_full
      - 812,341
      - pass
@@ -462,9 +469,9 @@ state count is the part of the space searched up to there.
      - pass
      - 11 s
 
-Before the grant view was cleared in cycles that leave no credit owed, a
-run with both liveness properties and the bad port sending READs took 221 s
-for 917,576 states on one thread under the same load.
+In an earlier form of the model, in which only the grant read the view and
+the view was kept in every state, a run with both liveness properties and
+the bad port sending READs took 221 s for 917,576 states on one thread.
 
 What the models leave out
 -------------------------

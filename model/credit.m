@@ -5,7 +5,7 @@ const
   CLASS_RESERVE: 1;     -- trackers per class the other class can't take
   MAINT_RESERVE: 1;     -- trackers neither class can take from maintenance
   MAINT_STEPS: 2;       -- maintenance steps in flight
-  LAGGED_VIEW: true;    -- grants read the counts of the cycle before
+  LAGGED_VIEW: true;    -- grants and admission read the counts of the cycle before
   NUM_IDS: 2;           -- requester IDs of the good port
   BAD_IDS: 1;
   OWED_MAX: 2;          -- owed count saturates here
@@ -89,10 +89,12 @@ var
   rr_class: class_t;
   rr_port: array [class_t] of port_t;
 
-  -- Spare trackers per class that the grant decision sees. They come from the counts at
-  -- the start of the cycle before, with one tracker taken off the free count for each
-  -- allocation and grant of that cycle.
+  -- Spare trackers per class and for maintenance that the grant and admission see. They
+  -- come from the counts at the end of the cycle before, so they miss the trackers freed
+  -- since then and nothing else. Each allocation and grant of that cycle is taken off its
+  -- own reserve while that reserve is short, and off the free trackers otherwise.
   view_spare: array [class_t] of count_t;
+  view_maint: count_t;
 
   -- STARVATION WATCH
   overtaken: array [class_t] of overtake_t;
@@ -187,16 +189,19 @@ end;
 
 -- ADMISSION
 
--- Free trackers a class may take beyond what the other class and maintenance keep
-function spare(free: count_t; other: count_t; maint: count_t): count_t;
-var need: count_t;
+function left_over(free: count_t; need: count_t): count_t;
 begin
-  need := shortfall(other, CLASS_RESERVE) + shortfall(maint, MAINT_RESERVE);
   if free > need then
     return free - need;
   else
     return 0;
   end;
+end;
+
+-- Free trackers a class may take beyond what the other class and maintenance keep
+function spare(free: count_t; other: count_t; maint: count_t): count_t;
+begin
+  return left_over(free, shortfall(other, CLASS_RESERVE) + shortfall(maint, MAINT_RESERVE));
 end;
 
 function class_spare(c: class_t): count_t;
@@ -209,10 +214,14 @@ begin
   return class_spare(c) > 0;
 end;
 
+function maint_spare(free: count_t; read: count_t; write: count_t): count_t;
+begin
+  return left_over(free, shortfall(read, CLASS_RESERVE) + shortfall(write, CLASS_RESERVE));
+end;
+
 function maint_admissible(): boolean;
 begin
-  return maint_count() < MAINT_STEPS
-         & free_count() > shortfall(taken(0), CLASS_RESERVE) + shortfall(taken(1), CLASS_RESERVE);
+  return maint_count() < MAINT_STEPS & maint_spare(free_count(), taken(0), taken(1)) > 0;
 end;
 
 -- Exact counts are there for comparison only
@@ -222,6 +231,25 @@ begin
     return view_spare[c] > 0;
   else
     return admissible(c);
+  end;
+end;
+
+-- Admission sees the view less the trackers already taken in this cycle
+function request_admissible(c: class_t; used: count_t): boolean;
+begin
+  if LAGGED_VIEW then
+    return view_spare[c] > used;
+  else
+    return admissible(c);
+  end;
+end;
+
+function step_admissible(used: count_t): boolean;
+begin
+  if LAGGED_VIEW then
+    return maint_count() < MAINT_STEPS & view_maint > used;
+  else
+    return maint_admissible();
   end;
 end;
 
@@ -335,6 +363,7 @@ begin
     waited[c] := 0;
     view_spare[c] := 0;
   end;
+  view_maint := 0;
   for t: tracker_t do
     trackers[t].state := TRK_FREE;
     undefine trackers[t].port;
@@ -461,7 +490,7 @@ begin
   rr_port[c] := 1 - p;
 end;
 
-procedure ingress(p: port_t);
+procedure ingress(p: port_t; used: count_t);
 var head: request_t;
     found: boolean;
 begin
@@ -492,7 +521,7 @@ begin
       push_response(p, RSP_ERROR, head.id);
     end;
 
-  elsif owed_in_class(head.cls) | !admissible(head.cls) then
+  elsif owed_in_class(head.cls) | !request_admissible(head.cls, used) then
     if owed[p][head.cls] < OWED_MAX then
       owed[p][head.cls] := owed[p][head.cls] + 1;
     else
@@ -504,6 +533,7 @@ begin
     end;
 
   else
+    assert admissible(head.cls) "admission takes a tracker that a reserve keeps";
     allocate(TRK_BUSY, p, head.cls, head.id);
     if p = GOOD then
       good[head.id].state := G_ADMITTED;
@@ -516,29 +546,28 @@ end;
 -- cycles, and the view of the next cycle misses them.
 ruleset source: source_t; step: boolean do
   rule "slice cycle"
-    (source = NO_PORT | req_count[source] > 0) & (!step | maint_admissible())
+    (source = NO_PORT | req_count[source] > 0) & (!step | step_admissible(0))
   ==>
-  var start_taken: array [class_t] of count_t;
-      start_maint: maint_count_t;
+  var start_free: count_t;
       start_flight: array [class_t] of count_t;
       due: array [class_t] of boolean;
   begin
     for c: class_t do
-      start_taken[c] := taken(c);
       start_flight[c] := grant_flight[c];
       due[c] := good_due(c);
     end;
-    start_maint := maint_count();
+    start_free := free_count();
 
     if grant_pending() then
       grant();
     end;
 
     if source != NO_PORT then
-      ingress(source);
+      ingress(source, start_free - free_count());
     end;
 
-    if step & maint_admissible() then
+    if step & step_admissible(start_free - free_count()) then
+      assert maint_admissible() "maintenance takes a tracker that a reserve keeps";
       allocate(TRK_MAINT, GOOD, 0, 0);
     end;
 
@@ -552,14 +581,19 @@ ruleset source: source_t; step: boolean do
       end;
     end;
 
-    -- Owed credits only come from ingress, so without one the view of the next cycle
-    -- is never read, and it is cleared to keep the states apart only where they differ.
+    -- Views are cleared where nothing reads them, to keep the states apart only where
+    -- they differ.
     for c: class_t do
-      if owed_in_class(c) then
-        view_spare[c] := spare(free_count(), start_taken[1 - c], start_maint);
+      if LAGGED_VIEW then
+        view_spare[c] := spare(free_count(), taken(1 - c), maint_count());
       else
         view_spare[c] := 0;
       end;
+    end;
+    if LAGGED_VIEW & MAINT_STEPS > 0 then
+      view_maint := maint_spare(free_count(), taken(0), taken(1));
+    else
+      view_maint := 0;
     end;
   end;
 end;
