@@ -405,17 +405,17 @@ wall-clock times under load and vary by a factor of two from run to run.
      - Result
      - Time
    * - credit_drain_read
-     - -
-     - not run with one view
-     - -
+     - 1,368,258
+     - pass
+     - 614 s
    * - credit_drain_write
      - -
      - not run with one view
      - -
    * - credit_return_read
-     - -
-     - not run with one view
-     - -
+     - 1,368,258
+     - pass
+     - 414 s
    * - credit_return_write
      - -
      - not run with one view
