@@ -396,6 +396,8 @@ one after the other), with a load average between 14 and 24 on 8 cores. The
 time limit was raised because the view is now kept in every state, which
 took ``credit_fair_read`` past five minutes at that load. The times are
 wall-clock times under load and vary by a factor of two from run to run.
+The runs with exact counts have fewer states than before because they no
+longer keep the view that they do not read.
 
 .. list-table::
    :header-rows: 1
@@ -409,17 +411,17 @@ wall-clock times under load and vary by a factor of two from run to run.
      - pass
      - 614 s
    * - credit_drain_write
-     - -
-     - not run with one view
-     - -
+     - 1,317,688
+     - pass
+     - 212 s
    * - credit_return_read
      - 1,368,258
      - pass
      - 414 s
    * - credit_return_write
-     - -
-     - not run with one view
-     - -
+     - 1,317,688
+     - pass
+     - 195 s
    * - credit_fair_read
      - 1,965,702
      - pass
@@ -431,19 +433,19 @@ wall-clock times under load and vary by a factor of two from run to run.
    * - credit_fair_no_maint
      - 393,138
      - pass
-     - 66 s
+     - 28 s
    * - credit_wait_no_maint
      - 492,106
      - pass
-     - 57 s
+     - 36 s
    * - credit_exact_read
-     - -
-     - not run with one view
-     - -
+     - 367,720
+     - pass
+     - 45 s
    * - credit_exact_write
-     - -
-     - not run with one view
-     - -
+     - 360,684
+     - pass
+     - 46 s
    * - tag_empty_read_full
      - 812,341
      - pass
