@@ -233,7 +233,6 @@ Retry and credit:
   arrives, and spends one on any retried request of that slice and class.
 - A well-behaved port spends a grant within the 4096-cycle time-out. The
   model lets only the misbehaving port's reservations expire.
-
 - The grant and the admission of uncredited requests and maintenance steps
   read one view, so a freed tracker reaches them in the same cycle and the
   grant takes it first (CR-5 and CR-6).
