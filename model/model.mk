@@ -34,13 +34,6 @@ $(foreach cls,read write,$(eval CREDIT_credit_exact_$(cls) := $(CREDIT_ONLY_WATC
 CREDIT_credit_fair_no_maint := $(CREDIT_ONLY_WATCH) WATCH_WAIT=false MAINT_STEPS=0 $(CREDIT_BAD_read)
 CREDIT_credit_wait_no_maint := $(CREDIT_ONLY_WATCH) MAINT_STEPS=0 $(CREDIT_BAD_read)
 
-# Runs that find a starvation of the specification's grant rule. Each passes as a known
-# failure only with its own error, and fails on any other result.
-KNOWN_credit_fair_read := starvation: good port overtaken too often
-KNOWN_credit_fair_write := starvation: good port overtaken too often
-KNOWN_credit_fair_no_maint := starvation: good port overtaken too often
-KNOWN_credit_wait_no_maint := starvation: good port waits too long for a due grant
-
 .PHONY: model model-tool
 
 model: model-tool $(MODEL_RUNS:%=$(MODEL_OUT)/%.result)
