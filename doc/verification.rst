@@ -771,6 +771,14 @@ equivalent, and an undecided or timed-out proof counts as a survivor. ``make mut
 fails on a survivor, a row whose line is gone, a row without a check and more than two
 waivers, and prints the count of each kind, retired rows included.
 
+Two rows whose faults have moved onto the same line with the same change and name the
+same check are one mutant. It is built and run once, and both rows take its result,
+which the report says for the second row. M21 and M34 are such a pair today.
+
+A proof runs under a limit of 1,800 CPU seconds for each of its processes
+(``MUTANT_EQY_TIMEOUT``), and four times that in wall-clock time, like the tests' limit
+under ``make test``. Other checks running beside a proof can then slow it but not end it.
+
 The run first copies the repository once, unmutated, as the reference. Every test that
 a row names runs there and must pass. Each unit row then builds only its own unit bench, with one job and without C++ optimization (``-O0``), from the
 compiler cache that all copies share, so a mutant recompiles only the few files that

@@ -297,7 +297,11 @@ run_row() {
       make_copy "$copy" "${files[index]}" "${numbers[index]}" "${news[index]}"
       sed -e "s#@gold@#$WORK/reference#g; s#@gate@#$copy#g; s#@dv@#$PWD/dv#g" \
         "dv/eqy/${test#eqy:}.eqy" >"$copy/proof.eqy"
-      (cd "$copy" && timeout "${MUTANT_EQY_TIMEOUT:-1800}" eqy -f -j 1 proof.eqy \
+      # The limit counts the CPU seconds of each process, as the tests' limit does, so that
+      # the checks running beside a proof do not end it. Four times that in wall-clock
+      # time ends a proof that stops running.
+      local limit=${MUTANT_EQY_TIMEOUT:-1800}
+      (cd "$copy" && ulimit -t "$limit" && timeout $((limit * 4)) eqy -f -j 1 proof.eqy \
         >"$copy/run.log" 2>&1) || true
       ;;
   esac
@@ -310,8 +314,8 @@ run() {
   local jobs=${MUTANT_JOBS:-$(nproc)}
   mkdir -p "$WORK"
   local start=$SECONDS
-  local -a ids files numbers olds news tests notes states routes
-  local -A needed
+  local -a ids files numbers olds news tests notes states routes runs
+  local -A needed first_row
   declare -gA bench_of bench_sets
   OUTSIDE_SLICE=$(outside_slice_modules)
 
@@ -354,6 +358,19 @@ run() {
         top) if slice_only_file "$file"; then routes[index]=block; else routes[index]=whole; fi ;;
         *) routes[index]=unit ;;
       esac
+    fi
+
+    # Two rows whose faults have moved onto the same line with the same change and the
+    # same check are one mutant, so it runs once and both rows take its result
+    runs[index]=$id
+    if [ "${states[index]}" = pending ]; then
+      local twin="$file:${numbers[index]}:$new:$test"
+      if [ -n "${first_row[$twin]:-}" ]; then
+        runs[index]=${first_row[$twin]}
+        states[index]=shared
+      else
+        first_row[$twin]=$id
+      fi
     fi
     index=$((index + 1))
   done < <(table_rows)
@@ -463,6 +480,9 @@ run() {
   local killed=0 proved=0 survived=0 known=0 waived=0 retired=0 gone=0 untested=0
   for ((index = 0; index < ${#ids[@]}; index++)); do
     local id=${ids[index]} test=${tests[index]} where="${files[index]}:${numbers[index]:-}"
+    local run=$WORK/${runs[index]:-$id}
+    [ "${states[index]}" != shared ] ||
+      echo "$id is the same mutant with the same check as ${runs[index]} and takes its result"
     case "${states[index]}" in
       -)
         echo "$id NO-TEST ${notes[index]}"
@@ -491,11 +511,11 @@ run() {
         ;;
     esac
     if [ "${routes[index]}" = eqy ]; then
-      if grep -q "Successfully proved designs equivalent" "$WORK/$id/run.log" 2>/dev/null; then
+      if grep -q "Successfully proved designs equivalent" "$run/run.log" 2>/dev/null; then
         echo "$id PROVED $where equivalent ($test)"
         proved=$((proved + 1))
       else
-        echo "$id NOT-PROVED $where, see $WORK/$id/run.log (not a proof)"
+        echo "$id NOT-PROVED $where, see $run/run.log (not a proof)"
         count_survivor "$index"
       fi
       continue
@@ -506,7 +526,7 @@ run() {
       continue
     fi
     local verdict
-    verdict=$(grep -E "^(PASS|FAIL|KNOWN-FAIL) $test(:|\$)" "$WORK/$id/run.log" 2>/dev/null || true)
+    verdict=$(grep -E "^(PASS|FAIL|KNOWN-FAIL) $test(:|\$)" "$run/run.log" 2>/dev/null || true)
     case "$verdict" in
       "PASS $test")
         echo "$id SURVIVED $where ($test)"
@@ -533,7 +553,7 @@ run() {
         killed=$((killed + 1))
         ;;
       *)
-        echo "$id NO-VERDICT $where, see $WORK/$id/run.log (not a kill)"
+        echo "$id NO-VERDICT $where, see $run/run.log (not a kill)"
         count_survivor "$index"
         ;;
     esac
