@@ -54,7 +54,7 @@ trackers. The layout slice has 512 sets, and the slice proofs run at 4 sets, 4 w
 | `make coverage` | merges the databases of `make test COVERAGE=1` and fails below 90% of lines or branches of the shipped RTL, on a missing database, or on a cover bin that is neither hit nor listed with its reason in `dv/coverage/exclusions.txt` |
 | `make formal` | the SymbiYosys proofs in `formal/`: unit proofs (SECDED pairs, partition bookkeeping, victim choice, credit state) and bounded proofs on one whole slice at 4 sets, 4 ways and 9 trackers (line ownership, occupancy, quota, credits, grants, no phantom or duplicate response); fails on a counterexample, an undecided proof or a time-out. The two slice flush tasks are known issues: their results are printed with a star and count neither way |
 | `make elab` | Yosys (`read_slang`) elaborates the full top and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make mutants` | applies each row of `dv/mutants.tsv` (deliberate test bugs) to a copy of the design and runs the unit test, top-level test or equivalence proof that the row names; a top-level row rebuilds only the slice block; prints the count of killed, proved, surviving, waived, retired and gone rows, and fails when a row survives, is gone or names no check, or more than two are waived |
+| `make mutants` | applies each row of `dv/mutants.tsv` (deliberate test bugs) to a copy of the design and runs the unit test, top-level test or equivalence proof that the row names; a top-level row rebuilds only the slice block, and two rows that are the same mutant with the same check run once; prints the count of killed, proved, surviving, waived, retired and gone rows, and fails when a row survives, is gone or names no check, or more than two are waived |
 | `make synth-slice`, `make synth-sta-slice` | ASAP7 synthesis of one slice at 2048 sets with the stock OpenROAD flow, then its timing at the slow (setup) and fast (hold) corners twice: on the netlist as synthesized, and after the flow's `repair_design -pre_placement` has buffered the high-fanout nets (outside CI) |
 | `make synth` | the above, the top level synthesized with the slice as a black box and buffered the same way, the top timed with the slice netlist in all eight instances, and `syn/report.py`, which fails on a missing section, an unparsed line or a failing path that `syn/known_issues.txt` does not list (outside CI) |
 | `make synth-unit-<unit>` | one unit of the slice synthesized alone at its layout size (or at `LGN_PARAMS_<unit>` given on the command line), buffered, and timed at both corners with the unit SDC of the layout flow (outside CI) |
