@@ -629,6 +629,13 @@ running the two benches side by side. ``-O2`` is now the default of ``LGN_OPT_FA
      - 88 s, about 520 cycles/s
      - ``/usr/bin/time -v`` on the bench binary of ``make test``
 
+The top-level benches compile Verilator's runtime library at ``-O2`` instead of its
+default of ``-Os``. Its coverage code registers every point of the eight slices when a
+test starts and writes them all at ``$finish``. On the 512-set coverage bench a run of
+``rand_mix`` cut to 20 cycles took 1.5 s of CPU time with the library at ``-Os`` and
+0.95 s at ``-O2``, which is paid by every top-level test. The coverage databases were
+identical, and a whole run of ``rand_mix`` (seed 11) took 34.6 s and 34.0 s.
+
 The shared block also simulates faster. We have not profiled why, and expect it is
 because the eight slices now run one copy of the slice's code instead of eight. Both rates stay well below the aim of 1,500 cycles per second. A profile of ``rand_mix``
 on the shared block (``perf record``) puts about half of the time in one function that

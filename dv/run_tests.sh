@@ -58,6 +58,12 @@ fi
 # the tests faster than Verilator's default of -Os for a small cost in build time.
 opt_fast=${LGN_OPT_FAST:--O2}
 
+# Verilator's runtime library is compiled at -Os by default. Its coverage code registers
+# every point of the eight slices when a test starts and writes them at $finish, which
+# takes about 1.5 s of CPU time a test on the top-level coverage bench, and about 0.95 s
+# when the library is compiled at -O2.
+opt_global=-O2
+
 # The unit tests take seconds, so their benches are compiled without optimization, which
 # halves their build time.
 unit_opt=${LGN_UNIT_OPT:--O0}
@@ -104,7 +110,7 @@ build_top() {
   bench_files+=(dv/tb/lgn_tb_pkg.sv dv/tests/lgn_tests_pkg.sv dv/tb/lgn_tb_top.sv)
   [ -f dv/tests/perf/lgn_perf_select.svh ] && defines="$defines +define+LGN_PERF_TESTS"
   # shellcheck disable=SC2046
-  MAKEFLAGS="VM_HIER_VERILATOR=$root/dv/verilate_block.sh OPT_FAST=$opt_fast" \
+  MAKEFLAGS="VM_HIER_VERILATOR=$root/dv/verilate_block.sh OPT_FAST=$opt_fast OPT_GLOBAL=$opt_global" \
     LGN_BENCH_FILES="${bench_files[*]}" \
     verilator --binary --timing --assert -j "$top_jobs" --x-assign unique --x-initial unique \
     --hierarchical dv/lgn_sim.vlt \
