@@ -786,18 +786,25 @@ A proof runs under a limit of 1,800 CPU seconds for each of its processes
 (``MUTANT_EQY_TIMEOUT``), and four times that in wall-clock time, like the tests' limit
 under ``make test``. Other checks running beside a proof can then slow it but not end it.
 
-The run first copies the repository once, unmutated, as the reference. Every test that
-a row names runs there and must pass. Each unit row then builds only its own unit bench, with one job and without C++ optimization (``-O0``), from the
-compiler cache that all copies share, so a mutant recompiles only the few files that
-hold the changed module.
+The run first copies the repository once, unmutated, as the reference. Every test that a
+row names runs there and must pass. Each unit row then builds only its own unit bench,
+with one job and without C++ optimization (``-O0``), from the compiler cache that all
+copies share.
+
+Every file that Verilator generates includes the model's root class through the
+precompiled header. A fault that keeps or removes a net changes the root class's
+declarations, and then every file of the model is compiled again. A fault that leaves
+the declarations alone recompiles only the one to three files that hold the changed
+logic. Of the ten top-level rows, M2, M6, M7 and M14 change the declarations of the
+slice block, and the other six take all but one to three of its 72 files from the cache.
 
 Top-level rows share the reference's bench. The bench compiles ``lgn_slice`` as a
 hierarchical block, a library of its own that the eight slices instance, so a mutant
 inside the slice needs only that block again:
 
 - The block is verilated from the mutant's copy with the reference's own argument file
-  and compiled at ``-O0`` (about 25 s and 140 s of CPU time, 2 GB at most per compiler
-  job).
+  (about 25 s of CPU time) and compiled at ``-O0`` (about 140 s of CPU time when every
+  file is compiled again, 2 GB at most per compiler job).
 - Its wrapper module must match the reference's apart from two lines. Verilator writes
   a hash of the block's contents into the wrapper and the library, and the bench stops
   at start-up when the two differ. The mutant's library is therefore given the
@@ -809,9 +816,14 @@ A row whose module is also instanced outside the slice (the distributor's FIFOs 
 arbiters, the registers) would change in the slice alone, so such a row rebuilds the
 whole bench instead. The reference bench is built at ``-O0`` as well, which makes the
 top-level tests about four times slower than under ``make test``, so rows name short
-tests. All top-level builds of a run go through one call of ``MUTANT_BUILD_WRAPPER``
-when it is set, ``MUTANT_TOP_JOBS`` at once with ``MUTANT_BUILD_JOBS`` compiler jobs
-each, beside the unit rows, and the top-level tests run once they are built.
+tests. At ``-O1`` a file of the block took 1.2 to 1.7 times its CPU time at ``-O0``.
+That adds up to a minute to each full compile of the block, more than the short tests
+would save, so the mutant benches stay at ``-O0``. A top-level row names the test that
+killed its mutant in the least CPU time among the tests run against it on the mutant's
+own bench, and its notes name the test it had before. All top-level builds of a run go
+through one call of ``MUTANT_BUILD_WRAPPER`` when it is set, ``MUTANT_TOP_JOBS`` at once
+with ``MUTANT_BUILD_JOBS`` compiler jobs each, beside the unit rows, and the top-level
+tests run once they are built.
 
 The proof of M3 compares the tracker CAM with its mutant under eqy. The CAM's line-entry
 and victim valid inputs come from registers cleared by the same reset
@@ -890,10 +902,12 @@ Several rows have old text that occurs more than once in their file (M19, M34, M
 M36). The runner takes the copy nearest to the drawn line number, and for each of these
 rows we checked that this is the line that was drawn.
 
-The results below come from the ``make mutants`` run of ``.ci/run`` on this version, with
-``MUTANT_JOBS`` of 4 beside the proofs and the tests on the 8-core build machine. It took
-2,269 s. All 40 rows ran: 34 were killed, 5 proved equivalent by eqy (M3, M21, M23, M34
-and M36), M31 is retired, and none survived, was waived, gone or without a test.
+The results below come from the ``make mutants`` run of ``.ci/run`` on this version,
+with ``MUTANT_JOBS`` of 4 beside the proofs and the tests on the 8-core build machine.
+It took 2,269 s. All 40 rows ran: 34 were killed, 5 proved equivalent by eqy (M3, M21,
+M23, M34 and M36), M31 is retired, and none survived, was waived, gone or without a
+test. Since that run, M2 and M16 name shorter tests, and their results below come from
+runs of those tests on the mutants' own benches.
 
 .. list-table::
    :header-rows: 1
@@ -912,7 +926,7 @@ and M36), M31 is retired, and none survived, was waived, gone or without a test.
    * - M2
      - ``lgn_ingress.sv``
      - control
-     - ``retry_credit``
+     - ``smoke_read_miss``
      - killed (verdict)
    * - M3
      - ``lgn_tracker_cam.sv``
@@ -982,8 +996,8 @@ and M36), M31 is retired, and none survived, was waived, gone or without a test.
    * - M16
      - ``lgn_axi_master.sv``
      - data
-     - ``writeback_hit``
-     - killed (verdict)
+     - ``axi_bresp_twice``
+     - killed (bound assertion)
    * - M17
      - ``lgn_ingress.sv``
      - data
