@@ -906,8 +906,8 @@ The results below come from the ``make mutants`` run of ``.ci/run`` on this vers
 with ``MUTANT_JOBS`` of 4 beside the proofs and the tests on the 8-core build machine.
 It took 2,269 s. All 40 rows ran: 34 were killed, 5 proved equivalent by eqy (M3, M21,
 M23, M34 and M36), M31 is retired, and none survived, was waived, gone or without a
-test. Since that run, M2 and M16 name shorter tests, and their results below come from
-runs of those tests on the mutants' own benches.
+test. Since that run, M2, M6, M16 and M40 name shorter tests, and their results below
+come from runs of those tests on the mutants' own benches.
 
 .. list-table::
    :header-rows: 1
@@ -946,7 +946,7 @@ runs of those tests on the mutants' own benches.
    * - M6
      - ``lgn_ingress_credit.sv``
      - control
-     - ``credit_balance``
+     - ``req_credit``
      - killed (bound assertion)
    * - M7
      - ``lgn_axi_master.sv``
@@ -1111,7 +1111,7 @@ runs of those tests on the mutants' own benches.
    * - M40
      - ``lgn_ingress_credit.sv``
      - control
-     - ``credit_balance``
+     - ``req_credit``
      - killed (bound assertion)
    * - M41
      - ``lgn_data_bank.sv``
