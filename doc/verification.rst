@@ -1528,10 +1528,15 @@ Two faults planted in copies of ``lgn_ingress_credit`` failed their tasks: a cre
 request that uses a reservation without holding one (``credit_reserve``), and an owed
 credit cancelled by any request of its pair (``credit_owed``).
 
-The SECDED proofs use z3, whose rewriting cancels the two parity trees of the encoder and
-decoder. In a one-step bounded run, bitwuzla proved the 64-bit and 32-bit sizes in 35 s
-and 178 s, and none of bitwuzla, yices (ten minutes each) and boolector (seven minutes)
-finished the 41-bit size. The other tasks use bitwuzla.
+The SECDED proofs use z3, whose rewriting cancels the two parity trees of the encoder
+and decoder. In a one-step bounded run, bitwuzla proved the 64-bit and 32-bit sizes in
+35 s and 178 s, and none of bitwuzla, yices (ten minutes each) and boolector (seven
+minutes) finished the 41-bit size. The other tasks use bitwuzla. It was also the
+cheapest engine for the replacement proofs. With two tasks of ``make formal`` at a time,
+``repl_least`` took 222 s of CPU time with bitwuzla, 243 s with ``smtbmc --unroll`` and
+289 s with ``smtbmc --stbv``, while yices, boolector and ABC's PDR were stopped without
+a result after 490 s, 300 s and 243 s. On ``repl_part`` (40 s with bitwuzla), yices took
+78 s and PDR was stopped after 78 s, and on ``repl_victim`` (2 s) PDR took 15 s.
 
 The same properties run as concurrent assertions in the bound checkers in every
 Verilator test that builds the unit: ``lgn_repl_part_chk`` (``a_alloc_below_quota``,
