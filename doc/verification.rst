@@ -651,6 +651,13 @@ running the two benches side by side. ``-O2`` is now the default of ``LGN_OPT_FA
      - 88 s, about 520 cycles/s
      - ``/usr/bin/time -v`` on the bench binary of ``make test``
 
+The top-level benches compile Verilator's runtime library at ``-O2`` instead of its
+default of ``-Os``. Its coverage code registers every point of the eight slices when a
+test starts and writes them all at ``$finish``. On the 512-set coverage bench a run of
+``rand_mix`` cut to 20 cycles took 1.5 s of CPU time with the library at ``-Os`` and
+0.95 s at ``-O2``, which is paid by every top-level test. The coverage databases were
+identical, and a whole run of ``rand_mix`` (seed 11) took 34.6 s and 34.0 s.
+
 The shared block also simulates faster. We have not profiled why, and expect it is
 because the eight slices now run one copy of the slice's code instead of eight. Both rates stay well below the aim of 1,500 cycles per second. A profile of ``rand_mix``
 on the shared block (``perf record``) puts about half of the time in one function that
@@ -793,18 +800,33 @@ equivalent, and an undecided or timed-out proof counts as a survivor. ``make mut
 fails on a survivor, a row whose line is gone, a row without a check and more than two
 waivers, and prints the count of each kind, retired rows included.
 
-The run first copies the repository once, unmutated, as the reference. Every test that
-a row names runs there and must pass. Each unit row then builds only its own unit bench, with one job and without C++ optimization (``-O0``), from the
-compiler cache that all copies share, so a mutant recompiles only the few files that
-hold the changed module.
+Two rows whose faults have moved onto the same line with the same change and name the
+same check are one mutant. It is built and run once, and both rows take its result,
+which the report says for the second row. M21 and M34 are such a pair today.
+
+A proof runs under a limit of 1,800 CPU seconds for each of its processes
+(``MUTANT_EQY_TIMEOUT``), and four times that in wall-clock time, like the tests' limit
+under ``make test``. Other checks running beside a proof can then slow it but not end it.
+
+The run first copies the repository once, unmutated, as the reference. Every test that a
+row names runs there and must pass. Each unit row then builds only its own unit bench,
+with one job and without C++ optimization (``-O0``), from the compiler cache that all
+copies share.
+
+Every file that Verilator generates includes the model's root class through the
+precompiled header. A fault that keeps or removes a net changes the root class's
+declarations, and then every file of the model is compiled again. A fault that leaves
+the declarations alone recompiles only the one to three files that hold the changed
+logic. Of the ten top-level rows, M2, M6, M7 and M14 change the declarations of the
+slice block, and the other six take all but one to three of its 72 files from the cache.
 
 Top-level rows share the reference's bench. The bench compiles ``lgn_slice`` as a
 hierarchical block, a library of its own that the eight slices instance, so a mutant
 inside the slice needs only that block again:
 
 - The block is verilated from the mutant's copy with the reference's own argument file
-  and compiled at ``-O0`` (about 25 s and 140 s of CPU time, 2 GB at most per compiler
-  job).
+  (about 25 s of CPU time) and compiled at ``-O0`` (about 140 s of CPU time when every
+  file is compiled again, 2 GB at most per compiler job).
 - Its wrapper module must match the reference's apart from two lines. Verilator writes
   a hash of the block's contents into the wrapper and the library, and the bench stops
   at start-up when the two differ. The mutant's library is therefore given the
@@ -816,9 +838,14 @@ A row whose module is also instanced outside the slice (the distributor's FIFOs 
 arbiters, the registers) would change in the slice alone, so such a row rebuilds the
 whole bench instead. The reference bench is built at ``-O0`` as well, which makes the
 top-level tests about four times slower than under ``make test``, so rows name short
-tests. All top-level builds of a run go through one call of ``MUTANT_BUILD_WRAPPER``
-when it is set, ``MUTANT_TOP_JOBS`` at once with ``MUTANT_BUILD_JOBS`` compiler jobs
-each, beside the unit rows, and the top-level tests run once they are built.
+tests. At ``-O1`` a file of the block took 1.2 to 1.7 times its CPU time at ``-O0``.
+That adds up to a minute to each full compile of the block, more than the short tests
+would save, so the mutant benches stay at ``-O0``. A top-level row names the test that
+killed its mutant in the least CPU time among the tests run against it on the mutant's
+own bench, and its notes name the test it had before. All top-level builds of a run go
+through one call of ``MUTANT_BUILD_WRAPPER`` when it is set, ``MUTANT_TOP_JOBS`` at once
+with ``MUTANT_BUILD_JOBS`` compiler jobs each, beside the unit rows, and the top-level
+tests run once they are built.
 
 The proof of M3 compares the tracker CAM with its mutant under eqy. The CAM's line-entry
 and victim valid inputs come from registers cleared by the same reset
@@ -897,10 +924,12 @@ Several rows have old text that occurs more than once in their file (M19, M34, M
 M36). The runner takes the copy nearest to the drawn line number, and for each of these
 rows we checked that this is the line that was drawn.
 
-The results below come from the ``make mutants`` run of ``.ci/run`` on this version, with
-``MUTANT_JOBS`` of 4 beside the proofs and the tests on the 8-core build machine. It took
-2,269 s. All 40 rows ran: 34 were killed, 5 proved equivalent by eqy (M3, M21, M23, M34
-and M36), M31 is retired, and none survived, was waived, gone or without a test.
+The results below come from the ``make mutants`` run of ``.ci/run`` on this version,
+with ``MUTANT_JOBS`` of 4 beside the proofs and the tests on the 8-core build machine.
+It took 2,269 s. All 40 rows ran: 34 were killed, 5 proved equivalent by eqy (M3, M21,
+M23, M34 and M36), M31 is retired, and none survived, was waived, gone or without a
+test. Since that run, M2, M6, M16 and M40 name shorter tests, and their results below
+come from runs of those tests on the mutants' own benches.
 
 .. list-table::
    :header-rows: 1
@@ -919,7 +948,7 @@ and M36), M31 is retired, and none survived, was waived, gone or without a test.
    * - M2
      - ``lgn_ingress.sv``
      - control
-     - ``retry_credit``
+     - ``smoke_read_miss``
      - killed (verdict)
    * - M3
      - ``lgn_tracker_cam.sv``
@@ -939,7 +968,7 @@ and M36), M31 is retired, and none survived, was waived, gone or without a test.
    * - M6
      - ``lgn_ingress_credit.sv``
      - control
-     - ``credit_balance``
+     - ``req_credit``
      - killed (bound assertion)
    * - M7
      - ``lgn_axi_master.sv``
@@ -989,8 +1018,8 @@ and M36), M31 is retired, and none survived, was waived, gone or without a test.
    * - M16
      - ``lgn_axi_master.sv``
      - data
-     - ``writeback_hit``
-     - killed (verdict)
+     - ``axi_bresp_twice``
+     - killed (bound assertion)
    * - M17
      - ``lgn_ingress.sv``
      - data
@@ -1104,7 +1133,7 @@ and M36), M31 is retired, and none survived, was waived, gone or without a test.
    * - M40
      - ``lgn_ingress_credit.sv``
      - control
-     - ``credit_balance``
+     - ``req_credit``
      - killed (bound assertion)
    * - M41
      - ``lgn_data_bank.sv``
@@ -1521,10 +1550,15 @@ Two faults planted in copies of ``lgn_ingress_credit`` failed their tasks: a cre
 request that uses a reservation without holding one (``credit_reserve``), and an owed
 credit cancelled by any request of its pair (``credit_owed``).
 
-The SECDED proofs use z3, whose rewriting cancels the two parity trees of the encoder and
-decoder. In a one-step bounded run, bitwuzla proved the 64-bit and 32-bit sizes in 35 s
-and 178 s, and none of bitwuzla, yices (ten minutes each) and boolector (seven minutes)
-finished the 41-bit size. The other tasks use bitwuzla.
+The SECDED proofs use z3, whose rewriting cancels the two parity trees of the encoder
+and decoder. In a one-step bounded run, bitwuzla proved the 64-bit and 32-bit sizes in
+35 s and 178 s, and none of bitwuzla, yices (ten minutes each) and boolector (seven
+minutes) finished the 41-bit size. The other tasks use bitwuzla. It was also the
+cheapest engine for the replacement proofs. With two tasks of ``make formal`` at a time,
+``repl_least`` took 222 s of CPU time with bitwuzla, 243 s with ``smtbmc --unroll`` and
+289 s with ``smtbmc --stbv``, while yices, boolector and ABC's PDR were stopped without
+a result after 490 s, 300 s and 243 s. On ``repl_part`` (40 s with bitwuzla), yices took
+78 s and PDR was stopped after 78 s, and on ``repl_victim`` (2 s) PDR took 15 s.
 
 The same properties run as concurrent assertions in the bound checkers in every
 Verilator test that builds the unit: ``lgn_repl_part_chk`` (``a_alloc_below_quota``,
