@@ -409,15 +409,20 @@ T4, decoded from the T3 op alone:
    * - any other lookup (a write or stash)
      - both banks of its set
      - yes
-   * - clean or invalidate step
+   * - clean, invalidate or drain step
      - both banks of its set
      - no
    * - install, failed fill, sweep, scrub step
      - none
      - no
 
+A drain step is an invalidate step of the maintenance engine (``TP_OP_MT_INVAL``), so it
+claims both banks of its set like any other invalidate step, and the two-beat victim
+read of the dirty line that it evicts lies inside that claim.
+
 Every data array request that the outcome can send (a hit on the requested beats, or the
-two-beat victim read of a dirty miss or a clean step) lies inside this claim, so the
+two-beat victim read of a dirty miss or a clean, invalidate or drain step) lies inside
+this claim, so the
 array accepts a tracker or maintenance op when its banks are outside the claimed banks
 and have more than eight free entries, and, for a fill, when the write-data push is not
 claimed and that queue has more than eight free entries. All of these are flops, so
@@ -427,11 +432,13 @@ T4 request never leaves its claim.
 
 A claim that the outcome does not use (a clean miss, a parked, set wait, no-allocation,
 victim or replay outcome, a write lookup that does not hit, or the other bank of a
-one-beat hit) is given back at T4, and the bank stays idle for that cycle. Each such
-lookup costs a waiting fill or scrub of its set parity one cycle, and it never costs a
-hit or the tag pipeline anything. A fill writes both banks of its set, so it already
-could not enter beside a hit of the same set parity, and its added wait comes only from
-lookups that do not hit. A miss
+one-beat hit) is given back at T4, and the bank stays idle for that cycle. Each lookup
+delays a waiting fill or scrub of its set parity by one cycle, whether it hits or not,
+and a write or stash lookup delays a fill of either parity. Lookups of one parity can
+arrive every cycle for as long as the ports send them. The fill in the single slot is
+then refused every cycle, a fill of the other parity cannot enter the slot, and a scrub
+read whose turn it is holds back the fill although its own bank may be free. No bound
+on this wait is given yet. A miss
 takes three or four tag slots, of which one is its lookup, so under misses about two
 cycles in three carry no claim, against the one fill in four cycles that miss throughput
 needs.
@@ -440,6 +447,14 @@ A correction or merge write that leaves a bank's C stage takes the macro port in
 that bank's issue. Acceptance reads only the queue's free count, so such a write delays
 the queue head by a cycle and never the acceptance of an op. The eight entries of margin
 cover it, as they cover an op that is claimed and not sent.
+
+A partial write reads its row in R and writes the merged beat from C. While the write is
+in R or B, the bank issues nothing, and while it is in C, its write has the port. No
+read, scrub read or fill of the bank therefore reaches the macro between the read and
+the write of the merge. A scrub read issued before the merge can still be in B or C
+when the merge reads the row. The merge then sees the same error, does not log it again
+(the suppression of an error that C is correcting), and writes its merged beat after the
+scrub's correction, so the later write wins.
 
 The line buffer gives each tracker a request line and a victim line in
 one-read-one-write RAMs, banked by line kind and beat. Fills, victim reads, write-backs

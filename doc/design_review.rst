@@ -876,3 +876,47 @@ The cases below come with the change note, ahead of its RTL, and have not been r
        copy.
      - ``lgn_tracker_chk`` in every test, ``tracker_set_wait``,
        ``set_wait_line_burst``, ``race_set_wait``
+   * - TR-41
+     - With one fill slot, eight ports send one-beat read hits to even sets, one lookup a
+       cycle. Every T4 op claims banks 0 and 2, so the even fill in the slot is refused
+       every cycle, and an odd fill cannot enter the occupied slot although banks 1 and 3
+       are idle. A flood of 30,000 cycles passes the response bound of 28,672 cycles.
+     - hang (response bound exceeded while the flood lasts)
+     - Open. Proposed: one fill slot per set parity, and a registered flag that stops the
+       tag pipeline's issue while a fill has been refused for 16 cycles.
+     - none yet
+   * - TR-42
+     - A scrub read waits for a bank that a run of lookups claims, and the array's turn
+       is the scrub's. The turn alternated only on an accept, so no fill of either parity
+       entered while the scrub waited.
+     - hang (while the run of lookups lasts)
+     - Open. Proposed: check each waiting op against the claim on its own and give the
+       turn only among the ops that fit.
+     - none yet
+   * - TR-43
+     - The claim table had no row for a drain step, yet a drain evicts dirty lines with
+       a two-beat victim read at T4. Read as claiming nothing, a fill of the same parity
+       would be pushed into the victim read's bank queues in the same cycle.
+     - data corruption (under that reading)
+     - None in the RTL. A drain step is an invalidate step (``TP_OP_MT_INVAL``) and
+       claims both banks of its set. The claim table names drain steps in that row.
+     - ``lgn_data_array_chk`` (T4 request inside its claim) in every test,
+       ``ecc_drain_over_quota``
+   * - TR-44
+     - A read or a scrub correction of a row could reach the macro between a partial
+       write's read in R and its merged write from C, and one of the two writes would be
+       lost.
+     - data corruption (if it could happen)
+     - None. The bank issues nothing while a merge is in R or B, and the merge's write
+       has the port in C. A scrub read issued before the merge corrects the row first,
+       and the merge, which suppresses the error that C is correcting, writes after it.
+     - ``data_array_random_*``, ``data_array_errors_*``,
+       ``ecc_double_bit_partial_write``, ``smoke_partial_write``
+   * - TR-45
+     - A scrub read waits while the tracker fill is refused, although its bank is free.
+     - performance
+     - Open, with TR-42.
+     - none yet
+
+TR-41 to TR-45 come from a later review that worked concrete cases through the
+architecture text of the change. TR-43 and TR-44 needed no change to the RTL.
