@@ -303,23 +303,16 @@ module lgn_tracker_entry
             end
           end
           out_kind_i[TP_OUT_NO_ALLOC]: begin
-            if (park_join) begin
-              entry_d.lentry = 1'b1;
-              entry_d.tail = 1'b1;
-              entry_d.link = out_link_i;
-              state_d = ST_PARKED;
+            take_entry = 1'b1;
+            entry_d.mo_wait = out_mo_hit_i;
+            entry_d.link = out_mo_trk_i;
+            if (is_read) begin
+              state_d = ST_FILL;
+              entry_d.ar = MEM_PEND;
             end else begin
-              take_entry = 1'b1;
-              entry_d.mo_wait = out_mo_hit_i;
-              entry_d.link = out_mo_trk_i;
-              if (is_read) begin
-                state_d = ST_FILL;
-                entry_d.ar = MEM_PEND;
-              end else begin
-                state_d = ST_NA_WRITE;
-                entry_d.aw = MEM_PEND;
-                entry_d.aw_vic = 1'b0;
-              end
+              state_d = ST_NA_WRITE;
+              entry_d.aw = MEM_PEND;
+              entry_d.aw_vic = 1'b0;
             end
           end
           out_kind_i[TP_OUT_PARKED], out_kind_i[TP_OUT_REPLAY]: begin
@@ -338,15 +331,8 @@ module lgn_tracker_entry
             end
           end
           out_kind_i[TP_OUT_SET_WAIT]: begin
-            if (park_join) begin
-              entry_d.lentry = 1'b1;
-              entry_d.tail = 1'b1;
-              entry_d.link = out_link_i;
-              state_d = ST_PARKED;
-            end else begin
-              take_entry = 1'b1;
-              state_d = ST_SET_WAIT;
-            end
+            take_entry = 1'b1;
+            state_d = ST_SET_WAIT;
           end
           out_kind_i[TP_OUT_VIC_HIT]: begin
             if (!out_link_vic_ok_i) begin
@@ -362,16 +348,10 @@ module lgn_tracker_entry
           out_kind_i[TP_OUT_VIC_WAIT]: begin
             // The entry keeps younger requests to the line behind this write, which would
             // otherwise miss as soon as the write-back ends and overtake it.
-            if (park_join) begin
-              entry_d.lentry = 1'b1;
-              entry_d.tail = 1'b1;
-              entry_d.link = out_link_i;
-              state_d = ST_PARKED;
-            end else if (!out_link_vic_ok_i) begin
-              take_entry = 1'b1;
+            take_entry = 1'b1;
+            if (!out_link_vic_ok_i) begin
               state_d = ST_WAKE;
             end else begin
-              take_entry = 1'b1;
               entry_d.link = out_link_i;
               state_d = ST_VIC_WAIT;
             end

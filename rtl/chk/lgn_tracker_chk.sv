@@ -68,7 +68,8 @@ module lgn_tracker_chk
     input logic [TRACKERS-1:0]                  out_sel_q,
     input logic [(1 << $bits(lgn_tp_out_e))-1:0] out_kind_q,
     input logic [TRACKERS-1:0]                  reader_inc_q,
-    input logic [TRACKERS-1:0]                  lose_tail_q
+    input logic [TRACKERS-1:0]                  lose_tail_q,
+    input logic                                 out_join_q
 );
 
   typedef struct packed {
@@ -242,6 +243,11 @@ module lgn_tracker_chk
   a_reader_holder_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (reader_inc_q & (free | ~vic_valid)) == '0);
+
+  // The entries apply a join only to a parked or replay outcome
+  a_join_parked_or_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_join_q |-> (out_kind_q[TP_OUT_PARKED] || out_kind_q[TP_OUT_REPLAY]));
 
   a_out_select_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -438,5 +444,6 @@ bind lgn_tracker lgn_tracker_chk #(
     .out_sel_q                 (out_sel_q),
     .out_kind_q                (out_kind),
     .reader_inc_q              (reader_inc_q),
-    .lose_tail_q               (lose_tail_q)
+    .lose_tail_q               (lose_tail_q),
+    .out_join_q                (out_q.out.joins)
 );
