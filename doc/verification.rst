@@ -807,28 +807,22 @@ other CAM signals are left unmatched, and the SAT strategy proves each output by
 induction of depth 3. As a check of the setup, a mutant that loads the lookup valid
 register with 1 in every cycle fails the same proof on all 15 response bits.
 
-The proofs of M34 and M36 compare one tracker entry with its mutant. The outcome kind is
-given one-hot, as ``lgn_tracker`` registers it, and every other input of the entry is
-free. The environment registers the entry's outputs once, so that no compared net is
-also a register of the entry. Both designs start from their reset state, as for M3.
+The proof of M36 compares one tracker entry with its mutant. The outcome kind is given
+one-hot, as ``lgn_tracker`` registers it, and every other input of the entry is free,
+the join bit included. The environment registers the entry's outputs once, so that no
+compared net is also a register of the entry. Both designs start from their reset
+state, as for M3.
 
-- M34 clears the line entry of a set wait that joins a chain. ``lgn_tag_outcome`` marks
-  a join only on a parked or replay outcome, and ``lgn_tracker`` registers the join bit
-  with the kind, so ``dv/eqy/lgn_tracker_entry_join_env.sv`` passes the join input to
-  the entry only with those two kinds. The changed branch is then never taken. The
-  entry's registers are matched, and the SAT strategy proves every partition. With the
-  join left free the same proof fails, so it holds only while the tag pipeline keeps
-  that rule, and no top-level test can kill the row.
-- M36 sets the tail bit of an entry whose line entry is cleared in the same step (a
-  read served from a victim line). The CAM is the only reader of the tail bit in
-  ``lgn_tracker`` and reads it only together with the line entry, and every step that
-  sets the line entry again sets the tail bit too. ``dv/eqy/lgn_tracker_entry_env.sv``
-  wires the entry as tracker 0 of the CAM, with the other 63 CAM entries free, and
-  compares the entry's other outputs and the CAM's outputs. The entry register that
-  holds the two bits is left unmatched, and the partitions that read it are proved by
-  ABC's PDR after SAT induction leaves them open. As a check of the setup, a mutant
-  that keeps the tail bit when another request joins behind the entry fails the same
-  proof at the CAM's response register.
+The mutant sets the tail bit of an entry whose line entry is cleared in the same step (a
+read served from a victim line). The CAM is the only reader of the tail bit in
+``lgn_tracker`` and reads it only together with the line entry, and every step that
+sets the line entry again sets the tail bit too. ``dv/eqy/lgn_tracker_entry_env.sv``
+wires the entry as tracker 0 of the CAM, with the other 63 CAM entries free, and
+compares the entry's other outputs and the CAM's outputs. The entry register that
+holds the two bits is left unmatched, and the partitions that read it are proved by
+ABC's PDR after SAT induction leaves them open. As a check of the setup, a mutant
+that keeps the tail bit when another request joins behind the entry fails the same
+proof at the CAM's response register.
 
 The proof of M23 compares one full-size data bank with its mutant. The bank's RAM is
 replaced by open pins (``dv/eqy/lgn_data_bank_ram.sv``): the read data is a free input
@@ -854,8 +848,8 @@ today, and every drawn row stays:
   carried by ``c_write_q``, so the first fault reads ``c_valid_q || c_write_q`` again.
 - M6 sits on the pair's cancel condition. The ingress stopped driving the cancel input,
   and the pair hit and the cancel condition now meet on that line.
-- M21 sits on the join branch of a set wait, which is the line of M34, so the proof of
-  M34 covers it under the same assumption.
+- M21 sat on the join branch of a set wait, which was the line of M34, and is now
+  retired with M34.
 - M22 clears the issued flag at the end of a fill (another copy of M35's text), and M25
   keeps its expression with the memory read state now a field of the entry.
 - M26 sits on the zero fill of the age matrix rows, which the pick now reads, so the
@@ -866,19 +860,32 @@ today, and every drawn row stays:
 - M31 is retired. Its line counted reads in flight toward the room of the bank's error
   queue, which was removed together with that count in f64f8e5. Error events now leave
   the bank from stage C on the array's two event ports.
+- M21 and M34 are retired. Their line took the line entry of a set-wait outcome that
+  joined a chain. ``lgn_tag_outcome`` marks a join only on a parked or replay outcome,
+  so the branch was never taken, and 6722c0c removed it together with the join branches
+  of the no-allocation and write-back-wait outcomes. The proof of M34 rested on that
+  rule as an assumption and was removed with the branch. The bound assertion
+  ``a_join_parked_or_replay`` in ``lgn_tracker_chk`` now checks the rule in every test
+  that builds the tracker.
 - M37 never entered a run, because its mutant did not elaborate, and is not kept.
 
 M23, waived before on reasoning alone, is now proved equivalent by eqy
 (``dv/eqy/data_bank_log.eqy``), so no row of the table is waived.
 
-Several rows have old text that occurs more than once in their file (M19, M34, M35 and
-M36). The runner takes the copy nearest to the drawn line number, and for each of these
-rows we checked that this is the line that was drawn.
+Several rows have old text that occurs more than once in their file (M19, M35 and M36).
+The runner takes the copy nearest to the drawn line number, and for each of these rows
+we checked that this is the line that was drawn. When the join branches left the tracker
+entry, the nearest copy of M36 became another line, so its line number was moved to the
+line that holds its fault.
 
-The results below come from the ``make mutants`` run of ``.ci/run`` on this version, with
-``MUTANT_JOBS`` of 4 beside the proofs and the tests on the 8-core build machine. It took
-2,269 s. All 40 rows ran: 34 were killed, 5 proved equivalent by eqy (M3, M21, M23, M34
-and M36), M31 is retired, and none survived, was waived, gone or without a test.
+The results below come from the ``make mutants`` run of ``.ci/run`` on the version before
+M21 and M34 were retired, with ``MUTANT_JOBS`` of 4 beside the proofs and the tests on
+the 8-core build machine. It took 2,269 s. All 40 rows ran: 34 were killed, 5 proved
+equivalent by eqy (M3, M21, M23, M34 and M36), M31 is retired, and none survived, was
+waived, gone or without a test. The table gives M21 and M34 as retired. After the
+retirement the other four rows of ``lgn_tracker_entry.sv`` were run again on their own
+(``scripts/mutants.sh run``, rows M22, M25, M35 and M36): M22 and M35 were killed by the
+cycle watchdog, M25 by its verdict, and M36 was proved equivalent again.
 
 .. list-table::
    :header-rows: 1
@@ -992,8 +999,8 @@ and M36), M31 is retired, and none survived, was waived, gone or without a test.
    * - M21
      - ``lgn_tracker_entry.sv``
      - data
-     - ``eqy:tracker_entry_join``
-     - proved equivalent
+     - retired
+     - retired, its job left the design
    * - M22
      - ``lgn_tracker_entry.sv``
      - data
@@ -1057,8 +1064,8 @@ and M36), M31 is retired, and none survived, was waived, gone or without a test.
    * - M34
      - ``lgn_tracker_entry.sv``
      - data
-     - ``eqy:tracker_entry_join``
-     - proved equivalent
+     - retired
+     - retired, its job left the design
    * - M35
      - ``lgn_tracker_entry.sv``
      - data
