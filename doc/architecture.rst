@@ -470,6 +470,11 @@ The tag pipeline, replacement, data array and maintenance units also take ``WAYS
 (default ``NUM_WAYS``), so that the proofs can run on a slice of 4 sets and 4 ways built
 from the same RTL. WAYS must be a power of two from 2 to 16, because a data bank row
 address is the set and way bits side by side and the walk cursor wraps at the way count.
+SETS must be a power of two of 4 or more, and TRACKERS must be from 9 to 64, because
+below nine trackers a maintenance step could never be admitted past the two class
+reserves of four. ``lgn_llc``, ``lgn_slice`` and every unit that is built alone for a
+bench or a layout stop at elaboration with an error message when a size they take is
+outside these ranges.
 In a reduced build:
 
 - the tag row and the replacement row hold WAYS entries, and the recency list follows the

@@ -51,6 +51,11 @@ module lgn_axi_master
     output lgn_err_evt_t axi_err_o
 );
 
+  // SIZE LIMITS
+  if (size_problem(DEFAULT_SETS, NUM_WAYS, TRACKERS) != "") begin : g_size_check
+    $error("%s", size_problem(DEFAULT_SETS, NUM_WAYS, TRACKERS));
+  end
+
   localparam int unsigned AX_W = $bits(lgn_axi_ax_t);
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned JOB_DEPTH = 4;

@@ -46,6 +46,12 @@ module lgn_data_array
     output lgn_err_evt_t da_err_o,    // uncorrectable events
     output lgn_err_evt_t da_ce_err_o  // correctable events
 );
+
+  // SIZE LIMITS
+  if (size_problem(SETS, WAYS, NUM_TRK) != "") begin : g_size_check
+    $error("%s", size_problem(SETS, WAYS, NUM_TRK));
+  end
+
   localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned WDATA_DEPTH = 2;

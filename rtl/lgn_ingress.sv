@@ -49,6 +49,11 @@ module lgn_ingress
     output lgn_err_evt_t   ing_err_o
 );
 
+  // SIZE LIMITS
+  if (size_problem(DEFAULT_SETS, NUM_WAYS, TRACKERS) != "") begin : g_size_check
+    $error("%s", size_problem(DEFAULT_SETS, NUM_WAYS, TRACKERS));
+  end
+
   localparam int unsigned RSP_DEPTH = 4;
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned LINE_BYTES = 1 << OFFSET_W;

@@ -53,6 +53,12 @@ module lgn_line_buffer
     output lgn_err_evt_t                  lbuf_err_o,                 // uncorrectable events
     output lgn_err_evt_t                  lbuf_ce_err_o               // correctable events
 );
+
+  // SIZE LIMITS
+  if (size_problem(DEFAULT_SETS, NUM_WAYS, TRACKERS) != "") begin : g_size_check
+    $error("%s", size_problem(DEFAULT_SETS, NUM_WAYS, TRACKERS));
+  end
+
   localparam int unsigned IDX_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam int unsigned NUM_LB_BANKS = 4;  // request beat 0 and 1, victim beat 0 and 1
   localparam int unsigned LB_BANK_W = 2;

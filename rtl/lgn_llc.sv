@@ -52,6 +52,11 @@ module lgn_llc
     output logic llc_irq_maint_o
 );
 
+  // SIZE LIMITS
+  if (size_problem(SETS, WAYS, TRACKERS) != "") begin : g_size_check
+    $error("%s", size_problem(SETS, WAYS, TRACKERS));
+  end
+
   logic                                                              rst_sync_n;
 
   // DISTRIBUTOR TO SLICES

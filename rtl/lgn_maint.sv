@@ -45,6 +45,12 @@ module lgn_maint
     output logic                mt_regs_done_o,
     output lgn_err_evt_t        mt_err_o
 );
+
+  // SIZE LIMITS
+  if (size_problem(SETS, WAYS, TRACKERS) != "") begin : g_size_check
+    $error("%s", size_problem(SETS, WAYS, TRACKERS));
+  end
+
   localparam int unsigned MAX_STEPS = 4;  // walk steps staged or in the tag pipeline
   localparam int unsigned STEP_W = $clog2(MAX_STEPS + 1);
   localparam int unsigned REVISIT_DEPTH = 16;

@@ -542,6 +542,31 @@ package lgn_pkg;
     return way;
   endfunction
 
+  // SIZE LIMITS
+  // Below 2 * CLASS_RESERVE + 1 trackers a maintenance step could never be admitted, and
+  // tracker indices are TRK_W bits.
+  localparam int unsigned MIN_TRK = 2 * CLASS_RESERVE + 1;
+
+  // Every build size out of its range, as text, empty for a legal build. A unit that can be
+  // built alone passes the sizes it takes and the defaults for the others.
+  function automatic string size_problem(input int unsigned sets, input int unsigned ways,
+                                         input int unsigned trackers);
+    string text;
+    text = "";
+    if ((sets < 4) || ((sets & (sets - 1)) != 0)) begin
+      text = {text, $sformatf("SETS is %0d, and must be a power of two, 4 or more. ", sets)};
+    end
+    if ((ways < 2) || (ways > NUM_WAYS) || ((ways & (ways - 1)) != 0)) begin
+      text = {text, $sformatf("WAYS is %0d, and must be a power of two from 2 to %0d. ", ways,
+                              NUM_WAYS)};
+    end
+    if ((trackers < MIN_TRK) || (trackers > NUM_TRK)) begin
+      text = {text, $sformatf("TRACKERS is %0d, and must be %0d to %0d. ", trackers, MIN_TRK,
+                              NUM_TRK)};
+    end
+    return text;
+  endfunction
+
   function automatic logic err_is_request(input lgn_err_code_e code);
     return (code < ERR_TAG_CE) || (code >= ERR_REQ_FRAME);
   endfunction

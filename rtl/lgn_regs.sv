@@ -41,6 +41,11 @@ module lgn_regs
     output logic regs_irq_maint_o
 );
 
+  // SIZE LIMITS
+  if (size_problem(SETS, WAYS, NUM_TRK) != "") begin : g_size_check
+    $error("%s", size_problem(SETS, WAYS, NUM_TRK));
+  end
+
   localparam int unsigned NUM_RECORDS = 1 + 2 * NUM_SLICES;
   localparam int unsigned REC_COUNT_W = 16;
   localparam int unsigned SETS_LOG2 = $clog2(SETS);

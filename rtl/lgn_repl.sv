@@ -44,6 +44,11 @@ module lgn_repl
     output logic          [CNT_W-1:0] repl_regs_cnt_value_o
 );
 
+  // SIZE LIMITS
+  if (size_problem(SETS, WAYS, NUM_TRK) != "") begin : g_size_check
+    $error("%s", size_problem(SETS, WAYS, NUM_TRK));
+  end
+
   // ROW LAYOUT
   localparam int unsigned ENTRY_W = 1 + PART_W + HG_W + 1;
   localparam int unsigned RECENCY_W = NUM_PARTS * PART_W;

@@ -50,6 +50,11 @@ module lgn_slice
     output lgn_err_evt_t  [NUM_ERR_SRC-1:0] slice_regs_err_o
 );
 
+  // SIZE LIMITS
+  if (size_problem(SETS, WAYS, TRACKERS) != "") begin : g_size_check
+    $error("%s", size_problem(SETS, WAYS, TRACKERS));
+  end
+
   // INGRESS
   logic                                           ing_trk_alloc_valid;
   logic              [      TRK_W-1:0]            ing_trk_alloc_trk;
@@ -173,13 +178,6 @@ module lgn_slice
   logic                                           mt_da_req_valid;
   lgn_da_req_t                                    mt_da_req;
   logic              [  NUM_PARTS-1:0]            tp_mt_over_quota;
-
-  // TRACKER COUNT
-  // Below 2 * CLASS_RESERVE + 1 trackers a maintenance step could never be admitted, and
-  // tracker indices are TRK_W bits.
-  if ((TRACKERS < 2 * CLASS_RESERVE + 1) || (TRACKERS > NUM_TRK)) begin : g_trackers_illegal
-    $error("lgn_slice: TRACKERS must be from %0d to %0d", 2 * CLASS_RESERVE + 1, NUM_TRK);
-  end
 
   assign slice_regs_sweep_done_o = mt_sweep_done;
 

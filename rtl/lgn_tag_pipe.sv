@@ -70,6 +70,11 @@ module lgn_tag_pipe
     output lgn_err_evt_t              tp_err_o
 );
 
+  // SIZE LIMITS
+  if (size_problem(SETS, WAYS, NUM_TRK) != "") begin : g_size_check
+    $error("%s", size_problem(SETS, WAYS, NUM_TRK));
+  end
+
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned WAY_BITS = $clog2(WAYS);
   localparam int unsigned TAG_CHECK_W = 7;

@@ -82,6 +82,11 @@ module lgn_tracker
     output lgn_err_evt_t                trk_err_o
 );
 
+  // SIZE LIMITS
+  if (size_problem(SETS, NUM_WAYS, TRACKERS) != "") begin : g_size_check
+    $error("%s", size_problem(SETS, NUM_WAYS, TRACKERS));
+  end
+
   localparam int unsigned NUM_ENDS = 1;  // installs and failed fills, both at their outcome
   localparam int unsigned COUNT_W = TRK_W + 1;
   localparam int unsigned IDX_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
