@@ -223,7 +223,11 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        correctable and uncorrectable mixed, with bursts that read all four banks
        together, and hit bandwidth with errors). Each test predicts the result of every
        bank read when the op arrives and checks both event ports in every cycle: the
-       count, the lowest bank's info, and the cycle, three after the macro read.
+       count, the lowest bank's info, and the cycle, three after the macro read. The
+       storm must reach 100 cycles with errors on all four banks, 20 with four
+       uncorrectable events and 1,000 with events of both records. Its burst rounds
+       run past 240, up to 1,000, until it does, and a line with a beat of poisoned
+       words only is filled again before a round, because no flip can reach it.
    * - Trackers (``dv/unit/tracker``)
      - ``tracker_chains``, ``tracker_set_wait``, ``tracker_cam_forward``,
        ``tracker_writeback``, ``tracker_memory``, ``tracker_errors``,
@@ -262,9 +266,8 @@ Two benches run at reduced sizes, so that the parameters are exercised in simula
 beside the proofs: ``dv/unit/tracker_small`` builds the tracker bench with 9 trackers and
 runs six of its tests there (``tracker_small_chains``, ``tracker_small_memory``, which
 reaches the read limit of 6, ``tracker_small_errors`` and ``tracker_small_random_1`` to
-``3``), and ``dv/unit/data_array_small``
-builds the data array bench with 4 ways (its three error-storm runs miss the bench's own
-stimulus thresholds at that size and are marked known). ``repl_quota_lag`` in the
+``3``), and ``dv/unit/data_array_small`` builds the data array bench with 4 ways and
+runs its random and error-storm tests there, at 4 and 16 sets. ``repl_quota_lag`` in the
 replacement bench places allocations one and two lookups apart across a partition's
 quota, so that the replay of a lookup whose quota flags went stale is checked against the
 bench's model. ``make lint`` also lints one ``lgn_slice`` at 4 sets, 4 ways and 9

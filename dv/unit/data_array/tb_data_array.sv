@@ -12,6 +12,12 @@ module tb_data_array
   localparam int unsigned SEED = 7;
   localparam longint unsigned CYCLE_LIMIT = 100_000;  // a passing run takes about 38,000
 
+  // STORM THRESHOLDS
+  localparam int unsigned FOUR_BANK_MIN = 100;  // cycles with errors on all four banks
+  localparam int unsigned FULL_UE_MIN = 20;  // cycles with four uncorrectable events
+  localparam int unsigned MIXED_MIN = 1000;  // cycles with events of both records
+  localparam int unsigned BURST_ROUNDS_MAX = 1000;
+
   logic clk_i = 1'b0;
   logic rst_ni;
 
@@ -754,8 +760,8 @@ module tb_data_array
           array_model[set][way][beat].sticky[index])
         return;
     end
-    word = rand_below(WORDS_PER_BEAT);
-    if (array_model[set][way][beat].poisoned[word]) return;
+    if (&array_model[set][way][beat].poisoned) return;
+    do word = rand_below(WORDS_PER_BEAT); while (array_model[set][way][beat].poisoned[word]);
     inject(set, way, beat, word, (way % 2 == 1) ? 2 : 1);
     flips_injected++;
   endfunction
@@ -789,6 +795,49 @@ module tb_data_array
     step();
   endtask
 
+  // A fill of one line without poison, through the tracker port
+  task automatic fill_clean(input int unsigned set, input int unsigned way);
+    int trk;
+    trk = free_trk();
+    trk_req_q = '0;
+    trk_req_q.op = DA_WR_FILL;
+    trk_req_q.line = LINE_ADDR_W'(set);
+    trk_req_q.way = WAY_W'(way);
+    trk_req_q.beats = 2'b11;
+    trk_req_q.trk = TRK_W'(trk);
+    prepare_line(trk, 1'b1);
+    line_poison[trk][0] = 1'b0;
+    line_poison[trk][1] = 1'b0;
+    trk_busy[trk] = 1'b1;
+    trk_use[trk].op = DA_WR_FILL;
+    trk_use[trk].beats_left = 99;
+    trk_req_valid_q = 1'b1;
+    while (trk_req_valid_q) step();
+  endtask
+
+  // Lines with a beat of poisoned words only are filled again. A partial write over an
+  // uncorrectable word poisons it, no flip is injected into a poisoned word and its reads
+  // log nothing, so with few lines the storm would otherwise run out of words that can log
+  // an error.
+  task automatic refill_poisoned();
+    int unsigned filled;
+    filled = 0;
+    for (int set = 0; set < int'(used_sets); set++) begin
+      for (int way = 0; way < int'(used_ways); way++) begin
+        logic poisoned;
+        poisoned = 1'b0;
+        for (int beat = 0; beat < NUM_BEATS; beat++) begin
+          poisoned |= &array_model[set][way][beat].poisoned;
+        end
+        if (poisoned) begin
+          fill_clean(set, way);
+          filled++;
+        end
+      end
+    end
+    if (filled != 0) drain(200);
+  endtask
+
   function automatic int unsigned burst_way(input int unsigned round);
     int unsigned way;
     way = rand_below(used_ways);
@@ -805,9 +854,16 @@ module tb_data_array
     end
   endfunction
 
+  function automatic logic storm_counts_met();
+    return (four_bank_cycles >= FOUR_BANK_MIN) && (full_ue_cycles >= FULL_UE_MIN) &&
+        (mixed_cycles >= MIXED_MIN);
+  endfunction
+
   task automatic run_storm();
     int unsigned start_beats;
     int unsigned start_cycle;
+    int unsigned burst_rounds;
+    int unsigned burst_start;
     storm = 1'b1;
     refresh_all();
     step();
@@ -845,20 +901,28 @@ module tb_data_array
     // Partial writes at the head of every bank wait for their data while reads queue behind
     // them, and the reads then issue on all four banks together. Rounds alternate between
     // lines with uncorrectable words (odd ways), correctable words (even ways) and both.
+    // The rate of cycles with errors on all four banks varies with the line count and the
+    // seed, so rounds go on past 240 until the counts below reach their thresholds.
     lbuf_delay_spread = 1;
-    for (int round = 0; round < 240; round++) begin
+    burst_start = int'(cycle);
+    for (
+        burst_rounds = 0;
+        burst_rounds < BURST_ROUNDS_MAX && (burst_rounds < 240 || !storm_counts_met());
+        burst_rounds++
+    ) begin
       int unsigned base;
       base = 2 * rand_below(used_sets / 2);
       tp_enable = 1'b0;
       trk_rate = 0;
       mt_rate = 0;
+      refill_poisoned();
       lbuf_ready_rate = 0;
       refresh_all();
-      send_tp(DA_WR_HIT, base, burst_way(round), 2'b11);
-      send_tp(DA_WR_HIT, base + 1, burst_way(round), 2'b11);
+      send_tp(DA_WR_HIT, base, burst_way(burst_rounds), 2'b11);
+      send_tp(DA_WR_HIT, base + 1, burst_way(burst_rounds), 2'b11);
       for (int index = 0; index < 16 && !da_tp_full_o; index++) begin
         send_tp(index % 4 < 2 ? DA_RD_HIT : DA_RD_VICTIM, 2 * rand_below(used_sets / 2) + index % 2,
-                burst_way(round), 2'b11);
+                burst_way(burst_rounds), 2'b11);
       end
       lbuf_ready_rate = 100;
       drain(500);
@@ -869,9 +933,10 @@ module tb_data_array
     $display("storm: %0d cycles with errors read on all four banks, %0d with four uncorrectable",
              four_bank_cycles, full_ue_cycles);
     $display("storm: %0d cycles with both records", mixed_cycles);
-    if (four_bank_cycles < 100) fail("too few cycles with errors on all four banks");
-    if (full_ue_cycles < 20) fail("too few cycles with four uncorrectable events");
-    if (mixed_cycles < 1000) fail("too few cycles with events of both records");
+    $display("storm: %0d burst rounds in %0d cycles", burst_rounds, int'(cycle) - burst_start);
+    if (four_bank_cycles < FOUR_BANK_MIN) fail("too few cycles with errors on all four banks");
+    if (full_ue_cycles < FULL_UE_MIN) fail("too few cycles with four uncorrectable events");
+    if (mixed_cycles < MIXED_MIN) fail("too few cycles with events of both records");
     storm = 1'b0;
   endtask
 
@@ -1112,24 +1177,7 @@ module tb_data_array
 
     // Fill every line in use so that reads have known contents
     for (int set = 0; set < int'(used_sets); set++) begin
-      for (int way = 0; way < int'(used_ways); way++) begin
-        int trk;
-        trk = free_trk();
-        trk_req_q = '0;
-        trk_req_q.op = DA_WR_FILL;
-        trk_req_q.line = LINE_ADDR_W'(set);
-        trk_req_q.way = WAY_W'(way);
-        trk_req_q.beats = 2'b11;
-        trk_req_q.trk = TRK_W'(trk);
-        prepare_line(trk, 1'b1);
-        line_poison[trk][0] = 1'b0;
-        line_poison[trk][1] = 1'b0;
-        trk_busy[trk] = 1'b1;
-        trk_use[trk].op = DA_WR_FILL;
-        trk_use[trk].beats_left = 99;
-        trk_req_valid_q = 1'b1;
-        while (trk_req_valid_q) step();
-      end
+      for (int way = 0; way < int'(used_ways); way++) fill_clean(set, way);
     end
     drain(200);
 
