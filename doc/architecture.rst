@@ -68,7 +68,8 @@ Units
      - APB4, pending configuration, error records, interrupts, counter access
 
 Shared pieces live in ``rtl/lib``: the package, SECDED encoder and decoder, FIFOs,
-round-robin arbiters, the reset synchronizer, and the RAM wrappers (single-port and
+round-robin arbiters, the reset synchronizer, the error-event merge (``lgn_err_merge``)
+that the data array and the line buffer use, and the RAM wrappers (single-port and
 one-read-one-write), which map to ASAP7 macros in synthesis and to behavioral models
 with bit-flip injection in simulation.
 
@@ -381,6 +382,8 @@ Error events
 Each unit sends its events on ports of its own, at most one event per port and cycle.
 An event names the first error of its cycle and counts the further errors of the same
 record in ``extra``, so no unit queues its events or holds back its work for them. The
+data array (one source per bank) and the line buffer (one per reader) merge their
+events in ``lgn_err_merge``, which registers the lowest source's event on each port. The
 register block registers the events of every slice, adds up their counts per record
 and picks the captured event by slice and then by port index in the next cycle, and
 updates the records in the third. A data array event is thus in its record six cycles

@@ -878,8 +878,9 @@ M23, waived before on reasoning alone, is now proved equivalent by eqy
 Several rows have old text that occurs more than once in their file (M19, M35 and M36).
 The runner takes the copy nearest to the drawn line number, and for each of these rows
 we checked that this is the line that was drawn. When the join branches left the tracker
-entry, the nearest copy of M36 became another line, so its line number was moved to the
-line that holds its fault.
+entry and the size check and the error-event merge changed the line buffer, the nearest
+copy of M36 and of M19 became another line, so their line numbers were moved to the
+lines that hold their faults.
 
 The results below come from the ``make mutants`` run of ``.ci/run`` on the version before
 M21 and M34 were retired, with ``MUTANT_JOBS`` of 4 beside the proofs and the tests on

@@ -147,10 +147,6 @@ module lgn_data_array
   logic          [                   BANK_W-1:0]                    vic_idx;
   logic                                                             vic_any;
 
-  // ERROR EVENTS
-  lgn_err_evt_t                                                     ue_evt;
-  lgn_err_evt_t                                                     ce_evt;
-
   function automatic logic [NUM_BANKS-1:0] banks_of(input logic [NUM_BEATS-1:0] beats,
                                                     input logic set_low);
     logic [NUM_BANKS-1:0] banks;
@@ -440,35 +436,19 @@ module lgn_data_array
   assign da_lbuf_vic_o       = bank_vic[vic_idx];
 
   // ERROR EVENTS
-  // All four banks can report in one cycle. The events of a cycle leave on two ports, one
-  // per record, each as the lowest bank's event with the others counted in extra.
-  always_comb begin
-    ue_evt = '0;
-    ce_evt = '0;
-    for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
-      if (bank_err_ue[bank]) begin
-        ue_evt.extra = ue_evt.valid ? ue_evt.extra + 1'b1 : '0;
-        ue_evt.valid = 1'b1;
-        ue_evt.code  = ERR_DATA_UE;
-        ue_evt.info  = bank_err_info[bank];
-      end
-      if (bank_err_ce[bank]) begin
-        ce_evt.extra = ce_evt.valid ? ce_evt.extra + 1'b1 : '0;
-        ce_evt.valid = 1'b1;
-        ce_evt.code  = ERR_DATA_CE;
-        ce_evt.info  = bank_err_info[bank];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      da_err_o    <= '0;
-      da_ce_err_o <= '0;
-    end else if (ue_evt.valid || ce_evt.valid || da_err_o.valid || da_ce_err_o.valid) begin
-      da_err_o    <= ue_evt;
-      da_ce_err_o <= ce_evt;
-    end
-  end
+  // All four banks can report in one cycle, one port per record
+  lgn_err_merge #(
+      .NUM    (NUM_BANKS),
+      .UE_CODE(ERR_DATA_UE),
+      .CE_CODE(ERR_DATA_CE)
+  ) u_err_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .ue_i    (bank_err_ue),
+      .ce_i    (bank_err_ce),
+      .info_i  (bank_err_info),
+      .ue_evt_o(da_err_o),
+      .ce_evt_o(da_ce_err_o)
+  );
 
 endmodule

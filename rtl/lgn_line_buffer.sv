@@ -181,8 +181,6 @@ module lgn_line_buffer
   logic [NUM_READERS-1:0] err_ce;
   logic [NUM_READERS-1:0][ERR_INFO_W-1:0] err_info;
   logic [NUM_READERS-1:0][WORD_SEL_W-1:0] d_err_word;
-  lgn_err_evt_t ue_evt;
-  lgn_err_evt_t ce_evt;
 
   // Ready of the output queues, watched by the bound checker because credits guarantee room
   /* verilator lint_off UNUSEDSIGNAL */
@@ -707,8 +705,7 @@ module lgn_line_buffer
 
   // ERROR EVENTS
   // Each read gives at most one event, and the four readers can find errors in one cycle.
-  // The events of a cycle leave on two ports, one for each record, as the lowest reader's
-  // event with the others in extra, so no read waits for the event ports.
+  // Every event of the cycle is counted on its record's port, so no read waits for them.
   always_comb begin
     for (int reader = 0; reader < NUM_READERS; reader++) begin
       logic [LB_BANK_W-1:0] bank;
@@ -719,33 +716,18 @@ module lgn_line_buffer
     end
   end
 
-  always_comb begin
-    ue_evt = '0;
-    ce_evt = '0;
-    for (int reader = NUM_READERS - 1; reader >= 0; reader--) begin
-      if (err_ue[reader]) begin
-        ue_evt.extra = ue_evt.valid ? ue_evt.extra + 1'b1 : '0;
-        ue_evt.valid = 1'b1;
-        ue_evt.code  = ERR_LBUF_UE;
-        ue_evt.info  = err_info[reader];
-      end
-      if (err_ce[reader]) begin
-        ce_evt.extra = ce_evt.valid ? ce_evt.extra + 1'b1 : '0;
-        ce_evt.valid = 1'b1;
-        ce_evt.code  = ERR_LBUF_CE;
-        ce_evt.info  = err_info[reader];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lbuf_err_o    <= '0;
-      lbuf_ce_err_o <= '0;
-    end else if (ue_evt.valid || ce_evt.valid || lbuf_err_o.valid || lbuf_ce_err_o.valid) begin
-      lbuf_err_o    <= ue_evt;
-      lbuf_ce_err_o <= ce_evt;
-    end
-  end
+  lgn_err_merge #(
+      .NUM    (NUM_READERS),
+      .UE_CODE(ERR_LBUF_UE),
+      .CE_CODE(ERR_LBUF_CE)
+  ) u_err_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .ue_i    (err_ue),
+      .ce_i    (err_ce),
+      .info_i  (err_info),
+      .ue_evt_o(lbuf_err_o),
+      .ce_evt_o(lbuf_ce_err_o)
+  );
 
 endmodule

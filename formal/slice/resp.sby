@@ -31,6 +31,7 @@ rtl/lib/lgn_fifo.sv
 rtl/lib/lgn_rr_arb.sv
 rtl/lib/lgn_secded_enc.sv
 rtl/lib/lgn_secded_dec.sv
+rtl/lib/lgn_err_merge.sv
 rtl/lib/lgn_ram_sp_cell.sv
 rtl/lib/lgn_ram_1r1w_cell.sv
 rtl/lib/lgn_ram_sp.sv

@@ -6,6 +6,7 @@ lgn_fifo.sv
 lgn_rr_arb.sv
 lgn_secded_enc.sv
 lgn_secded_dec.sv
+lgn_err_merge.sv
 lgn_ram_sp_cell.sv
 lgn_ram_1r1w_cell.sv
 lgn_ram_sp.sv

@@ -8,6 +8,7 @@ rtl/lib/lgn_fifo.sv
 rtl/lib/lgn_rr_arb.sv
 rtl/lib/lgn_secded_enc.sv
 rtl/lib/lgn_secded_dec.sv
+rtl/lib/lgn_err_merge.sv
 rtl/lib/lgn_ram_sp.sv
 rtl/lgn_data_bank.sv
 rtl/lgn_data_array.sv

@@ -8,6 +8,7 @@ rtl/lib/lgn_fifo.sv
 rtl/lib/lgn_rr_arb.sv
 rtl/lib/lgn_secded_enc.sv
 rtl/lib/lgn_secded_dec.sv
+rtl/lib/lgn_err_merge.sv
 rtl/lib/lgn_ram_1r1w.sv
 rtl/lgn_line_buffer.sv
 rtl/chk/lgn_fifo_chk.sv
