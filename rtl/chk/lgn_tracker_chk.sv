@@ -244,7 +244,9 @@ module lgn_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (reader_inc_q & (free | ~vic_valid)) == '0);
 
-  // The entries apply a join only to a parked or replay outcome
+  // The entries apply a join only to a parked or replay outcome. The register also loads
+  // the outcome bus in the cycle after a valid outcome, so the join bit counts only with
+  // valid.
   a_join_parked_or_replay :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_join_q |-> (out_kind_q[TP_OUT_PARKED] || out_kind_q[TP_OUT_REPLAY]));
@@ -445,5 +447,5 @@ bind lgn_tracker lgn_tracker_chk #(
     .out_kind_q                (out_kind),
     .reader_inc_q              (reader_inc_q),
     .lose_tail_q               (lose_tail_q),
-    .out_join_q                (out_q.out.joins)
+    .out_join_q                (out_q.valid && out_q.out.joins)
 );
