@@ -68,7 +68,8 @@ Units
      - APB4, pending configuration, error records, interrupts, counter access
 
 Shared pieces live in ``rtl/lib``: the package, SECDED encoder and decoder, FIFOs,
-round-robin arbiters, the reset synchronizer, and the RAM wrappers (single-port and
+round-robin arbiters, the reset synchronizer, the error-event merge (``lgn_err_merge``)
+that the data array and the line buffer use, and the RAM wrappers (single-port and
 one-read-one-write), which map to ASAP7 macros in synthesis and to behavioral models
 with bit-flip injection in simulation.
 
@@ -549,6 +550,8 @@ Error events
 Each unit sends its events on ports of its own, at most one event per port and cycle.
 An event names the first error of its cycle and counts the further errors of the same
 record in ``extra``, so no unit queues its events or holds back its work for them. The
+data array (one source per bank) and the line buffer (one per reader) merge their
+events in ``lgn_err_merge``, which registers the lowest source's event on each port. The
 register block registers the events of every slice, adds up their counts per record
 and picks the captured event by slice and then by port index in the next cycle, and
 updates the records in the third. A data array event is thus in its record six cycles
@@ -638,6 +641,11 @@ The tag pipeline, replacement, data array and maintenance units also take ``WAYS
 (default ``NUM_WAYS``), so that the proofs can run on a slice of 4 sets and 4 ways built
 from the same RTL. WAYS must be a power of two from 2 to 16, because a data bank row
 address is the set and way bits side by side and the walk cursor wraps at the way count.
+SETS must be a power of two of 4 or more, and TRACKERS must be from 9 to 64, because
+below nine trackers a maintenance step could never be admitted past the two class
+reserves of four. ``lgn_llc``, ``lgn_slice`` and every unit that is built alone for a
+bench or a layout stop at elaboration with an error message when a size they take is
+outside these ranges.
 In a reduced build:
 
 - the tag row and the replacement row hold WAYS entries, and the recency list follows the

@@ -88,7 +88,8 @@ module lgn_tracker_chk
     input logic [    NUM_ENDS-1:0]              end_valid_d,
     input logic [    NUM_ENDS-1:0][SET_BITS-1:0] end_set_d,
     input logic [  NUM_GROUPS-1:0][NUM_ENDS-1:0] group_end_valid_q,
-    input logic [  NUM_GROUPS-1:0][NUM_ENDS-1:0][SET_BITS-1:0] group_end_set_q
+    input logic [  NUM_GROUPS-1:0][NUM_ENDS-1:0][SET_BITS-1:0] group_end_set_q,
+    input logic                                 out_join_q
 );
 
   typedef struct packed {
@@ -262,6 +263,13 @@ module lgn_tracker_chk
   a_reader_holder_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (reader_inc_q & (free | ~vic_valid)) == '0);
+
+  // The entries apply a join only to a parked or replay outcome. The register also loads
+  // the outcome bus in the cycle after a valid outcome, so the join bit counts only with
+  // valid.
+  a_join_parked_or_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_join_q |-> (out_kind_q[TP_OUT_PARKED] || out_kind_q[TP_OUT_REPLAY]));
 
   a_out_select_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -575,5 +583,6 @@ bind lgn_tracker lgn_tracker_chk #(
     .end_valid_d               (end_valid_d),
     .end_set_d                 (end_set_d),
     .group_end_valid_q         (group_end_valid_q),
-    .group_end_set_q           (group_end_set_q)
+    .group_end_set_q           (group_end_set_q),
+    .out_join_q                (out_q.valid && out_q.out.joins)
 );
