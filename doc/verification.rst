@@ -211,6 +211,52 @@ PASSED`` or ``TEST FAILED`` with its first reason.
    * - Configuration and counters
      - ``waymask_dirty``, ``quota_occupancy``, ``stash_enable``, ``apb_registers``,
        ``counters_partition``.
+   * - Quota flags at a boundary
+     - ``quota_boundary_behind``: in four slices a partition with quota 10, quota 5
+       pending and four lines (one dirty in set 20) makes the miss to set 21 that ends
+       the interval, and its next miss, to set 20, follows one to four cycles later
+       with a hit of another partition between them from two cycles on. That miss is
+       at the new quota, so it must evict the partition's own dirty line. The
+       occupancy counter must not exceed 5, and the reads, write-backs, occupancy and
+       the later hits and misses must be those of the replacement model taking the
+       requests in the order sent. The bench steers only the send cycles, so the
+       pipeline distance between the two misses is not seen. It also relies on
+       requests of one slice sent a cycle apart being looked up in that order.
+   * - Quota drain beside a miss
+     - ``quota_drain_beside_miss``: in every slice a partition with nine lines gets
+       quota 8, so the drain evicts exactly its first line in walk order (set 0, dirty).
+       A read miss of another partition to a full set holding one line of the drained
+       partition and an expired line of a third is sent a few cycles after the boundary
+       write starts, at a different offset in each slice. Its victim is the drained
+       partition's line while that partition is over its quota and the expired line
+       once the drain step has gone. The write-backs must show one serial order, drain
+       step then miss or miss then no drain eviction, and the occupancy counters and the
+       later hits and misses must follow the model in that order. The cycle of the drain
+       step is not visible, so a first round spreads the offsets six cycles apart and a
+       second round, on partitions and sets of its own, steps them one cycle apart
+       across the change of order that the first found. The test fails when the second
+       round does not see both orders, and the log names the order in each slice.
+   * - Fills beside a hit flood
+     - ``fill_parity_flood``: read misses to set 4 and then set 5 of slice 1 have their
+       fills return while all eight ports send one-beat reads that hit beat 0 of lines
+       in even sets of that slice, one lookup a cycle, for 1,000 cycles more than the
+       response bound with the memory latency of the test (24 cycles). Every request must
+       get its response within the bound, and the flood must cause no memory read. The
+       set 5 fill uses idle banks, so its read must complete within 2L + 128 cycles of
+       its send, one tracker's share of the bound, and the set 4 fill within the bound.
+       Memory answers in order, so the set 4 fill is ready first. The bench cannot
+       place the fills' data array requests against a given lookup.
+   * - Drain beside fills
+     - ``drain_beside_fills``: in every slice a partition with twelve dirty lines in
+       sets 4, 8 and on to 48 gets quota 4, so the drain evicts eight of them with
+       victim reads of banks 0 and 2. Twelve read misses of another partition to sets 6,
+       10 and on to 50 have their fills held, and from 0 to 28 cycles after the boundary
+       write starts, four cycles apart by slice, one fill is let through every two
+       cycles. Every read must be answered with its data, each drained line written
+       back exactly once with the data of the model and no other line written, and
+       the occupancy, memory and later hits and misses must match the model. The cycle
+       in which a drain step reads its victim is not visible, so the fills are spread
+       over the drain rather than aimed at one step.
    * - Reset
      - ``rand_reset``, ``reset_first_cycle``.
    * - Performance (``dv/tests/perf``)

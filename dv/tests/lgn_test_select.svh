@@ -17,6 +17,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_set_wait set_wait;
   lgn_test_busy_ways busy_ways;
   lgn_test_tag_rebuild tag_rebuild;
+  lgn_test_review_timing review_timing;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -123,6 +124,11 @@ function automatic lgn_test lgn_select_test(string name);
     "ecc_tag_busy_rebuilt_join", "ecc_tag_busy_join_alone": begin
       tag_rebuild = new(name);
       test = tag_rebuild;
+    end
+    "quota_boundary_behind", "quota_drain_beside_miss", "fill_parity_flood",
+        "drain_beside_fills": begin
+      review_timing = new(name, name);
+      test = review_timing;
     end
     default: test = null;
   endcase

@@ -20,6 +20,7 @@ package lgn_tests_pkg;
   `include "lgn_test_set_wait.svh"
   `include "lgn_test_busy_ways.svh"
   `include "lgn_test_tag_rebuild.svh"
+  `include "lgn_test_review_timing.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
