@@ -358,8 +358,10 @@ the active and the pending quota, and an interval boundary only selects between 
 so the flags always agree with the occupancy and the quota of their cycle. In cycle k
 the occupancy and the registered flags hold the lookups decided at T4 up to k-2, one
 cycle behind the rest of the partition state. A saturated slack (occupancy minus quota,
-6 bits) is registered with the flags. Adding the change still in T5 to it gives the
-flags after every lookup up to k-1, with no wide adder. The drain check at T4 and the
+6 bits) is registered with the flags and is computed in the same way, against both
+quotas with the boundary selecting, so in every cycle the at-quota flag equals
+(slack >= 0) and the over-quota flag equals (slack >= 1). Adding the change still in T5
+to it gives the flags after every lookup up to k-1, with no wide adder. The drain check at T4 and the
 maintenance engine read these, so a drain step still sees every lookup before it.
 The occupancy counter read over APB holds the lookups up to two cycles before the read.
 
@@ -378,8 +380,11 @@ flops. The lookup is marked stale when either of the following holds:
   with the slack after the lookup two ahead. A lookup whose replacement result is a miss
   (every term of that result is a flop) may add a line to its partition and, when its
   registered victim way is valid, remove one from that way's owner. The two cancel when
-  the owner is the lookup's own partition. An
-  invalidation that hits removes a line from its way's owner. One added line flips the
+  the owner is the lookup's own partition. Every other operation that can remove a
+  line removes at most one from its way's owner: a drain step, an invalidate step (by
+  address or by way) and a failed fill. Each is counted when its target way is valid in
+  the replacement row, whether or not the tag outcome later acts on it. One added line
+  flips the
   at-quota flag at a slack of -1 and the over-quota flag at 0, and one removed line
   flips the at-quota flag at 0 (quota not zero) and the over-quota flag at 1. An
   operation that clears uncorrectable ways may remove several lines, so it marks the
@@ -388,11 +393,23 @@ flops. The lookup is marked stale when either of the following holds:
 The first rule is exact. The second assumes that a miss of the replacement unit
 allocates, so it also replays a lookup behind a miss that the tag outcome turns into
 another result (parked, victim hit or wait, or a replay of its own), and behind a
-cleared uncorrectable way. A flag that is changed by
-the lookup two ahead and changed back by the next one also replays. Every lookup that
-allocates has therefore read the flags after every lookup before it. A stale lookup is
-replayed like any other, at the cost of another issue slot and another pass through
-the tag pipeline for its request.
+cleared uncorrectable way, and behind a drain or invalidate step that the tag outcome
+skips. A flag that is changed by the lookup two ahead and changed back by the next one
+also replays. Every lookup that allocates has therefore read the flags after every
+lookup before it.
+
+The stale mark is read only when the lookup does not hit at T3, because only the miss,
+no-allocation and set-wait results rest on the flags. A hit is served whatever the mark.
+A stale lookup that does not hit is replayed like any other, at the cost of another
+issue slot and another pass through the tag pipeline for its request.
+
+No bound on the number of quota replays of one request is proved. A lookup is marked
+again on every pass in which the flags it read have changed or the operation ahead of it
+may flip one, so traffic of other requests that keeps a partition at a slack edge (for
+example misses of the requester's partition at one line below its quota, alternating
+with evictions of its lines by other partitions) can replay the same request on every
+pass for as long as that traffic lasts. The oldest lookup with no operation ahead of it
+is decided on exact flags, so the pipeline as a whole always makes progress.
 
 An interval boundary reloads the active configuration at the end of its cycle. A lookup
 at T3 in that cycle chose with the old configuration and is replayed from a registered

@@ -888,6 +888,52 @@ L at T3 in cycle c+3, the lookup one ahead at T4 and the lookup two ahead at T5.
        stream proceeds. The tag pipeline model replays a lookup behind a lookup that
        does not hit and checks that every request still completes.
      - ``make model``, the cycle watchdog of every top-level test
+   * - TR-50
+     - A fresh reading of the note could take the registered slack as computed against
+       the active quota only. Then, with P's active quota 10, pending quota 5 and
+       occupancy 4, a miss of P ends the interval and the slack loads -6 while the flags
+       load against 5. A miss of P behind it checks -6 + 1, finds no flip and allocates,
+       so a later miss can take P to 6 lines over a quota of 5.
+     - quota rule
+     - The RTL computes the slack like the flags, against both quotas with the boundary
+       selecting, and the note now says so. The partition checker and proof assert that
+       the at-quota flag equals (slack >= 0) and the over-quota flag (slack >= 1) in
+       every cycle.
+     - ``lgn_repl_part_chk`` in the unit bench and every top-level test, formal
+       ``repl.sby part``, ``repl_random_*`` (each run must load a changed quota with a
+       lookup two behind the boundary)
+   * - TR-51
+     - Q's quota was lowered to 8 with 9 lines and a drain is running. A drain step one
+       ahead of L evicts a line of Q, and L, a miss of R, read Q's over-quota flag set and
+       picks another line of Q. If the largest change of the drain step were not counted,
+       both lines would go and Q would end at 7, which no serial order gives. A failed
+       fill removes one line in the same way.
+     - quota rule
+     - A drain step, an invalidate step and a failed fill at T4 count as one removed line
+       of the target way's owner when that way is valid in the replacement row. The RTL
+       already did this. The note now names them, and the replacement checker asserts
+       that every allocation, victim and removed line at T4 lies inside the largest
+       change that the lookup behind it assumed.
+     - ``lgn_repl_chk`` in the unit bench and every top-level test, ``repl_random_*``
+       (each run must meet an invalidate or failed fill at a slack edge ahead of a
+       lookup)
+   * - TR-52
+     - The note applied the stale mark to any lookup, so a read hit behind a flag change
+       would be replayed for nothing.
+     - performance
+     - The mark is read only for a lookup that does not hit at T3, which the RTL already
+       did. The tag pipeline checker asserts that the replacement result is never read
+       for a hit and that a hit with no stale row, chain, block or busy way is served.
+     - ``lgn_tag_pipe_chk`` in every top-level test
+   * - TR-53
+     - The number of quota replays of one request has no bound. Traffic that keeps a
+       partition at a slack edge can mark the same request on every pass.
+     - hang
+     - None. The note states that no bound is proved. The pipeline as a whole makes
+       progress as under TR-29, but the response bound of the specification is not
+       proved for a request that meets such traffic.
+     - Not covered. The cycle watchdog of every top-level test would end such a test
+       with a failure.
 
 Review of the data array acceptance
 -----------------------------------

@@ -263,6 +263,8 @@ module lgn_repl_part_fv
         ) == slack_of(
             u_part.occ_q[part], u_part.quota_q[part]
         ));
+        assert (at_quota[part] == ($signed(u_part.slack_q[part]) >= 0));
+        assert (over_quota[part] == ($signed(u_part.slack_q[part]) >= 1));
         // A thrashing partition alternates its predicted hit-gap between 0 and 1. It
         // thrashes only after an interval of misses alone, which the induction is told.
         assert (!u_part.thrashing_q[part] || phg[part] <= HG_W'(1));

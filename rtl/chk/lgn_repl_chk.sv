@@ -32,7 +32,14 @@ module lgn_repl_chk
     input logic                                    match_set_ok,
     input logic                                    t4_valid,
     input logic                                    update_select_ok,
-    input logic                                    update_row_ok
+    input logic                                    update_row_ok,
+    input logic                                    may_inc,
+    input logic                                    may_dec,
+    input logic        [   PART_W-1:0]             may_dec_part,
+    input logic                                    victim_dec,
+    input logic        [   PART_W-1:0]             victim_owner,
+    input logic                                    line_removed,
+    input logic        [   PART_W-1:0]             line_removed_owner
 );
 
   function automatic logic is_permutation(input logic [NUM_SLOTS-1:0][PART_W-1:0] list);
@@ -96,6 +103,20 @@ module lgn_repl_chk
   a_update_row_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) t4_valid |-> update_row_ok);
 
+  // LARGEST CHANGE
+  // Every allocation, victim and removed line of a drain, invalidate or failed fill step
+  // is inside the change that the quota check of the lookup behind it assumed
+  a_alloc_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_commit |-> may_inc);
+
+  a_victim_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_dec |-> may_dec && may_dec_part == victim_owner);
+
+  a_removal_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_removed |-> may_dec && may_dec_part == line_removed_owner);
+
   // COMMITS AND ROW WRITES
   a_alloc_is_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_commit |-> miss_commit);
@@ -148,5 +169,12 @@ bind lgn_repl lgn_repl_chk #(
     .match_set_ok(tp_repl_match_set_i == tp_repl_set_i),
     .t4_valid(s4_q.valid),
     .update_select_ok(s4_update_q == s4_write1_q),
-    .update_row_ok(!s4_update_q || update_row_q == write1_q.row)
+    .update_row_ok(!s4_update_q || update_row_q == write1_q.row),
+    .may_inc(may_inc),
+    .may_dec(may_dec),
+    .may_dec_part(may_dec_part),
+    .victim_dec(victim_dec),
+    .victim_owner(victim_owner),
+    .line_removed(invalidate_commit && base.valid[s4_way_q]),
+    .line_removed_owner(base.part[s4_way_q])
 );

@@ -116,6 +116,17 @@ module lgn_repl_part_chk
         slack_q[part]
     )) == slack[part]);
 
+    // The slack is loaded with the flags from the same compare, so its sign gives them
+    a_at_quota_slack :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) at_quota_q[part] == ($signed(
+        slack_q[part]
+    ) >= 0));
+
+    a_over_quota_slack :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) over_quota_q[part] == ($signed(
+        slack_q[part]
+    ) >= 1));
+
     a_at_quota_now_exact :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         at_quota_now[part] == (occ_now[part] >= int'(quota_q[part])));

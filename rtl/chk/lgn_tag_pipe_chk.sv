@@ -49,7 +49,9 @@ module lgn_tag_pipe_chk
     input logic                  tag_addr_ok,
     input logic                  repl_addr_ok,
     input logic                  repl_miss,
-    input logic                  quota_stale
+    input logic                  quota_stale,
+    input logic                  s4_lookup_hit,
+    input logic                  s4_plain_hit
 );
 
   localparam int unsigned WAIT_W = 8;
@@ -168,6 +170,15 @@ module lgn_tag_pipe_chk
   a_stale_hit_replayed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tp_out_valid_o && s4_stale_hit |-> tp_out_o.kind == TP_OUT_REPLAY);
+
+  // The quota replay mark is read only for a lookup that does not hit, so it never
+  // replays a hit
+  a_hit_no_repl_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_lookup_hit |-> !repl_miss);
+
+  a_plain_hit_served :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o && s4_plain_hit |-> tp_out_o.kind inside {TP_OUT_READ_HIT, TP_OUT_WRITE_HIT});
 
   a_link_other :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -298,5 +309,10 @@ bind lgn_tag_pipe lgn_tag_pipe_chk #(
     .tag_addr_ok(tag_addr_q == (result_q.tag_write ? result_q.set : req_q.attr.line[SET_W-1:0])),
     .repl_addr_ok(repl_addr_q == req_q.attr.line[SET_W-1:0]),
     .repl_miss(repl_res_valid),
-    .quota_stale(u_repl.quota_stale_q)
+    .quota_stale(u_repl.quota_stale_q),
+    .s4_lookup_hit(s4_q.valid && s4_q.op == TP_OP_REQ && s4_hit_q),
+    .s4_plain_hit(
+        s4_q.valid && s4_q.op == TP_OP_REQ && s4_hit_q && !t4_stale && !t4_chain &&
+        !t4_hazard.block && !busy[t4_way]
+    )
 );

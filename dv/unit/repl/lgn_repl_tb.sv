@@ -699,6 +699,23 @@ module lgn_repl_tb;
     drain();
   endtask
 
+  // REACH OF THE QUOTA CASES
+  // Boundaries that load a quota other than the active one with a lookup two behind, and
+  // removals by an invalidate or failed fill at T4 that may flip a flag of the lookup at T3
+  int unsigned quota_reloads;
+  int unsigned removal_flips;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_part.boundary && dut.s2_q.valid
+        && dut.regs_repl_cfg_i.quota != dut.u_part.quota_q) begin
+      quota_reloads++;
+    end
+    if (rst_n && dut.s3_q.valid && dut.s3_q.op == TP_OP_REQ && dut.s4_q.op != TP_OP_REQ
+        && dut.may_dec && (dut.u_part.over_flip != '0 || dut.u_part.at_flip[dut.s3_q.part])) begin
+      removal_flips++;
+    end
+  end
+
   `include "lgn_repl_tests.svh"
 
   initial begin
@@ -713,6 +730,8 @@ module lgn_repl_tb;
     $display("%0d results compared, %0d replays, %0d intervals, %0d cycles", checked_results,
              replays, model.intervals, cycle);
     $display("%0d replays with stale quota flags", quota_replays);
+    $display("%0d quota reloads behind a lookup, %0d removals at a slack edge", quota_reloads,
+             removal_flips);
     foreach (outcome_seen[outcome]) $display("%-16s %0d", outcome.name(), outcome_seen[outcome]);
     foreach (rule_seen[rule]) $display("%-16s %0d", rule.name(), rule_seen[rule]);
     if (errors == 0) $display("PASS %s", test_name);

@@ -556,6 +556,8 @@ task automatic test_random(int unsigned operations);
       fail($sformatf("random run never ended in %s", repl_outcome_e'(outcome)));
     end
   end
+  if (quota_reloads == 0) fail("random run never loaded a new quota behind a lookup");
+  if (removal_flips == 0) fail("random run never removed a line at a slack edge");
 endtask
 
 task automatic run_test(string full_name);
