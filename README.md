@@ -283,33 +283,33 @@ smallest legal size is laid out as its parts, and the logic around them as a run
 |---|---|---|---|---|---|---|---|---|
 | `lgn_maint` | 512 sets, 16 ways, 64 trackers | 4,543 | 0 | 1,642 | 44.8% | all 4,764, 0 | +343.8 / +581.8 | +10.9 / +10.0 |
 | `lgn_axi_master` | 64 trackers | 11,065 | 0 | 3,715 | 45.9% | all 11,660, 0 | +604.9 / +988.6 | +18.5 / +17.8 |
-| `lgn_ingress` | 9 trackers | 18,413 after global routing | 0 | 5,143 | 46.9% | not finished: killed by the out-of-memory killer in detailed routing, twice | +4.6 / not timed (after global routing) | no violation (after global routing) |
+| `lgn_ingress` | 9 trackers | 17,550 | 0 | 5,128 | 46.4% | all 17,946, 0 | +75.4 / +415.6 | +30.2 / +18.3 |
 | `lgn_tracker` | 512 sets, 9 trackers | 25,613 after global routing | 0 | 7,463 | 43.4% | not finished: stopped in placement, then in detailed routing | +162.3 / not timed (after global routing) | no violation (after global routing) |
 | `lgn_tag_pipe` | 512 sets, 4 ways | not run | | | | | | |
 | `lgn_line_buffer` | 64 trackers | not run | | | | | | |
 | `lgn_slice_resp_ctrl` | 8 ports | not run | | | | | | |
-| `lgn_slice_resp_queue` | 10 entries | not run | | | | | | |
+| `lgn_slice_resp_queue` | 10 entries | 21,152 | 0 | 7,027 | 42.6% | all 21,578, 0 | +319.9 / +826.8 | +40.5 / +31.9 |
 | `lgn_data_bank` | 512 sets, 16 ways | not run | | | | | | |
 
 Cells count every standard cell after the flow's buffering and clock tree, without fill
 and tap cells. For a unit whose routing did not finish, the figures are those the flow
-reports after global routing, at the slow corner only. Both laid-out units were synthesized from the RTL before the way and
-tracker parameters were added (`lgn_maint` before this version's last merges as well), at
-their default sizes. The units not run did not fit in the time left on a shared machine,
-where the `lgn_axi_master` layout took 2 hours 15 minutes. The `lgn_ingress` layout
-(13,605 cells synthesized) reached detailed routing twice and was killed there by the
-out-of-memory killer both times while the machine was full, the second time at 4.7 GB with
-679 violations halfway through the first pass. Both attempts were of the RTL before this
-version's class queue heads. `lgn_tracker`
-(21,938 cells synthesized) was stopped in placement in its first attempt. Its second
-attempt reached detailed routing, with 8,014 violations after the first pass, and was
-stopped there after about 50 minutes to free the machine for the CI run. It was laid out from
-the RTL before this version's tracker search change and repair port. The other
-units' synthesized sizes at the sizes above, from the layout configuration run by hand
-outside the make targets, are `lgn_tag_pipe` 40,479 and `lgn_line_buffer` 41,102 cells.
-Before the split, the same runs gave `lgn_slice_resp` 68,573 cells at four entries a port
-and `lgn_data_array` 93,118 cells at 4 ways (`lgn_data_array` mapped with the flow's area
-script, the others with its timing script).
+reports after global routing, at the slow corner only.
+
+The `lgn_slice_resp_queue` layout is of this version's RTL and took 69 minutes. The
+`lgn_ingress` layout took 43 minutes and is of the RTL before this version's change to
+the credit view (grant and admission reading one view), which adds a few gates in front
+of two flops of the credit block and was not laid out again. Earlier attempts at the
+ingress were killed in detailed routing by the out-of-memory killer while other builds
+filled the machine. `lgn_maint` and `lgn_axi_master` were laid out from the RTL before
+the way and tracker parameters were added. `lgn_tracker` (21,938 cells synthesized) was
+stopped in placement in its first attempt and in detailed routing in its second, both on
+a shared machine and both of the RTL before this version's tracker changes. The units
+marked not run did not fit in the time, because each layout and each synthesis of the
+whole slice runs alone on the machine. Their synthesized sizes at the sizes above are
+`lgn_tag_pipe` 40,479 and `lgn_line_buffer` 41,102 cells (from the layout configuration
+run by hand outside the make targets, before this version), and `lgn_slice_resp_ctrl`
+14,887 and `lgn_data_bank` 23,632 cells with 16 `fakeram7_2048x39` macros
+(`make synth-unit-<unit>`, this version).
 
 ## Netlist tests
 
