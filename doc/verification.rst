@@ -1400,8 +1400,9 @@ Formal proofs
 ``make formal`` runs the SymbiYosys tasks in ``formal`` side by side
 (``formal/run_formal.sh``). A task passes only when SymbiYosys reports PASS, and a
 counterexample, an undecided proof, an error or the limit of 2,700 s per task fails the
-target. The two slice flush tasks are known issues (see Slice flush checks), whose
-results are printed with a star and count neither way. The harnesses instance one unit
+target. The two slice flush tasks and the two slice flow cover tasks are known issues
+(see Slice flush checks and Slice flow proofs), whose results are printed with a star and
+count neither way. The harnesses instance one unit
 with its inputs free and constrain them only by assumptions, each with its reason in the
 harness. Yosys takes immediate assertions only,
 so each property is one expression checked on every clock edge after a reset at the
@@ -1828,10 +1829,10 @@ load average of 7 to 10. At a load average of 20 to 30 the credit tasks took 424
        allocation takes a tracker that still holds a request or a maintenance step.
      - bounded, 12 cycles of traffic, 213 s
    * - ``flow_credit_cover``
-     - A grant is made (step 6), a credited request with a reservation is admitted
-       (step 6), a credited request comes without one (step 1), and a tracker is
-       allocated again after it was freed (step 11).
-     - every cover reached, 153 s
+     - A grant is made, a credited request with a reservation is admitted, a credited
+       request comes without one, and a tracker is allocated again after it was freed.
+     - known issue. The grant and the admission with a reservation are not reached
+       within 12 cycles (below)
    * - ``flow_grant``
      - While a class is owed a credit and the admission rule lets it take a tracker, the
        grant is decided within two cycles of the first cycle without an allocation and
@@ -1839,14 +1840,18 @@ load average of 7 to 10. At a load average of 20 to 30 the credit tasks took 424
        allocations from the pool go ahead of it.
      - bounded, 12 cycles of traffic, 155 s
    * - ``flow_grant_cover``
-     - A grant comes after a due cycle without an allocation (step 6), and one comes
-       after an allocation went ahead of it (step 6).
-     - every cover reached, 103 s
+     - A grant comes after a due cycle without an allocation, and one comes after an
+       allocation went ahead of it.
+     - known issue. Neither cover is reached within 12 cycles (below)
 
 The times in the table are wall-clock times of the version before the decoder and
 counter cuts. Measured as processor time beside that version, ``flow_credit``,
 ``flow_credit_cover``, ``flow_grant`` and ``flow_grant_cover`` now take 90 s, 59 s, 53 s
 and 37 s, against 90 s, 65 s, 60 s and 43 s.
+With the one tracker view they took 130 s, 156 s, 72 s and 89 s, one run each, two at
+a time, at a load average of 18 to 20. ``flow_credit`` and ``flow_grant`` pass their 12
+cycles. The cover tasks now search all 12 steps and end with unreached covers, so the four
+tasks take about 450 s together, against about 240 s before.
 
 ``flow_credit`` adds no assumption to the environment. Stray R and B beats, RRESP and
 RUSER errors, maintenance commands, the scrub period, counter reads and any legal
@@ -1857,9 +1862,39 @@ counters (``formal/slice/slice_cut.ys``). The properties must hold whatever the 
 and the two arrays hold most of the
 state bits of the slice.
 
-The grant rule checked is the one the credit block implements: it decides on the
-previous cycle's tracker counts and holds back one tracker for an allocation in the cycle
-before. A stricter form, a grant within two cycles of the cycle in which the admission
+Since grants, uncredited admissions and maintenance steps read one tracker view (see
+the interface notes on grants before admission), a RETRY is given only when the trackers
+are really taken, and a grant needs a tracker of that class actually to be released. The
+earlier witnesses of the cover tasks came from a RETRY that the old, more pessimistic view
+gave while trackers were free. No tracker is released early enough for a grant within
+12 cycles of traffic:
+
+- from the warm start, every lookup misses. A read miss sends its AR in cycle 10 and a
+  full-line write gets its ACK in cycle 22 (see Slice flush checks). A depth-20 run of
+  ``flow_grant_cover`` reached step 13 after about 6.5 minutes with no grant;
+- from the symbolic idle start of ``slice_own`` (``LGN_FV_START``), where requests can
+  hit stored lines, a cover run of ``flow_credit`` at depth 12 reached a credited
+  request without a reservation in step 1 and a tracker allocated again after its
+  release in step 11, and no grant and no admission with a reservation (173 s of
+  processor time). ``flow_grant_cover`` from the same start reached neither cover in
+  12 cycles (116 s);
+- from the same start with the narrowed stimulus of the slice proofs
+  (``LGN_FV_LINES``), ``flow_grant_cover`` reached no grant in steps 0 to 14. The run
+  was stopped after 8.5 minutes of wall-clock time in step 15, and step 14 alone took
+  about 3 minutes, which is beyond the processor time of ``make formal`` for these tasks.
+
+``flow_credit_cover`` and ``flow_grant_cover`` are therefore marked known in
+``formal/run_formal.sh``. Within their 12 cycles ``flow_credit`` and ``flow_grant`` still
+pass, but they can see no grant there, so the assertions on grants (a grant only to an
+owed pair, on the port one cycle after the decision, within the wait and overtaking
+limits) hold without a grant being made. The owed and reserved counts, the RETRY
+decisions and the admission properties are still exercised. A grant made is checked
+against the owed counts only in simulation, by ``lgn_slice_flow_chk`` (below), and the
+grant timing of ``flow_grant`` is not checked with a grant made anywhere.
+
+Before the one tracker view, the grant decided on the previous cycle's tracker counts
+and held back one tracker for an allocation in the cycle before, and the runs below are
+of that version. A stricter form, a grant within two cycles of the cycle in which the admission
 rule first allows it, fails at step 10. After a grant and its use, port 0 is still owed
 a WRITE credit from step 6 on, and the rule holds at steps 6, 7 and 8 (F = 6 with R = 1,
 W = 2, M = 0, then F = 5 with M = 1). The slice allocates a maintenance step at step 6,
