@@ -401,6 +401,21 @@ pairwise compare and the pick.
      - Those rows record each fix as it was first made. The architecture document
        describes the current stages, and the tag pipeline model follows them.
      - ``make model`` (tag pipeline model)
+   * - OR-10
+     - An install outcome ends the only busy way of a set one cycle before a lookup of
+       that set reaches T4. The trackers still show the way busy, and a set wait given
+       for that lookup reaches T5 one cycle after the end, so its tracker never compares
+       that end. With no later end in the set, the waiter hangs. The tracker unit bench
+       gave such set waits, because its tag pipeline model did not replay on a forwarded
+       end.
+     - none in the RTL (bench fault)
+     - None in the RTL. A set waiter compares only the ends applied after its own T5,
+       and the tag pipeline replays a miss or set wait when an end of its set was
+       decided after its busy-way query. The bench's model now replays those lookups,
+       and the tracker checker asserts that no set wait reaches T5 within three cycles
+       of an end of its set.
+     - ``lgn_tracker_chk`` in every test, ``tracker_wakes`` (at least two such
+       replays), ``tracker_small_random_3``, ``race_set_wait``
 
 Review of the registered occupancy
 ----------------------------------

@@ -292,11 +292,14 @@ module lgn_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_q |-> group_out_q == {out_fields_q, $past(search_d)});
 
-  // Every tracker busy in the cycle of an allocation end finds it in its group's copy
-  logic [NUM_ENDS-1:0] end_valid_past;
-  logic [NUM_ENDS-1:0][SET_BITS-1:0] end_set_past;
+  // ENDS OF ALLOCATIONS
+  localparam int unsigned END_HISTORY = 3;
+
+  logic [END_HISTORY-1:0][NUM_ENDS-1:0] end_valid_past;
+  logic [END_HISTORY-1:0][NUM_ENDS-1:0][SET_BITS-1:0] end_set_past;
   logic [TRACKERS-1:0] busy_past;
   logic end_copied;
+  logic end_unseen;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,19 +307,21 @@ module lgn_tracker_chk
       end_set_past   <= '0;
       busy_past      <= '0;
     end else begin
-      end_valid_past <= end_valid_d;
-      end_set_past   <= end_set_d;
+      end_valid_past <= {end_valid_past[END_HISTORY-2:0], end_valid_d};
+      end_set_past   <= {end_set_past[END_HISTORY-2:0], end_set_d};
       busy_past      <= ~free;
     end
   end
 
+  // Every tracker busy in the cycle of an allocation end finds it in its group's copy
   always_comb begin
     end_copied = 1'b1;
     for (int trk = 0; trk < TRACKERS; trk++) begin
       for (int src = 0; src < NUM_ENDS; src++) begin
-        if (busy_past[trk] && (group_end_valid_q[trk>>GROUP_BITS][src] != end_valid_past[src] ||
-            (end_valid_past[src] && group_end_set_q[trk>>GROUP_BITS][src] != end_set_past[src])))
-        begin
+        if (busy_past[trk] &&
+            (group_end_valid_q[trk>>GROUP_BITS][src] != end_valid_past[0][src] ||
+             (end_valid_past[0][src] &&
+              group_end_set_q[trk>>GROUP_BITS][src] != end_set_past[0][src]))) begin
           end_copied = 1'b0;
         end
       end
@@ -325,6 +330,25 @@ module lgn_tracker_chk
 
   a_group_end_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_copied);
+
+  // A set waiter compares only the ends applied after its own T5. An end of its set
+  // applied in the three cycles before was decided after its busy-way query, and the tag
+  // pipeline must replay such a lookup, or the waiter would never be woken. The set of the
+  // outcome in T5 is end_set_d[0].
+  always_comb begin
+    end_unseen = 1'b0;
+    for (int age = 0; age < END_HISTORY; age++) begin
+      for (int src = 0; src < NUM_ENDS; src++) begin
+        if (end_valid_past[age][src] && end_set_past[age][src] == end_set_d[0]) begin
+          end_unseen = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_set_wait_after_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_q && out_kind_q[TP_OUT_SET_WAIT] |-> !end_unseen);
 
   // FILL SLOTS
   // A fill refused for 16 cycles withholds the tag pipeline's issue, and the bound below is

@@ -666,6 +666,7 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
   logic [NUM_WAYS-1:0] busy;
   logic [NUM_WAYS-1:0] dut_busy;
   logic [NUM_WAYS-1:0] candidates;
+  logic set_end;
   tag_entry_t entry;
 
   t = op.trk;
@@ -758,6 +759,10 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
   end
 
   // Tags
+  // An end of the set decided after the busy-way query at T2 is forwarded, and a lookup
+  // that would then wait on the set or allocate is replayed. Its set wait would come after
+  // the end and get no wake.
+  set_end = last_alloc_end.exists(set) && last_alloc_end[set] > op.issued;
   busy = model_busy_ways(set);
   dut_busy = trk_tp_busy_ways_o;
   for (int w = 0; w < ways; w++) begin
@@ -794,6 +799,11 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
     entry = tag_get(set, hit_way);
     // Busy ways never hit. Once the fill is queued the chain has gone on, so a lookup of the
     // line may meet the way before its install, and it waits for the end of the allocation.
+    if (busy[hit_way] && set_end) begin
+      out.kind = TP_OUT_REPLAY;
+      cover_end_replay++;
+      return out;
+    end
     if (entry.owner >= 0 && install_issued[entry.owner]) begin
       out.kind = TP_OUT_SET_WAIT;
       cover_busy_hit++;
@@ -824,6 +834,11 @@ function automatic lgn_tp_out_t lookup(input pipe_op_t op);
     return out;
   end
   candidates = eligible[attr[t].part] & ~busy;
+  if (set_end) begin
+    out.kind = TP_OUT_REPLAY;
+    cover_end_replay++;
+    return out;
+  end
   if (candidates == '0) begin
     out.kind = TP_OUT_SET_WAIT;
     return out;
@@ -1184,8 +1199,8 @@ function automatic void print_summary();
   $display("cycles %0d of a budget of %0d, allocations %0d, most memory reads outstanding %0d",
            cycle, budget, alloc_seq, reads_outstanding_max);
   foreach (cover_outcome[kind]) $display("outcome %-16s %0d", kind.name(), cover_outcome[kind]);
-  $display("stale links %0d, set-wait races %0d, CAM entries made at T0 %0d and %0d",
-           cover_stale_link, cover_set_wait_race, cover_cam_forward, cover_victim_forward);
+  $display("stale links %0d, replays for an allocation end %0d, CAM entries made at T0 %0d and %0d",
+           cover_stale_link, cover_end_replay, cover_cam_forward, cover_victim_forward);
   $display("outcomes of the T0 cycle forwarded by the pipeline %0d", cover_cam_late);
   $display("victim reads decided within two cycles of the B %0d, heads going again with a joiner %0d",
            cover_vic_b_near, cover_head_reissue);

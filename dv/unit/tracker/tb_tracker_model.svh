@@ -105,7 +105,7 @@ err_expect_t err_expect[$];
 // Cover counts
 int unsigned cover_outcome[lgn_tp_out_e];
 int unsigned cover_stale_link;
-int unsigned cover_set_wait_race;
+int unsigned cover_end_replay;  // lookups replayed for an allocation end after T2
 int unsigned cover_cam_forward;
 int unsigned cover_victim_forward;
 int unsigned cover_cam_late;  // lookups that took an outcome of T0 + 1 from the pipeline
@@ -369,15 +369,9 @@ function automatic void model_outcome(input lgn_tp_out_t out, input int replay_t
       end
     end
     TP_OUT_SET_WAIT: begin
-      int unsigned set;
       state[t] = ST_SET_WAIT;
       wait_since[t] = cycle;
       join_chain(t);
-      set = set_of(out.line);
-      if (last_alloc_end.exists(set) && last_alloc_end[set] >= cycle - 3) begin
-        allow_wake(t);
-        cover_set_wait_race++;
-      end
     end
     TP_OUT_NO_ALLOC: begin
       state[t] = ST_NO_ALLOC;

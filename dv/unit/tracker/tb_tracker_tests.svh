@@ -218,12 +218,12 @@ function automatic void configure_test(input string name);
       bresp_err_pct = 40;
       for (int set = 20; set < 28; set++) preload_set(set, 1500, eligible[0]);
 
-      // A burst without allocation in which every access fails, so a failed fill and a
+      // Two bursts without allocation in which every access fails, so a failed fill and a
       // failed write complete in most cycles and the events must queue
-      for (int k = 0; k < 48; k++) begin
+      for (int k = 0; k < 96; k++) begin
         lgn_kind_e kind;
         kind = (k % 2 == 0) ? KIND_READ : KIND_WRITE;
-        add_request(kind, k % 8, 15, make_line(FAIL_TAG + k, 30 + k % 4), 0, 63, 0);
+        add_request(kind, k % 8, 15, make_line(FAIL_TAG + k, 30 + k % 4), 0, 63, (k / 48) * 900);
       end
       for (int k = 0; k < 120; k++) begin
         int unsigned part;
@@ -663,12 +663,12 @@ function automatic void check_cover();
            need_head_kinds
            ));
   end
-  if (cover_wakes < need_wakes || cover_set_wait_race < need_races ||
+  if (cover_wakes < need_wakes || cover_end_replay < need_races ||
       cover_wake_held < need_wake_held)
     fail($sformatf(
-         "case not reached: %0d wakes, %0d set waits raced by an allocation end, %0d cycles of a wake not taken",
+         "case not reached: %0d wakes, %0d lookups replayed for an allocation end, %0d cycles of a wake not taken",
          cover_wakes,
-         cover_set_wait_race,
+         cover_end_replay,
          cover_wake_held
          ));
   if (cover_vic_b_near < need_vic_b_near)
