@@ -91,7 +91,11 @@ What is built, with what has been run on it (all at the top level unless said):
   ERROR with `ERR_REQ_FRAME`, `frame_*` tests), class queues whose heads are held in
   registers, class reserves, and retry and credit
   built to the protocol model's rules. The credit block works out each port and class's
-  result ahead of the request and the arriving request only selects.
+  result ahead of the request and the arriving request only selects. Grants, uncredited
+  admissions and maintenance steps read one tracker view, which takes each allocation
+  and grant of the cycle before off the reserve it came from, so no requester can take a
+  freed tracker ahead of a due grant cycle after cycle (the credit model's starvation
+  cases, `credit_lag_*` tests).
 - Tag pipeline with SECDED tags, an issue register and separate address registers in
   front of the tag and replacement RAMs, victim choice at T3, the outcome decided at T4
   and registered at the tracker boundary (T5), four forwarded outcomes that keep the
@@ -103,12 +107,13 @@ What is built, with what has been run on it (all at the top level unless said):
   recency, PHG and sPHG learning with thrash alternation, monitor sets, intervals with
   pending and active configuration, way masks, quotas, occupancy with its changes
   registered at T4 and applied at T5 and the quota flags taken from the registered
-  occupancy (a lookup whose flags went stale is replayed), parity with safe victim. Every hit, miss and victim is predicted exactly by
+  occupancy, parity with safe victim. A lookup whose quota flags may have gone stale is
+  found at T3 and replayed from a register (`perf_quota_*` measure the cost). Every hit, miss and victim is predicted exactly by
   the reference model in the `exact_*` tests, and the unit bench (`dv/unit/repl`, 19
   tests) passes.
 - 64 trackers (the `TRACKERS` parameter) with address CAM, chains, oldest-first set waiters, write-back buffer
   hits and memory ordering. Each entry's next state reads only registered one-hot
-  selects of the T5 outcome and its own flops, and a tracker waiting on another reads
+  selects of the T5 outcome, held in one copy per group of 16 trackers, and its own flops, and a tracker waiting on another reads
   that tracker's flag every cycle. Every allocation ends with an install op through the
   tag pipeline, which rebuilds a tag entry that turned uncorrectable while its way was
   busy. A request that meets such an entry in another tracker's way is replayed after its
@@ -119,7 +124,10 @@ What is built, with what has been run on it (all at the top level unless said):
   table states. A unit bench of the trackers (`dv/unit/tracker`, 18 tests) runs them
   against an independent model with behavioural neighbours, and six of them run again
   at 9 trackers (`dv/unit/tracker_small`).
-- Data array of four banks with SECDED per 64 bits, registered macro requests,
+- Data array of four banks with SECDED per 64 bits, registered macro requests, fills
+  and scrub reads accepted against the banks that the tag pipeline claims with its T4
+  operation (one fill slot per set parity; a fill refused for 16 cycles holds the tag
+  pipeline's issue until it enters, `fill_parity_flood`),
   read-modify-write, atomic correction and poison, where an uncorrectable word is kept
   uncorrectable after one more flip. Its correctable and uncorrectable events leave on
   two registered ports, one per record, each counting every bank of the cycle, so no
