@@ -1103,22 +1103,17 @@ The cases below come with the change note, ahead of its RTL, and have not been r
        every cycle, and an odd fill cannot enter the occupied slot although banks 1 and 3
        are idle. A flood of 30,000 cycles passes the response bound of 28,672 cycles.
      - hang (response bound exceeded while the flood lasts)
-     - One fill slot per set parity, each with its own grant. A fill refused for 16
-       cycles raises a registered withhold flag, and the tag pipeline's issue arbiter
-       issues nothing while it is high, so the claims are empty six cycles later and the
-       bank queues only drain. A fill is refused for at most 80 cycles. The tracker
-       checker asserts the flag after 16 refusals and the bound of 80.
-     - ``lgn_tracker_chk`` and ``lgn_data_array_chk`` in every test, ``tracker_*`` unit
-       tests (withhold answered by the bench), ``data_array_random_*``
+     - Open. Proposed: one fill slot per set parity, and a registered flag that stops the
+       tag pipeline's issue while a fill has been refused for 16 cycles.
+     - none yet
    * - TR-42
      - A scrub read waits for a bank that a run of lookups claims, and the array's turn
        is the scrub's. The turn alternated only on an accept, so no fill of either parity
        entered while the scrub waited.
      - hang (while the run of lookups lasts)
-     - Each waiting op is checked against the claim and the free counts on its own, and
-       the turn falls only among the ops that fit. The data array checker asserts that
-       the array takes an op whenever one fits.
-     - ``lgn_data_array_chk`` in every test, ``data_array_random_*``, ``scrub_*``
+     - Open. Proposed: check each waiting op against the claim on its own and give the
+       turn only among the ops that fit.
+     - none yet
    * - TR-43
      - The claim table had no row for a drain step, yet a drain evicts dirty lines with
        a two-beat victim read at T4. Read as claiming nothing, a fill of the same parity
@@ -1141,9 +1136,8 @@ The cases below come with the change note, ahead of its RTL, and have not been r
    * - TR-45
      - A scrub read waits while the tracker fill is refused, although its bank is free.
      - performance
-     - Fixed with TR-42. A scrub read that fits enters beside a refused fill.
-     - ``lgn_data_array_chk`` in every test, ``scrub_*``
+     - Open, with TR-42.
+     - none yet
 
 TR-41 to TR-45 come from a later review that worked concrete cases through the
-architecture text of the change. TR-43 and TR-44 needed no change to the RTL, and TR-45
-is fixed by the change made for TR-42.
+architecture text of the change. TR-43 and TR-44 needed no change to the RTL.
