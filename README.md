@@ -126,8 +126,7 @@ What is built, with what has been run on it (all at the top level unless said):
   at 9 trackers (`dv/unit/tracker_small`).
 - Data array of four banks with SECDED per 64 bits, registered macro requests, fills
   and scrub reads accepted against the banks that the tag pipeline claims with its T4
-  operation (one fill slot per set parity; a fill refused for 16 cycles holds the tag
-  pipeline's issue until it enters, `fill_parity_flood`),
+  operation,
   read-modify-write, atomic correction and poison, where an uncorrectable word is kept
   uncorrectable after one more flip. Its correctable and uncorrectable events leave on
   two registered ports, one per record, each counting every bank of the cycle, so no
