@@ -1140,4 +1140,7 @@ The cases below come with the change note, ahead of its RTL, and have not been r
      - none yet
 
 TR-41 to TR-45 come from a later review that worked concrete cases through the
-architecture text of the change. TR-43 and TR-44 needed no change to the RTL.
+architecture text of the change. A fix of TR-41 and TR-42 with one fill slot per set parity, turns
+given only among the ops that fit the claim, and an issue hold after 16 refused cycles
+was built and then taken out, because ``rand_axi_errors`` read a byte that memory never
+held with it. The cause of that failure was not found, so the three rows stay open. TR-43 and TR-44 needed no change to the RTL.
