@@ -195,62 +195,43 @@ netlist. Gates are not resized and every wire has zero length, so the buffered f
 removes the big nets but is pessimistic on long logic chains, which pick up 20 to 30
 buffers of about 30 ps each. The unbuffered figure is given beside it.
 
-The slice was not synthesized again on this version. Its last figures are those of the
-previous version's outcome stage, before the occupancy changes moved to T5:
+The slice was synthesized with the quota replay decided at T3, the data array's
+acceptance against the claim registered with the T4 operation, the per-group copies of
+the T5 outcome fields and the one credit view. That run also held the per-parity fill
+slots and the issue hold, which were taken out afterwards (see Known issues), so the
+landed RTL has one fill slot and no issue hold. Nothing else differs from the landed RTL.
 
-| Measure (one slice, 2048 sets, 450 MHz) | Outcome stage (previous version) | Make target |
-|---|---|---|
-| Cells, macros | 627,605, 364 | `make synth-slice` |
-| Setup WNS, slow corner, unbuffered | -801.3 ps, 2,852 endpoints | `make synth-sta-slice` |
-| Setup WNS, slow corner, buffered | -1,155.8 ps, 1,197 endpoints | `make synth-sta-slice` |
-| Hold WNS, fast corner, ideal clocks, buffered | -7.6 ps (22 tag RAM address pins) | `make synth-sta-slice` |
-
-The worst of those paths ran from the T4 match through the tag outcome and the whole
-occupancy update and quota compare of `lgn_repl_part`. This version registers each
-partition's occupancy change at T4, applies it at T5 and takes the quota flags from the
-registered occupancy. The tag pipeline synthesized alone at 512 sets with the unit port
-budgets of the layout flow (the synthesis of `make pnr-lgn_tag_pipe`, then
-`syn/buffer.tcl` and `syn/sta.tcl`, run by hand) went from -756.6 ps to -24.4 ps buffered
-and from -442.1 ps to +154.5 ps unbuffered. The other failing paths of the slice, with
-their slack on the previous version, are in `syn/known_issues.txt`.
-
-This version also takes three more paths off the outcome and issue stages, each change
-reviewed before its RTL (TR-3 to TR-17 in `doc/design_review.rst`):
-
-- Each ingress class queue keeps its head in a register, so the issue arbiter and the
-  tracker attribute lookup start from flops instead of the queue's read select (about
-  400 ps), and a repair row write reads its holder's line, partition and kind through a
-  tracker port of its own at T4 and registers them, so the class queue no longer reaches
-  the row encoder and the T3 registers (the -503.1 ps path).
-- The trackers' holder check and own-line write-back search take the lookup's line and
-  victim holder straight from the tag pipeline's T4 registers, not from the outcome's late
-  line and link (the -231.5 ps and -99.9 ps paths).
-- The ingress finds its lowest free tracker with a tree of pairwise picks.
-
-Neither the slice nor the integrated units were synthesized again. The unit figures come
-from `make synth-unit-<unit>` on each change's own branch before integration, with the unit
-port budgets, so they do not bound the paths that cross units:
-
-| Unit, size | Setup WC buffered / unbuffered, before (ps) | After (ps) | Hold BC (ps) |
+| Measure (one slice, 2048 sets, 450 MHz) | This version | Previous version | Make target |
 |---|---|---|---|
-| `lgn_ingress`, 64 trackers | -20.8 / +33.5 | +47.0 / +73.7 | +8.8 |
-| `lgn_ingress`, 64 trackers, area mapping as in the slice (`ABC_AREA=1`) | -125.8 / -120.9 | -12.5 / -22.7 | not measured |
-| `lgn_tag_pipe`, 512 sets, 4 ways | not measured | +200.6 / +241.1 | -11.9 (ideal clocks) |
-| `lgn_tracker`, 512 sets, 64 trackers | +53.3 / +73.6 | +74.6 / +92.9 (landed version) | +16.0 |
-| `lgn_tracker`, 512 sets, 9 trackers (with the repair port, without the search change) | not measured | +269.1 / not given | +15.3 |
+| Cells, macros | 683,775, 364 | 636,513, 364 | `make synth-slice` |
+| Setup WNS, slow corner, buffered | -47.2 ps, 10 endpoints (TNS -163.2 ps) | -601.7 ps, 3,028 endpoints | `make synth-sta-slice` |
+| Setup WNS, slow corner, unbuffered | -686.2 ps, 911 endpoints (TNS -78,717 ps) | -786.1 ps, 4,580 endpoints | `make synth-sta-slice` |
+| Hold WNS, fast corner, ideal clocks, buffered | -7.6 ps, 22 endpoints | -7.6 ps, 22 endpoints | `make synth-sta-slice` |
 
-Timed on the unit netlist before the search change with the outcome fields arriving when
-they do in the slice (1,332 ps, outside the make target), the trackers' reader counts were
-at -256.4 ps and the outcome register at -312.9 ps, which is what the search change
-removes. After it, on the landed version, the unit's worst path is the busy-way query
-from port to port.
+Every failing endpoint of the buffered run lies inside `lgn_repl_part`, from one bit of
+the registered occupancy change (`occ_delta_q`) through the change's adder to the same
+register of other partitions (-47.2 ps worst). The paths that failed before, from the T4
+registers through the quota replay, the outcome and the data array's acceptance into the
+tracker entries and the bank queues, now meet. The unbuffered run is set by the
+replacement unit's write register, whose load enable fans out to every bit (-686.2 ps
+on the same register), which the buffering repairs. `make synth-report` stops because the
+top-level reports are missing.
 
-Cells of one slice by unit (`make synth-slice`, previous version): trackers 196,372 (the
-64 entries 99,164, issue 43,942, CAM 22,551, error events 11,769), slice response
-136,925, data array 112,131, tag pipeline 87,695 (replacement 49,641), ingress 44,017,
-line buffer 37,554, AXI master 8,956, maintenance 3,955. The eight slices timed together
-under the top level (`make synth-sta-top`) were not run, because each of its runs needs
-about 17 GB with nothing else running.
+The unit figures come from `make synth-unit-<unit>` on the branches of this version's
+changes, with the unit port budgets, so they do not bound the paths that cross units:
+
+| Unit, size | Setup WC buffered / unbuffered (ps) | Hold BC (ps) |
+|---|---|---|
+| `lgn_tag_pipe`, 512 sets, 4 ways | +200.4 / +337.6 | -11.9 (ideal clocks) |
+| `lgn_tag_pipe`, 512 sets, 16 ways (`LGN_PARAMS_lgn_tag_pipe="SETS 512"`) | -66.3 / +142.7 (38 endpoints, the tag row merge select to the data array request port) | -4.1 (ideal clocks) |
+| `lgn_tracker`, 512 sets, 64 trackers (before the per-group copies of the allocation ends) | +53.3 / +69.0 | +16.0 |
+| `lgn_data_array`, 512 sets, 4 ways | +398.6 / +437.7 | +3.8 buffered, -12.5 unbuffered (ideal clocks) |
+| `lgn_slice_resp_queue`, 10 entries | +881.9 / +963.8 | +30.9 |
+| `lgn_slice_resp_ctrl` | +111.6 / +192.6 | +26.0 |
+| `lgn_data_bank`, 512 sets, 16 ways | +520.5 / +555.0 | -9.6 buffered, -18.6 unbuffered (ideal clocks) |
+
+The eight slices timed together under the top level (`make synth-sta-top`) were not run
+on this version, because each of its runs needs about 17 GB with nothing else running.
 
 ## Layout
 
