@@ -337,118 +337,129 @@ Each line is a failing test, a missed or unmeasured target, a check that is weak
 asked, or a feature not built, with its reason. Tests named here are marked `known` in
 their list.
 
-- Timing: one slice misses 450 MHz. The last slice figure is buffered setup WNS
-  -1,155.8 ps (`make synth-sta-slice`, an earlier version), and the slice has not been
-  synthesized since. The changes after it (occupancy at T5, class queue heads in
-  registers, the repair holder's own attribute port, the trackers' search keys from the
-  T4 registers) each remove a listed path, but are measured only on their units alone
-  (`make synth-unit-<unit>`, see Synthesis and timing), where each meets its port
-  budgets, which do not bound the paths that cross units. Mapped for area as in the slice, the ingress alone still misses its port
-  budgets from `trk_ing_free_i` to `ing_trk_alloc_valid_o` by 12.5 ps buffered.
+- Timing: one slice misses 450 MHz by 47.2 ps on 10 endpoints of the buffered run
+  (`make synth-sta-slice`), all from the registered occupancy change of one partition
+  through its adder to the same register of others in `lgn_repl_part`. That run held the
+  per-parity fill slots that were taken out afterwards. The drain check at T4 still
+  reads the occupancy adder into the outcome, and at 16 ways the tag pipeline alone
+  misses its port budget from the tag row merge select to the data array request port
+  by 66.3 ps (`make synth-unit-lgn_tag_pipe LGN_PARAMS_lgn_tag_pipe="SETS 512"`), a path
+  that the slice run bounds with the real neighbours and finds met.
 - The eight slices under the top level (`make synth-sta-top`) have not been timed on this
-  version, so `make synth-report` stops on the missing top-level reports.
-- Hold before clock-tree synthesis misses by 7.6 ps at the tag RAM address pins with
-  ideal clocks in the slice, and by 11.9 ps in the tag pipeline alone. Hold repair by the
-  flow has run only in the unit layouts, where it closed.
-- Layout: `lgn_maint` and `lgn_axi_master` are laid out, both from the RTL before the way
-  and tracker parameters. The `lgn_ingress` layout (9 trackers) was killed in detailed
-  routing by the out-of-memory killer in both of its attempts; its best figures are those
-  after global routing (+4.6 ps setup at the slow corner, no hold violation). The `lgn_tracker` layout (512 sets, 9 trackers) was stopped
-  in placement in its first attempt and in detailed routing in its second; its best
-  figures are those after global routing (+162.3 ps setup at the slow corner, no hold
-  violation).
-  The tag pipeline (4 ways), line buffer, slice response (4 entries a port) and data
-  array (4 ways) were not run for lack of time.
-- The slice response buffer and the data array stay large at every legal size (68,573
-  cells at 4 entries a port, 93,118 cells at 4 ways), so neither routes here in
-  reasonable time.
+  version, because each of its runs needs about 17 GB with nothing else on the machine
+  and the slice synthesis took the time there was. `make synth-report` therefore stops
+  on the missing top-level reports.
+- Hold before clock-tree synthesis misses at a few macro pins with ideal clocks: the tag
+  RAM address pins (-7.6 ps in the slice, an earlier version) and the data bank's write
+  data into its macros (-9.6 ps buffered, `make synth-unit-lgn_data_bank`). Hold repair
+  by the flow has run only in the unit layouts, where it closed.
+- Layout: `lgn_ingress`, `lgn_slice_resp_queue`, `lgn_maint` and `lgn_axi_master` are
+  laid out. The ingress layout is of the RTL before this version's one credit view, and
+  the maintenance engine and AXI master layouts are of the RTL before the way and tracker
+  parameters. `lgn_tracker`, `lgn_tag_pipe`, `lgn_line_buffer`, `lgn_slice_resp_ctrl`
+  and `lgn_data_bank` have no layout, and the data array's logic around its banks is not
+  a module of its own, so it has no layout run.
 - No top-level test has run with the slice netlist. Its build in the bench (the reduced
   slice netlist in a top level at its defaults, because the bench takes only SETS) passed
-  19 GB on the previous version, and 10 GB in Verilator's first pass on this one, and was
-  stopped both times. The top-level netlist test uses the maintenance engine's netlist,
-  and neither it nor the X checks were run again on this version.
+  19 GB and then 10 GB in Verilator's first pass, and was stopped both times. The
+  top-level netlist test uses the maintenance engine's netlist, and neither it nor the X
+  checks were run again on this version.
 - The netlists for simulation are mapped with the flow's area script, so they are not
   exactly the netlists the layouts start from.
-- Slice proofs: bounded to 11 cycles of traffic (`slice_own`, `slice_occ`,
-  `slice_quota`) and 12 (`flow_credit`, `flow_grant`, `resp_once`) after the reset sweep,
-  with the data RAMs cut, the scrubber off, and the stimulus narrowed to 8 tags, 4
-  partitions and 2 ports. No install, eviction, failed fill or drain step is within the
-  bound, and no invariant set for k-induction of the whole slice exists (PDR was
-  undecided after 880 s, and the induction of `resp_once` fails at its first step without
-  lemmas on where a request can be held).
+- Slice proofs are bounded. `slice_own` and `slice_quota` check 11 cycles of traffic from
+  a symbolic idle state of the tag and replacement arrays and the occupancy counters,
+  which `lgn_slice_start_chk` asserts at every idle point in simulation. `slice_occ`
+  (11 cycles), `flow_credit`, `flow_grant` and `resp_once` (12 cycles) start after the
+  reset sweep, because from the symbolic start `slice_occ` did not finish and `resp_once`
+  reached no DATA or ACK either. Within the bound `slice_cover` reaches hits, clean and
+  dirty evictions and drain steps, but no install or failed fill, which come about 20
+  cycles after their miss. Data RAMs and decoders are cut, the scrubber is off, and the
+  stimulus is narrowed to 8 tags, 4 partitions and 2 ports. No invariant set for
+  k-induction of the whole slice exists.
+- Grants in the slice proofs: since grants and admissions read one tracker view, a grant
+  needs a tracker to be released, which takes more than the 12 cycles of the flow tasks
+  from either start. `flow_credit_cover` and `flow_grant_cover` (marked known in
+  `formal/run_formal.sh`) reach no grant, so `flow_credit` and `flow_grant` hold without
+  a grant being made. Grant timing is checked in every simulation by the credit checker
+  and by the credit model, not by a slice proof.
 - One response per request: `resp_once` shows no phantom and no duplicate response for
   one symbolic request, but within its depth the request gets only ERROR or RETRY, never
-  DATA or ACK, which need about 20 cycles. The response time bound of the specification
-  is checked in every simulation by `lgn_slice_answer_chk` (`a_within_bound`), not proved:
-  at 9 trackers it is 1,260 cycles for a 6-cycle memory, far past any depth that finishes.
-- Memory after clean-all: `flush_data` and `flush_cover` (marked known in
-  `formal/run_formal.sh`) track one symbolic byte through writes, fills, write-backs and a
-  clean of every line, but a finished clean needs about 200 cycles of traffic and a read
-  about 33, while `flush_data` reaches 20 cycles, so its two data checks pass vacuously,
-  and `flush_cover` reaches none of its covers. The property rests on simulation (every
+  DATA or ACK. The response time bound of the specification is checked in every
+  simulation by `lgn_slice_answer_chk` (`a_within_bound`), not proved.
+- Memory after clean-all is not proved. `flush_data` and `flush_cover` (marked known)
+  track one symbolic byte through writes, fills, write-backs and a clean of every line,
+  but a finished clean needs about 200 cycles and `flush_data` reaches 20, so its data
+  checks pass vacuously, and `flush_cover` reaches none of its covers. A clean of one
+  line from the symbolic idle start at 4 sets and 2 ways was tried and not kept, because
+  its start assumptions left no start state. The property rests on simulation (every
   random test's memory compare after its clean-all).
+- The cut points of the slice tasks name the data banks with a `g_bank[*]` pattern that
+  Yosys may read as a literal, in which case the data RAMs are kept rather than cut. This
+  makes the proofs slower but not weaker, and it has not been checked.
 - A real counterexample in an `abc bmc3` slice task shows as ERROR rather than FAIL,
   because SymbiYosys stops with an internal error while writing the trace. It still
   fails `make formal`.
 - The slice proof environment's review left three findings open (`doc/design_review.rst`):
   settled occupancy is taken from the maintenance engine's own drain state, tag entries
   holding the poison code are accepted by the ownership check, and the scrubber is off in
-  the ownership task. The occupancy and drain offsets were moved by one cycle for the
-  occupancy change at T5 after the proofs were first run, and the moved checks passed in
-  `.ci/run`.
+  the ownership task.
 - At 9 trackers neither class can fill its 4-tracker reserve (each holds at most 3), the
   memory read limit never binds and maintenance never holds two trackers, so the proofs
   reach none of these.
-- Grant timing: the grant decision reads lagged tracker counts, so a request of the other
-  class can be admitted ahead of a due grant (stated in the specification). That at most
-  6 allocations go ahead of it is checked only to 12 cycles (`flow_grant`), and the
-  retry and credit model has not been run with the lagged decision.
+- The credit model's runs take up to 614 s each on a loaded machine (`make model` with
+  `MODEL_TIMEOUT=900`), past the five minutes a model run should take, because the one
+  tracker view is kept in every state. They were not timed on an idle machine, and the
+  model was not cut down further.
+- `quota_drain_beside_miss` fails: a quota drain step and another partition's miss that
+  chose a line of the drained partition as an over-quota victim both evict, so the
+  partition ends one line below its quota and `a_drain_above_quota` fires. No data is
+  lost (dirty lines are written back), but no serial order of the two operations gives
+  this result.
+- The quota replay has no proved bound on how often one request is replayed. Traffic
+  that changes a quota flag in the two lookups ahead of a request on every pass can
+  replay it each time (TR-53), so its response time bound is not shown for that case.
+  `perf_quota_miss_throughput_clean` replayed 263 of 6,995 lookups (3.8%) of its busiest
+  slice for stale quota flags.
+- Fills beside a flood of lookups (TR-41, TR-42 and TR-45 in `doc/design_review.rst`,
+  open): the trackers have one fill slot, and a run of lookups that claims the banks of
+  its set parity every cycle (one-beat read hits to sets of one parity from eight ports)
+  refuses the fill in the slot, and every fill of the other parity behind it, for as
+  long as the run lasts. A run of about 30,000 cycles passes the response bound. A
+  waiting scrub read can hold the fills the same way. A fix with one slot per set parity
+  and an issue hold after 16 refused cycles was built and taken out again, because
+  `rand_axi_errors` read a byte that memory never held with it, and its cause was not
+  found in the time.
+  `fill_parity_flood` passes (its fills took 73 and 60 cycles beside a flood of 12,436
+  one-beat reads), because the bench cannot keep a lookup of the slot's parity in T4
+  every cycle, which the case needs.
 - The top-level bench runs at 16 ways and 64 trackers only, because its reference model
-  assumes 16 ways, and its tests assume 512 or more sets (at 4 sets, 25 of 69 tried fail
-  because their set indices run into the tag bits). Reduced sizes are simulated only in
-  the tracker and data array unit benches and in the proofs. `WAYS` outside powers of two
-  from 2 to 16 is not refused at build time.
-- `data_ce_ue_beside` fails: with the same lines and start state (a reset between the
-  two bursts), its read hits took 329 cycles with correctable and uncorrectable words
-  beside victim reads and read-modify-writes, against 315 without flips (limit 326). The
-  corrected words are written back into the banks, which takes bank cycles; whether that
-  cost is a design fault or too tight a limit is not settled.
-- `data_array_small_errors_1/2/3` fail: with 4 ways the error storm's counts of busy-bank
-  cycles stay below the bench's own stimulus thresholds. Every data and event comparison
-  passes.
+  assumes 16 ways, and its tests assume 512 or more sets. Reduced sizes are simulated
+  only in the tracker and data array unit benches and in the proofs.
+- The `data_ue_*` tests keep a limit of 1% plus 8 cycles on their read bursts, which no
+  document derives. The `data_ce_ue_*` tests check the specification's rule for reads
+  beside corrected words.
 - The data array's unit bench reaches errors on all four banks in the same cycle only in
   bursts (about 1% of cycles), because its outputs drain about two beats a cycle.
-- The replacement's replay: a lookup whose own at-quota flag or any over-quota flag
-  changed in the two lookups ahead of it is replayed. No performance test sets quotas,
-  so no target measures the cost, and no check compares no-allocation and set-wait
-  results against the eligible ways formed from the current flags.
+- `tracker_small_errors` reaches its target of ten failed-fill and failed-write pairs in
+  one cycle on its listed seed, but misses it on 2 of seeds 1 to 12, so the target is
+  fragile at 9 trackers.
 - The victim-line flip tests placed before the write-back (`ecc_lbuf_victim_*_before`)
   assume that the AXI master does not read seven beats of W data ahead of a stalled
   channel. The specification does not forbid it.
-- The race tests (`race_*`) set their windows from port and AXI handshakes, several
-  cycles wider than the stages they aim at. A read that overlaps a write on its line
-  accepts either value.
+- The race tests (`race_*`, and the review tests `quota_*`, `fill_parity_flood` and
+  `drain_beside_fills`) set their windows from port and AXI handshakes, several cycles
+  wider than the stages they aim at. A read that overlaps a write on its line accepts
+  either value.
 - Simulation speed misses its aim of 1,500 cycles per second for the whole top level on
   one core. The best figure is about 780 cycles per second of CPU time (`rand_mix` seed
-  7, 41,800 cycles, on the 512-set bench of an earlier version), and the coverage build
-  is 1.43 times slower.
-- Mutants: M21, M34 and M36 (tracker entry) are proved equivalent by eqy under stated
-  assumptions, not killed by a test. M21 and M34 sit on the same line and share one proof,
-  which assumes that the tag pipeline marks a join only with a parked or replay outcome, so
-  the join branches of the no-allocation, set-wait and write-back-wait outcomes in
-  `lgn_tracker_entry` can never be taken; they were left in the RTL. M23 is proved with the
-  data bank's RAM replaced by open pins, which covers every RAM behind them. M36's proof
-  took 1,219 s on a loaded machine against the runner's 1,800 s limit, so it may time out
-  on a slow machine. M31 is retired, because the error queue whose room its line counted
-  was removed from the data bank. M5 keeps its fault on the comparison it was drawn on,
-  and the comparison added beside it later carries none.
-- CI time: `.ci/run` misses its aim of 30 minutes on this eight-core machine after two
-  rounds of work. Its checks take about 16,000 CPU seconds (tests 6,246, the two
-  coverage builds of the top-level bench 1,466 each, proofs about 2,230, the mutant run
-  most of the rest), against 14,400 in 30 minutes on eight cores. The run now starts the
-  proofs, the mutant run and the tests together, builds the two top-level benches first
-  and feeds tests longest first. The run of this version took 2,708 s. A two-core machine runs the checks one
-  after another and is estimated at about 8,000 s, past CI's two-hour limit.
+  7, on the 512-set bench of an earlier version), and the coverage build is slower.
+- Mutants: M3, M23 and M36 are proved equivalent by eqy under the assumptions in their
+  rows, not killed by a test. M21 and M34 are retired because the join branches they sat
+  on left the tracker entry, and M31 because the data bank's error queue was removed.
+  M5 keeps its fault on the comparison it was drawn on, and the comparison added beside
+  it later carries none.
+- CI time: `.ci/run` took @@CIWALL@@ s on this eight-core machine and @@CICPU@@ CPU seconds
+  (user plus system), against 30 minutes and 11,000 CPU seconds. @@CIMORE@@
 - `make elab` needs more than 5.3 GB, at which it was killed on a full machine.
 - The trackers' own-line write-back search (`mo_hit`) is never set in the tracker unit
   tests, because the tag pipeline answers a miss on a line in the write-back buffer with
