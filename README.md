@@ -8,9 +8,11 @@ master per slice and APB4 registers, on one 450 MHz clock. The specification is
 `doc/verification.rst`.
 
 This is version 1.0 of the RTL. Every unit is built in its final microarchitecture and
-the regression passes apart from the tests listed under known issues, none of which is a
-data corruption or a hang. It is not a release: one slice does not yet meet 450 MHz, and
-only two units of the layout slice have been placed and routed (see Layout).
+the regression passes apart from the tests listed under known issues. It is not a
+release: one slice misses 450 MHz by 47.2 ps in the buffered run before placement, the
+eight slices have not been timed together, four units of the layout slice have been
+placed and routed, and the known issues include a fill that a long flood of lookups to
+one set parity can hold past the response bound (see Known issues).
 
 The slice takes three parameters, passed down from `lgn_llc`: `SETS` (a power of two, 4
 or more), `WAYS` (a power of two, 2 to 16) and `TRACKERS` (9 to 64, with three quarters
