@@ -65,9 +65,12 @@ trackers. The layout slice has 512 sets, and the slice proofs run at 4 sets, 4 w
 | `make model` | the rumur models (outside CI, installs the Debian package `rumur`) |
 
 The test command is `.ci/run`. It runs `make test COVERAGE=1` and then `make coverage`,
-with `make lint` beside them followed by `make elab` and `make mutants` side by side, and
-`make formal` beside all of these. It installs `z3` and the build tools from the
-distribution when they are missing. Every top-level test ends with its own verdict: a
+with `make lint` and `make elab` beside them once the two top-level benches are built,
+and `make formal` and `make mutants` beside all of these. On four cores or more the
+tests take half the cores and the proofs and the mutant run a quarter each, and on fewer
+the checks run one after another. Each check's wall and CPU time is printed at the end.
+It installs `z3`, `time` and the build tools from the distribution when they are
+missing. Every top-level test ends with its own verdict: a
 cycle watchdog in the bench fails a test that stops making progress and prints the busy
 trackers, queue heads, reservations and owed credits of every slice. The runner's
 limit of 900 seconds of processor time a test (and four times that in wall-clock time) is a
