@@ -161,33 +161,41 @@ points, which changes no cycle count).
 | Target (per slice) | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded hit latency | at most 16 cycles | 14 cycles worst, 192 hits (2048 sets) | `make test` (perf_hit_latency) |
-| Hit bandwidth, uniform full-line reads from eight ports | at least 0.90 beats per cycle | 0.946 on the lowest slice, 0.969 mean (2048 sets) | `make test` (perf_hit_bandwidth_uniform) |
+| Hit bandwidth, uniform full-line reads from eight ports | at least 0.90 beats per cycle | 0.953 on the lowest slice, 0.974 mean (2048 sets) | `make test` (perf_hit_bandwidth_uniform) |
 | Hit bandwidth, one-beat reads into one slice | at least 0.90 beats per cycle | 1.000 (2048 sets) | `make test` (perf_hit_bandwidth_one_slice) |
-| Miss throughput, 160-cycle memory, clean victims | one fill every 4 cycles (0.25) | 0.267 fills per cycle on the lowest slice, 0.274 mean (2048 sets) | `make test` (perf_miss_throughput_clean) |
-| Miss throughput, dirty victims | one fill every 4 cycles (0.25) | 0.268 fills per cycle on the lowest slice, 0.273 mean (2048 sets) | `make test` (perf_miss_throughput_dirty) |
+| Miss throughput, 160-cycle memory, clean victims | one fill every 4 cycles (0.25) | 0.269 fills per cycle on the lowest slice, 0.275 mean (2048 sets) | `make test` (perf_miss_throughput_clean) |
+| Miss throughput, dirty victims | one fill every 4 cycles (0.25) | 0.268 fills per cycle on the lowest slice, 0.272 mean (2048 sets) | `make test` (perf_miss_throughput_dirty) |
 | Isolation beside a full-rate streamer, no way masks | at least 90% of solo hit rate | 100% at 2048 sets, 90.6% at 512 sets | `make test` (perf_isolation, perf_isolation_512) |
 | Isolation with a pause in the reuse partition | at least 90% of solo hit rate | 98.4% (2048 sets) | `make test` (perf_isolation_pause) |
+| Hit bandwidth with quotas limiting allocation, uniform | at least 0.90 beats per cycle | 0.956 on the lowest slice, 0.967 mean (512 sets); 16 of 10,846 lookups of slice 0 replayed for stale quota flags | `make test` (perf_quota_hit_bandwidth_uniform) |
+| Hit bandwidth with quotas, one slice | at least 0.90 beats per cycle | 0.939 (512 sets); 11 of 19,986 lookups replayed for stale quota flags | `make test` (perf_quota_hit_bandwidth_one_slice) |
+| Miss throughput with quotas, clean victims | one fill every 4 cycles (0.25) | 0.282 fills per cycle (512 sets); 263 of 6,995 lookups (3.8%) replayed for stale quota flags | `make test` (perf_quota_miss_throughput_clean) |
+
+In the quota tests partitions 0 to 3 fill every way of the sets in use in slice 0, and
+each was at its quota in 321 to 390 of 500 samples and below it in the rest.
 
 | Check | Result | Make target |
 |---|---|---|
 | Lint | passed: Verilator `-Wall` and slang on the full top, the 512-set simulation build and the 4-set, 4-way, 9-tracker slice, no warning outside the listed waivers | `make lint` |
 | Elaboration | passed: no latch, combinational loop, undriven or multiply driven net in the full top | `make elab` |
-| Tests | 209 of 213 pass: top level 138 of 139 (138 at 512 sets, `rand_long` at 2048), performance 8 of 8 (2048 sets, one at 512), unit benches 63 of 66 (replacement 19, trackers 18 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 2 of 5 at 4 ways, SECDED 1); the 4 failures are the known `data_ce_ue_beside` and `data_array_small_errors_1` to `3` | `make test` (run as `make test COVERAGE=1`) |
-| Code coverage of the shipped RTL (target 90%) | 99.8% of lines (1,786 of 1,790) and 99.2% of branches (1,032 of 1,040) over all 213 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
-| Cover points (covergroups) | every bin hit (45 bins), the busy way met by a walk by partition and by a quota drain included | `make test COVERAGE=1`, `make coverage` |
-| Mutants (deliberate test bugs), 40 rows | 34 killed, 5 proved equivalent by eqy (M3, M21, M23, M34 and M36, each under the assumptions in its row), M31 retired (its job left the design), none surviving, waived, gone or without a check; 2,269 s with four jobs beside the tests and proofs | `make mutants` |
-| Proofs | 21 tasks passed in 1,378 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4). Bounded: credit totals (10 cycles), slice line ownership, occupancy and quota (11 cycles of traffic), slice credits, grant timing and no phantom or duplicate response (12 cycles); every cover of these slice tasks reached. The two known flush tasks ran and count neither way: `flush_data` passed to 20 cycles, vacuously for its data checks, and `flush_cover` reached none of its covers in 12 | `make formal` |
-| CI | run on a fresh clone with an unwritable HOME: lint, elaboration, proofs, mutants, tests and coverage passed, 2,708 s on this eight-core machine with nothing else running (tests with their coverage builds 2,703 s, mutants 2,269 s, proofs 1,378 s) | `.ci/run` |
-| Protocol models | the tag pipeline model with the T5 stage: 6 runs, the longest 77 s, no error, on the previous version; neither model was run again on this version, and the credit model does not have the lagged grant decision (`doc/models.rst`) | `make model` |
+| Tests | 221 of 222 pass: top level 144 of 145 (at 512 sets, `rand_long` at 2048), performance 11 of 11 (2048 sets, four at 512), unit benches 66 of 66 (replacement 19, trackers 18 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 5 at 4 ways, SECDED 1); the failure is the known `quota_drain_beside_miss` | `make test` (run as `make test COVERAGE=1`) |
+| Code coverage of the shipped RTL (target 90%) | 99.8% of lines (1,835 of 1,839) and 99.2% of branches (1,050 of 1,058) over all 222 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
+| Cover points (covergroups) | every bin hit (45 bins) | `make test COVERAGE=1`, `make coverage` |
+| Mutants (deliberate test bugs), 40 rows | 34 killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in its row), 3 retired because their lines left the design (M21, M31 and M34), none surviving, waived, gone or without a check; 1,019 s with two jobs beside the tests and proofs | `make mutants` |
+| Proofs | 19 tasks passed and 4 known tasks ran in 1,102 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4). Bounded: credit totals (10 cycles), slice line ownership and quota (11 cycles from a symbolic idle state), occupancy (11 cycles after the reset sweep), slice credits, grant timing and no phantom or duplicate response (12 cycles); the covers of `slice_cover` (hit, clean and dirty eviction, drain step) and `resp_cover` reached. Known, counting neither way: `flow_credit_cover` and `flow_grant_cover` reach no grant in 12 cycles, `flush_data` passed to 20 cycles vacuously for its data checks, and `flush_cover` reached none of its covers | `make formal` |
+| CI | run on a fresh clone with an unwritable HOME and nothing else running: lint, elaboration, proofs, mutants, tests and coverage passed in 1,611 s (26 min 51 s) on this eight-core machine, using 10,463 CPU seconds (9,780 user, 683 system; tests with their coverage builds 5,431, mutants 2,695, proofs 1,906, elaboration 238, lint 189) | `.ci/run` |
+| Protocol models | the tag pipeline model with the quota replay at T3: 6 runs, the longest 122 s, no error. The credit model with grants and admissions reading one view: 10 runs, no error, the longest 614 s on a loaded machine (`doc/models.rst`) | `make model` |
 
 The proofs are listed task by task, with their depth and assumptions, in
 `doc/verification.rst`. The unit proofs close by k-induction. The slice proofs are
-bounded: they start from the state the reset sweep leaves (simulated for 12 cycles) and
-check 11 or 12 cycles of traffic on one slice at 4 sets, 4 ways and 9 trackers, with the
-data RAMs cut and the stimulus narrowed to 8 tags, 4 partitions and 2 ports. That reaches
-the first allocations but no install, eviction, failed fill or drain step. The same
-properties run as concurrent assertions (`rtl/chk/lgn_slice_chk.sv`,
-`rtl/chk/lgn_slice_flow_chk.sv`) in every simulation at full size.
+bounded and check 11 or 12 cycles of traffic on one slice at 4 sets, 4 ways and 9
+trackers, with the data RAMs cut and the stimulus narrowed to 8 tags, 4 partitions and 2
+ports. `slice_own` and `slice_quota` start from a symbolic idle state of the tag and
+replacement arrays and the occupancy counters, which `rtl/chk/lgn_slice_start_chk.sv`
+asserts at every idle point in simulation, and reach hits, evictions and drain steps.
+The other slice tasks start from the state the reset sweep leaves. The same properties
+run as concurrent assertions (`rtl/chk/lgn_slice_chk.sv`, `rtl/chk/lgn_slice_flow_chk.sv`)
+in every simulation at full size.
 
 ### Synthesis and timing
 
@@ -463,8 +471,6 @@ their list.
   on left the tracker entry, and M31 because the data bank's error queue was removed.
   M5 keeps its fault on the comparison it was drawn on, and the comparison added beside
   it later carries none.
-- CI time: `.ci/run` took @@CIWALL@@ s on this eight-core machine and @@CICPU@@ CPU seconds
-  (user plus system), against 30 minutes and 11,000 CPU seconds. @@CIMORE@@
 - `make elab` needs more than 5.3 GB, at which it was killed on a full machine.
 - The trackers' own-line write-back search (`mo_hit`) is never set in the tracker unit
   tests, because the tag pipeline answers a miss on a line in the write-back buffer with
