@@ -977,15 +977,11 @@ entry and the size check and the error-event merge changed the line buffer, the 
 copy of M36 and of M19 became another line, so their line numbers were moved to the
 lines that hold their faults.
 
-The results below come from the ``make mutants`` run of ``.ci/run`` on the version before
-M21 and M34 were retired, with ``MUTANT_JOBS`` of 4 beside the proofs and the tests on
-the 8-core build machine. It took 2,269 s. All 40 rows ran: 34 were killed, 5 proved
-equivalent by eqy (M3, M21, M23, M34 and M36), M31 is retired, and none survived, was
-waived, gone or without a test. The table gives M21 and M34 as retired. After the
-retirement the other four rows of ``lgn_tracker_entry.sv`` were run again on their own
-(``scripts/mutants.sh run``, rows M22, M25, M35 and M36): M22 and M35 were killed by the
-cycle watchdog, M25 by its verdict, and M36 was proved equivalent again. M2, M6, M16 and M40 name shorter tests since that run, and their
-results below come from runs of those tests on the mutants' own benches.
+The results below come from the ``make mutants`` run of ``.ci/run`` on this version, with
+``MUTANT_JOBS`` of 2 beside the proofs and the tests on the 8-core build machine. It took
+1,019 s and 2,695 CPU seconds. All 40 rows ran: 34 were killed, 3 proved equivalent by
+eqy (M3, M23 and M36), 3 are retired (M21, M31 and M34), and none survived, was waived,
+gone or without a test.
 
 .. list-table::
    :header-rows: 1
