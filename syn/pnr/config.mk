@@ -61,6 +61,10 @@ export ADDER_MAP_FILE :=
 # The response selection carries 3,625 pins, more than the edge of its die holds at 40%,
 # so it is laid out at a lower utilization to leave room for them.
 LGN_UTILIZATION_lgn_slice_resp_ctrl ?= 20
+# The data bank's 16 macros make its die 383 um wide, and its clock tree reaches the flops
+# about 750 ps after the clock port (first layout, after clock tree synthesis).
+LGN_CLOCK_INSERTION_lgn_data_bank ?= 750
+export LGN_CLOCK_INSERTION = $(LGN_CLOCK_INSERTION_$(LGN_UNIT))
 export CORE_UTILIZATION ?= $(or $(LGN_UTILIZATION_$(LGN_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
