@@ -58,9 +58,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
 # FLOORPLAN AND PLACEMENT
-# The response selection carries 3,625 pins, more than the edge of its die holds at 40%,
-# so it is laid out at a lower utilization to leave room for them.
-LGN_UTILIZATION_lgn_slice_resp_ctrl ?= 20
+# The response selection carries 3,625 pins, more than the edge of its die holds at 40%
+# with the pin placer's default spacing of two tracks. Its pins may sit on every track,
+# and its die is kept a little larger to leave the router room beside them.
+LGN_UTILIZATION_lgn_slice_resp_ctrl ?= 35
+LGN_PIN_ARGS_lgn_slice_resp_ctrl ?= -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS = $(LGN_PIN_ARGS_$(LGN_UNIT))
 # The data bank's 16 macros make its die 383 um wide, and its clock tree reaches the flops
 # about 750 ps after the clock port (first layout, after clock tree synthesis).
 LGN_CLOCK_INSERTION_lgn_data_bank ?= 750
