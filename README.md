@@ -329,12 +329,12 @@ smallest legal size is laid out as its parts, and the logic around them as a run
 | `lgn_maint` | 512 sets, 16 ways, 64 trackers | 4,543 | 0 | 1,642 | 44.8% | all 4,764, 0 | +343.8 / +581.8 | +10.9 / +10.0 |
 | `lgn_axi_master` | 64 trackers | 11,065 | 0 | 3,715 | 45.9% | all 11,660, 0 | +604.9 / +988.6 | +18.5 / +17.8 |
 | `lgn_ingress` | 9 trackers | 17,550 | 0 | 5,128 | 46.4% | all 17,946, 0 | +75.4 / +415.6 | +30.2 / +18.3 |
-| `lgn_tracker` | 512 sets, 9 trackers | 25,613 after global routing | 0 | 7,463 | 43.4% | not finished: stopped in placement, then in detailed routing | +162.3 / not timed (after global routing) | no violation (after global routing) |
+| `lgn_tracker` | 512 sets, 9 trackers | 26,853 | 0 | 8,049 | 43.1% | all 27,144, 0 | +108.8 / +415.9 | +37.9 / +17.4 |
 | `lgn_tag_pipe` | 512 sets, 4 ways | not run | | | | | | |
 | `lgn_line_buffer` | 64 trackers | not run | | | | | | |
 | `lgn_slice_resp_ctrl` | 8 ports, at 20% utilization | 18,216 | 0 | 8,934 | 23.6% | all, 0 | -32.9 / +302.6 | +47.2 / +27.3 |
 | `lgn_slice_resp_queue` | 10 entries | 21,152 | 0 | 7,027 | 42.6% | all 21,578, 0 | +319.9 / +826.8 | +40.5 / +31.9 |
-| `lgn_data_bank` | 512 sets, 16 ways | 26,182 placed | 16 | 146,768 | 40% (core) | not routed: stopped in clock tree synthesis | -467.7 / not timed (after clock tree synthesis) | -622.7 / not timed (after clock tree synthesis) |
+| `lgn_data_bank` | 512 sets, 16 ways | 26,175 placed | 16 | 146,768 | 40% (core) | not routed: stopped in clock tree synthesis, twice | +0.2 / not timed (after clock tree synthesis) | -560.8 / not timed (after clock tree synthesis) |
 
 Cells count every standard cell after the flow's buffering and clock tree, without fill
 and tap cells. For a unit whose routing did not finish, the figures are those the flow
@@ -349,20 +349,28 @@ takes the 30% budget of both ports, which leaves 778 ps for the logic and the wi
 across the die. In the slice the same path runs from the data array's flops to the
 queues' flops and is timed whole by `make synth-sta-slice`, where it met.
 
-The `lgn_data_bank` layout of this version's RTL stopped in clock tree synthesis after
-18 minutes, when hold repair reached the flow's limit on inserted buffers (7,366 hold
-buffers, worst hold still -550.6 ps). The 16 macros of 20 by 167 um make the die 383 um
-square, and the clock tree that the flow builds on it reaches the flops with about 750
-ps of insertion delay and the macros with about 860 ps. The unit's port budgets start
-from the ideal clock at the port, so every input path loses that delay on hold (-622.7
-ps at an input of the write-data queue) and every output path on setup (-467.7 ps at the
-free-entry count port), and the flops that write the macros miss hold by the 180 ps of
-skew between the two trees. The figures in the table are from a run of the flow's clock
-tree step run again on the placed design with the flow's settings, after the layout
-stopped. A run with the macro sinks clustered one to a buffer stopped with a crash in
-the clock tree tool. The fix needs either port budgets that count the clock latency of
-the flops on the other side, or a floorplan that keeps the macros near the flops, and
-neither was tried again in the time.
+The `lgn_data_bank` layout was made twice on this version's RTL and stopped both times
+in clock tree synthesis, when hold repair reached the flow's limit on inserted buffers.
+The 16 macros of 20 by 167 um make the die 383 um square. The flow builds one clock tree
+for the 3,915 flop sinks (six or seven buffer levels, about 750 ps of insertion delay)
+and one for the 16 macros (three or four levels, with an average sink wire of 628 um).
+
+- The first attempt gave the ports budgets from the ideal clock, so every input path
+  lost the tree's delay on hold (-622.7 ps at an input of the write-data queue) and
+  every output path on setup (-467.7 ps at the free-entry count port). Hold repair
+  stopped after 7,366 buffers with the worst hold at -550.6 ps.
+- The second attempt counts the port budgets from a virtual clock that arrives 750 ps
+  late (`LGN_CLOCK_INSERTION_lgn_data_bank` in `syn/pnr/config.mk`), because the units
+  on the other side of the ports hang on the slice's tree and reach their flops as
+  late as this unit. Setup then closed after clock tree synthesis (+0.2 ps at the slow
+  corner, 39 endpoints repaired) and the port paths no longer failed hold. What is left
+  is hold at the macros' write-data pins, -690.4 ps on 933 endpoints before repair and
+  -560.8 ps (TNS -57,817.6 ps) after 7,353 hold buffers. The macros' own hold
+  requirement is 50 ps, so nearly all of it is the late arrival of the macro tree.
+
+The fix is a floorplan that keeps the macros near the flops that write them, or a tree
+that balances the macro sinks against the flop sinks, and it was not tried within the
+two attempts. The table gives the second attempt.
 
 The `lgn_slice_resp_queue` layout took 69 minutes and is of the previous version's RTL,
 which this version does not change. The `lgn_ingress` layout took 43 minutes and is of
@@ -370,9 +378,7 @@ the RTL before the previous version's change to the credit view (grant and admis
 reading one view), which adds a few gates in front of two flops of the credit block and
 was not laid out again. `lgn_maint` and `lgn_axi_master` were laid out from the RTL
 before the way and tracker parameters were added, and the maintenance engine has since
-gained the revisit mark of drain steps. `lgn_tracker` (21,938 cells synthesized) was
-stopped in placement in its first attempt and in detailed routing in its second, both on
-a shared machine and both of an older RTL. The units marked not run did not fit in the
+gained the revisit mark of drain steps. The `lgn_tracker` layout is of this version's RTL and took 48 minutes. The units marked not run did not fit in the
 time, because each layout and each synthesis of the whole slice runs alone on the
 machine. Their synthesized sizes at the sizes above are `lgn_tag_pipe` 40,479 and
 `lgn_line_buffer` 41,102 cells (from the layout configuration outside the make targets,
