@@ -30,28 +30,28 @@ pnr-report:
 	python3 syn/pnr/report.py $(PNR_BUILD) $(PNR_UNITS)
 
 # NETLIST TESTS
-# Netlists are synthesized with each unit's layout settings and parameters, in their own
-# flow variant so that a layout is never overwritten. The slice is synthesized whole at the
-# reduced size given in syn/pnr/config.mk. Cells are mapped with the flow's area script,
-# because its timing script takes hours on the whole slice.
-NETLIST_UNITS ?= lgn_maint lgn_axi_master lgn_slice
+# The unit netlists are synthesized with each unit's layout settings and parameters, in their
+# own flow variant so that a layout is never overwritten, and mapped with the flow's area
+# script. The slice netlist is the one that make synth-slice writes (2048 sets, 16 ways, 64
+# trackers, timing script), so the tests run on the netlist that the timing figures come
+# from. NETLIST_SLICE can name another slice netlist at the same size.
+NETLIST_UNITS ?= lgn_maint lgn_axi_master
+NETLIST_SLICE ?= $(SYN_SLICE_NETLIST)
 NETLIST_BUILD := $(abspath $(BUILD))/netlist
 NETLIST_ORFS = $(PNR_ORFS) FLOW_VARIANT=netlist ABC_AREA=1
 NETLIST_RTL := $(shell grep -v '^-f' rtl/lgn_slice.f)
 netlist_file = $(PNR_BUILD)/results/asap7/$(1)/netlist/1_2_yosys.v
 
+# The X-check reads the platform's cell models as shipped. The top-level bench reads the
+# netlist folded, and a flop that the folding leaves as an instance takes the shipped model,
+# whose timing checks Verilator ties to the pins, so its specify block must stay.
 NETLIST_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-# The bench with the reduced slice netlist in all eight slices took more than 19 GB to build
-# and was stopped, so the top-level test runs with the maintenance engine's netlist unless
-# NETLIST_TOP_UNIT=lgn_slice is given.
-NETLIST_TOP_UNIT ?= lgn_maint
-NETLIST_TOP_TEST ?= smoke_read_miss
-NETLIST_SLICE_TOP = $(filter lgn_slice,$(NETLIST_TOP_UNIT))
-NETLIST_JOBS ?= $(if $(NETLIST_SLICE_TOP),1,3)
+NETLIST_COMB_CELLS := $(addprefix $(NETLIST_CELLS)/,$(foreach group,AO OA INVBUF SIMPLE,asap7sc7p5t_$(group)_RVT_TT_201020.v))
+NETLIST_SEQ_CELLS := $(NETLIST_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v
 
-.PHONY: netlist-test netlist-top $(addprefix netlist-xcheck-,$(NETLIST_UNITS))
+.PHONY: netlist-test netlist-top netlist-fold-check $(addprefix netlist-xcheck-,$(NETLIST_UNITS) lgn_slice)
 
-netlist-test: $(addprefix netlist-xcheck-,$(NETLIST_UNITS))
+netlist-test: netlist-fold-check $(addprefix netlist-xcheck-,$(NETLIST_UNITS) lgn_slice)
 	$(MAKE) --no-print-directory netlist-top
 
 # The flow does not synthesize again when only the parameters change, so every netlist is
@@ -60,51 +60,98 @@ $(call netlist_file,%): syn/pnr/config.mk $(NETLIST_RTL)
 	rm -rf $(foreach stage,logs objects reports results,$(PNR_BUILD)/$(stage)/asap7/$*/netlist)
 	$(NETLIST_ORFS) LGN_UNIT=$* $@
 
-$(addprefix netlist-xcheck-,$(NETLIST_UNITS)): netlist-xcheck-%: $(call netlist_file,%)
-	dv/netlist/xcheck.sh $< $* $(NETLIST_BUILD)/$*
+$(NETLIST_SLICE):
+	@echo "FAIL slice netlist $@ not found, make synth-slice writes it" >&2; exit 1
 
-# One top-level test on the 512-set bench, with the netlist of NETLIST_TOP_UNIT in place of
-# its RTL in all eight slices. The checkers bound to the units it holds are left out
-# because they look at RTL signals. Verilator ignores the cell models' timing, so their
-# specify blocks are stripped from a copy.
+# X-CHECK
+$(addprefix netlist-xcheck-,$(NETLIST_UNITS)): netlist-xcheck-%: $(call netlist_file,%)
+	/usr/bin/time -f '%e s wall, %M KB peak' dv/netlist/xcheck.sh $< $* $(NETLIST_BUILD)/$*
+
+netlist-xcheck-lgn_slice: $(NETLIST_SLICE)
+	/usr/bin/time -f '%e s wall, %M KB peak' dv/netlist/xcheck.sh $< lgn_slice $(NETLIST_BUILD)/lgn_slice
+
+netlist-fold-check:
+	dv/netlist/check_folding.sh $(NETLIST_BUILD)/fold $(NETLIST_SEQ_CELLS) $(NETLIST_COMB_CELLS)
+
+# TOP-LEVEL TEST
+# One top-level test with the slice netlist in place of the RTL of all eight slices, on the
+# bench at the slice netlist's 2048 sets. NETLIST_TOP_UNIT=lgn_maint puts the maintenance
+# engine's 512-set netlist in place of its RTL instead, on the 512-set bench. The checkers
+# bound to the replaced units, or reaching into their instances, are left out because they
+# look at RTL signals.
+NETLIST_TOP_UNIT ?= lgn_slice
+NETLIST_TOP_TEST ?= smoke_read_miss
+NETLIST_TOP_NETLIST = $(if $(NETLIST_TOP_SLICE),$(NETLIST_SLICE),$(call netlist_file,$(NETLIST_TOP_UNIT)))
+NETLIST_TOP_SLICE = $(filter lgn_slice,$(NETLIST_TOP_UNIT))
+NETLIST_TOP_SETS ?= $(if $(NETLIST_TOP_SLICE),2048,512)
 NETLIST_SLICE_UNITS := $(patsubst rtl/%.sv,%,$(filter-out rtl/lgn_pkg.sv,$(filter rtl/lgn_%.sv,$(NETLIST_RTL))))
 NETLIST_TOP_DIR = $(NETLIST_BUILD)/top_$(NETLIST_TOP_UNIT)
-NETLIST_INNER = $(if $(filter lgn_slice,$(NETLIST_TOP_UNIT)),lgn_slice $(NETLIST_SLICE_UNITS),$(NETLIST_TOP_UNIT))
+NETLIST_TOP_BENCH = $(NETLIST_TOP_DIR)/test/top_$(NETLIST_TOP_SETS)/Vlgn_tb_top
+NETLIST_INNER = $(if $(NETLIST_TOP_SLICE),lgn_slice $(NETLIST_SLICE_UNITS),$(NETLIST_TOP_UNIT))
 space := $(subst ,, )
-NETLIST_CELL_FILES := $(addprefix $(NETLIST_CELLS)/,$(foreach group,AO OA INVBUF SIMPLE,asap7sc7p5t_$(group)_RVT_TT_201020.v) \
-	asap7sc7p5t_SEQ_RVT_TT_220101.v)
+
+# The runner builds a top-level bench at the size of each list line it selects, so the
+# bench is built through the first test listed at its size (rand_long for 2048 sets), and
+# the test runs on the bench directly with its own seed, whatever size its line gives.
+NETLIST_BUILD_TEST = $(shell awk '$$2 == "top" && $$3 == $(NETLIST_TOP_SETS) { print $$1; exit }' dv/tests/list.txt)
+NETLIST_TOP_SEED = $(shell awk '$$1 == "$(NETLIST_TOP_TEST)" { print $$4; exit }' dv/tests/list.txt dv/tests/perf/list.txt)
 
 # BUILD SETTINGS
-# The slice netlist is one flat module of cells, verilated once as the bench's slice block.
-# Verilator's data-flow optimizer is left out, and the model is compiled without
-# optimization, one file at a time and with its functions split, because an optimized
-# build of the whole slice netlist took more than 19 GB. Note that the first Verilator
-# run of the bench, which reads the whole netlist, still passes 10 GB with these settings.
-NETLIST_OPT ?= $(if $(NETLIST_SLICE_TOP),-O0,-O2)
-NETLIST_VERILATOR_FLAGS ?= $(if $(NETLIST_SLICE_TOP),-fno-dfg --output-split 4000 --output-split-cfuncs 400)
+# Verilated as cell instances, the slice netlist took more than 10 GB before any C++ was
+# written, and Verilator's time grows with the square of the number of flop instances, and
+# of single-bit flops as well. The bench therefore reads the netlist folded by
+# dv/netlist/fold_cells.py: one assignment per output of a combinational cell, which
+# netlist-fold-check proves equal to the cell's model, and the flops of one clock and one
+# reset net gathered into vectors, which netlist-fold-check compares with the flop models in
+# simulation. The slice is verilated once for all eight slices, as the bench's slice block.
+# Verilator's data-flow optimizer is left out and the model is compiled without
+# optimization, with its functions split, because gcc takes hours on the optimized
+# evaluation of the whole slice.
+NETLIST_JOBS ?= 4
+NETLIST_OPT ?= -O0
+NETLIST_VERILATOR_FLAGS ?= -fno-dfg --output-split 4000 --output-split-cfuncs 400
+
+NETLIST_INNER_PATTERN = $(subst $(space),|,$(strip $(NETLIST_INNER)))
 
 # The bench builds lgn_slice as a hierarchical block, and Verilator fails on a block that
-# lacks a parameter its instance sets. A copy of the slice netlist therefore declares the
+# lacks a parameter its instance sets. The folded slice netlist therefore declares the
 # parameters that lgn_llc passes, and leaves them unused.
-netlist-top: $(call netlist_file,$(NETLIST_TOP_UNIT))
-	mkdir -p $(NETLIST_TOP_DIR)/cells
+$(NETLIST_TOP_DIR)/netlist.v: $(NETLIST_TOP_NETLIST) dv/netlist/fold_cells.py
+	mkdir -p $(@D)
+	python3 dv/netlist/fold_cells.py $(NETLIST_COMB_CELLS) --netlist $< $@.folded
 	sed 's/^module lgn_slice(/module lgn_slice #(parameter SETS = 0, WAYS = 0, TRACKERS = 0) (/' \
-	  $< > $(NETLIST_TOP_DIR)/netlist.v
-	for cells in $(NETLIST_CELL_FILES); do \
-	  sed '/^\s*specify\s*$$/,/^\s*endspecify\s*$$/d' $$cells > $(NETLIST_TOP_DIR)/cells/$$(basename $$cells) || exit 1; \
-	done
-	printf '%s\n' -Wno-PINNOTFOUND -Wno-TIMESCALEMOD -Wno-DECLFILENAME \
+	  $@.folded > $@
+	rm $@.folded
+
+$(NETLIST_TOP_DIR)/design.f: $(NETLIST_TOP_DIR)/netlist.v rtl/lgn_sim.f rtl/lgn_llc.f rtl/lgn_slice.f
+	printf '%s\n' -Wno-PINNOTFOUND -Wno-TIMESCALEMOD -Wno-DECLFILENAME -Wno-SPECIFYIGN \
 	  $(filter-out $(NETLIST_INNER:%=rtl/%.sv),$(NETLIST_RTL)) $(NETLIST_TOP_DIR)/netlist.v \
-	  dv/netlist/lgn_macro_models.v \
-	  $(addprefix $(NETLIST_TOP_DIR)/cells/,$(notdir $(NETLIST_CELL_FILES))) \
+	  dv/netlist/lgn_macro_models.v $(NETLIST_SEQ_CELLS) \
 	  $(filter-out -f rtl/lgn_slice.f,$(file <rtl/lgn_llc.f)) \
-	  $(shell grep -LE '^\s*bind\s+($(subst $(space),|,$(strip $(NETLIST_INNER))))\s' $(strip $(file <rtl/lgn_sim.f))) \
-	  > $(NETLIST_TOP_DIR)/design.f
+	  $(shell grep -LE '^\s*bind\s+($(NETLIST_INNER_PATTERN))\s|\bu_($(subst lgn_,,$(NETLIST_INNER_PATTERN)))\.' \
+	  $(strip $(file <rtl/lgn_sim.f))) \
+	  > $@
+
+# The build's peak is the largest resident size of one of its processes.
+$(NETLIST_TOP_BENCH): $(NETLIST_TOP_DIR)/design.f dv/netlist/lgn_macro_models.v $(NETLIST_RTL) \
+	  $(wildcard dv/tb/* dv/tests/*.sv dv/tests/*.svh)
 	LGN_DESIGN_F=$(NETLIST_TOP_DIR)/design.f LGN_JOBS=$(NETLIST_JOBS) LGN_OPT_FAST=$(NETLIST_OPT) \
-	  LGN_TOP_FLAGS="$(NETLIST_VERILATOR_FLAGS)" \
-	  bash dv/run_tests.sh $(NETLIST_TOP_DIR)/test '^$(NETLIST_TOP_TEST)$$' \
-	  | tee $(NETLIST_TOP_DIR)/result.log
-	grep -q '^1 passed, 0 failed$$' $(NETLIST_TOP_DIR)/result.log
+	  LGN_TOP_FLAGS="$(NETLIST_VERILATOR_FLAGS)" LGN_BUILD_ONLY=1 /usr/bin/time -v \
+	  bash dv/run_tests.sh $(NETLIST_TOP_DIR)/test '^$(NETLIST_BUILD_TEST)$$' \
+	  > $(NETLIST_TOP_DIR)/build.log 2>&1 || { tail -n 30 $(NETLIST_TOP_DIR)/build.log; exit 1; }
+	grep -E 'Elapsed \(wall|Maximum resident' $(NETLIST_TOP_DIR)/build.log
+
+# The verdict is the runner's: a zero exit status, TEST PASSED, and no failure or error line.
+netlist-top: $(NETLIST_TOP_BENCH)
+	@echo "$(NETLIST_TOP_UNIT) netlist: $$(grep -c '_ASAP7_75t_R ' $(NETLIST_TOP_NETLIST)) cells," \
+	  "$$(grep -c '^  assign ' $(NETLIST_TOP_DIR)/netlist.v) folded assignments"
+	cd $(NETLIST_TOP_DIR) && /usr/bin/time -f '%e s wall, %U s user, %M KB peak' \
+	  $(NETLIST_TOP_BENCH) +TEST=$(NETLIST_TOP_TEST) +SEED=$(NETLIST_TOP_SEED) +test=$(NETLIST_TOP_TEST) \
+	  +seed=$(NETLIST_TOP_SEED) +verilator+seed+$(NETLIST_TOP_SEED) +verilator+rand+reset+2 \
+	  > $(NETLIST_TOP_DIR)/$(NETLIST_TOP_TEST).log 2>&1; \
+	  status=$$?; tail -n 5 $(NETLIST_TOP_DIR)/$(NETLIST_TOP_TEST).log; \
+	  [ $$status = 0 ] && grep -q '^TEST PASSED$$' $(NETLIST_TOP_DIR)/$(NETLIST_TOP_TEST).log && \
+	  ! grep -Eq '^(TEST FAILED|FAIL )|%Error|%Fatal' $(NETLIST_TOP_DIR)/$(NETLIST_TOP_TEST).log
 
 # UNIT TIMING
 # One unit synthesized alone, buffered and timed at both corners with the layout's unit
