@@ -11,7 +11,8 @@ mkdir -p "$build"
 
 # Port lists come from the netlist, which flattens every packed struct into one vector.
 # Single-bit outputs and valid, ready, done, grant, pop, busy, free and full vectors are control
-# outputs, and an unknown bit on one fails the test. Other outputs are counted only.
+# outputs, and an unknown bit on one fails the test. Other outputs are counted, and those
+# unknown in the last cycle are printed with an x on each unknown bit.
 awk -v top="$top" '
   $0 ~ "^module " top "\\(" { inside = 1; next }
   inside && /^endmodule/ { exit }
@@ -29,7 +30,9 @@ awk -v top="$top" '
         print "if (^" name " === 1'\''bx) begin control_errors = control_errors + 1; " \
               "$display(\"cycle %0d: unknown control output " name " = %b\", cycle, " name "); end" > check
       else
-        print "if (^" name " === 1'\''bx) data_unknown = data_unknown + 1;" > check
+        print "if (^" name " === 1'\''bx) begin data_unknown = data_unknown + 1; " \
+              "if (cycle == CHECK_CYCLES - 1) $display(\"last cycle: data output " name \
+              " unknown in bits %b\", " name " ^ " name "); end" > check
     }
     print "." name "(" name ")," > connect
   }
