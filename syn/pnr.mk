@@ -49,9 +49,11 @@ NETLIST_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_COMB_CELLS := $(addprefix $(NETLIST_CELLS)/,$(foreach group,AO OA INVBUF SIMPLE,asap7sc7p5t_$(group)_RVT_TT_201020.v))
 NETLIST_SEQ_CELLS := $(NETLIST_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v
 
-.PHONY: netlist-test netlist-top netlist-fold-check $(addprefix netlist-xcheck-,$(NETLIST_UNITS) lgn_slice)
+.PHONY: netlist-test netlist-top netlist-fold-check \
+	$(addprefix netlist-xcheck-,$(NETLIST_UNITS) lgn_slice) $(addprefix netlist-fold-compare-,$(NETLIST_UNITS) lgn_slice)
 
-netlist-test: netlist-fold-check $(addprefix netlist-xcheck-,$(NETLIST_UNITS) lgn_slice)
+netlist-test: netlist-fold-check $(addprefix netlist-fold-compare-,$(NETLIST_UNITS)) \
+	  $(addprefix netlist-xcheck-,$(NETLIST_UNITS) lgn_slice)
 	$(MAKE) --no-print-directory netlist-top
 
 # The flow does not synthesize again when only the parameters change, so every netlist is
@@ -72,6 +74,18 @@ netlist-xcheck-lgn_slice: $(NETLIST_SLICE)
 
 netlist-fold-check:
 	dv/netlist/check_folding.sh $(NETLIST_BUILD)/fold $(NETLIST_SEQ_CELLS) $(NETLIST_COMB_CELLS)
+
+# Each unit netlist also runs beside its folded form in Icarus under random inputs, which
+# checks the folding of a whole netlist (its names, buses and tie cells) and not only of
+# single cells. The slice runs only a few hundred cycles in Icarus in reasonable time, so
+# its comparison is a target of its own, left out of netlist-test.
+$(addprefix netlist-fold-compare-,$(NETLIST_UNITS)): netlist-fold-compare-%: $(call netlist_file,%)
+	dv/netlist/compare_folding.sh $< $* $(NETLIST_BUILD)/compare/$*
+
+NETLIST_COMPARE_CYCLES ?= 200
+netlist-fold-compare-lgn_slice: $(NETLIST_SLICE)
+	/usr/bin/time -f '%e s wall, %M KB peak' \
+	  dv/netlist/compare_folding.sh $< lgn_slice $(NETLIST_BUILD)/compare/lgn_slice $(NETLIST_COMPARE_CYCLES)
 
 # TOP-LEVEL TEST
 # One top-level test with the slice netlist in place of the RTL of all eight slices, on the
