@@ -12,7 +12,9 @@ comb_cells=$(printf "$cells/asap7sc7p5t_%s_RVT_TT_201020.v " AO OA INVBUF SIMPLE
 mkdir -p "$build"
 
 python3 "$root/dv/netlist/fold_cells.py" $comb_cells --netlist "$netlist" "$build/folded.v"
-sed "s/^module $top(/module folded_$top(/" "$build/folded.v" > "$build/folded_renamed.v"
+# A hierarchical netlist names its submodules with escaped identifiers, which are renamed too
+sed -e "s/^module $top(/module folded_$top(/" -e 's/^\(module \|\s\+\)\\lgn_/\1\\folded_lgn_/' \
+  "$build/folded.v" > "$build/folded_renamed.v"
 
 # PORTS
 # Every input but the clock and reset takes new random bits each cycle, and every output of
