@@ -315,6 +315,64 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        order, and the occupancies of R and X must match the victims seen. Two rounds run
        on partitions of their own, on even and then odd sets near set 0, so the walk
        reaches them while the misses arrive.
+   * - Quota rewrites under load
+     - ``part_quota_in_flight``: in every slice partition 8 holds 64 lines in ways 0 to 3
+       of sets 0 to 31 and partition 12 holds one line in ways 8 to 15 of each of sets 32
+       to 63. The eight ports keep hits and
+       misses of both in flight, and partition 13 (ways 8 to 15, no quota) reads and
+       writes partition 12's lines and overfills eight of its sets, with backpressure on
+       every AXI channel and on the response ports. Under that load one boundary sets
+       the quota of partition 8 to 8 and of partition 12 to 0, and partitions 12 and 13
+       then read and write partition 12's lines in its last sets, which the walk reaches
+       late. Once partition 8's drain has taken lines in some slice, a second boundary
+       raises its quota to 24. Both occupancies are read over APB in every slice until
+       the drains settle. Partition 12's may never rise after the first boundary, and
+       partition 8's may never rise while it drains to 8. After the raise it must fall
+       to exactly 24 where it was above 24, and elsewhere it may only rise, up to 24.
+       Samples within 16 cycles of a ``CMD`` write are not judged. At least one slice
+       must be above 24 at the raise, and at least one access to partition 12's last
+       lines must go without a fill. With partition 12 empty, each of its reads of a
+       line only it uses must make exactly one AR and each write or stash exactly one
+       AW, beside partition 8's traffic. The request error record must stay empty (no
+       ``ERR_DRAIN_OVER_QUOTA``). Partition 12 then reads every line the test touched.
+       It cannot allocate, so each read checks the slice's copy or memory's against the
+       model, and none may cause a write to memory. The hit and miss counters of the
+       three partitions must count every answered request once. The runner prints the
+       quota replay count of every slice.
+   * - Way mask rewrites under load
+     - ``part_mask_in_flight``: in every slice partition 4 holds dirty lines in ways 0 to
+       7 of sets 0 to 7 and partition 5 reads and writes a pool of lines in ways 8 to 15.
+       Under load on every port, with backpressure on every AXI channel and the response
+       ports, one boundary gives partition 4 ways 12 to 15 and a quota equal to its
+       occupancy, and partition 5 ways 8 to 11, so no mask allows ways 0 to 7. Partition
+       4's lines there must keep hitting and its misses to new lines must each make one
+       AR or AW with nothing installed, while both occupancies stay at 64. A second
+       boundary raises partition 4's quota by 16. Its occupancy may then only rise, to
+       at most 80, and partition 5's only fall. Until then partition 4's own lines must
+       make no memory traffic. A third boundary gives partition 5 ways 0 to 7, where it
+       must evict partition 4's dirty lines with one write-back each and at least one in
+       all. The occupancies are read over APB throughout, and together they must come to
+       128 in every slice at the end. The test ends with a read of every line by a
+       partition with quota 0, the request error record and the counters, as above.
+   * - Exact victims under partition pressure
+     - ``part_exact_pressure`` (access aging) and ``part_exact_miss_aging`` (miss
+       aging): five partitions share four sets of every slice, with quotas of 0 to 20
+       lines, way masks and stash enables. Each wave gives every slice one request,
+       and the eight are sent in one cycle on eight ports. A third of the waves give
+       every slice a miss of one partition to a new line, so quota edges are crossed in
+       the same cycle in different slices. Reads, full and partial writes and stashes
+       run with backpressure on every AXI channel and on the response ports, and the
+       model predicts every hit, miss, dirty victim and write without allocation.
+       After each of four phases the quotas, masks and stash enables are rewritten with
+       the slices quiet. Quotas are lowered below the occupancy, raised, and set to
+       zero, and the drains that follow are predicted in walk order with the write-back
+       of every dirty drained line. The occupancy of every partition in use is compared
+       with the model after each phase and each drain, and the hit and miss counters at
+       the end. The test must see waves with misses at or one line below the quota in
+       two or more slices, a stash that allocates at its partition's quota, and a
+       drained dirty line. At the end memory must hold the model's data of every line
+       that the model does not hold dirty, and each dirty line must read back with the
+       model's data and no memory traffic.
    * - Reset
      - ``rand_reset``, ``reset_first_cycle``.
    * - Performance (``dv/tests/perf``)
@@ -2421,3 +2479,13 @@ Known weaknesses of the bench
 - ``quota_drain_victims`` draws the send cycles of its misses at random, because the
   cycle of a drain step is not visible. Which misses meet a drain step depends on the
   seed.
+- ``part_quota_in_flight`` and ``part_mask_in_flight`` judge occupancy from APB
+  samples, about 160 cycles apart per slice, so a rise and fall between two samples is
+  not seen. The number of quota
+  replays of one request is not visible at the ports, and the test bounds it only
+  through the counters, which must count every request once, and through the response
+  bound.
+- The ``part_*`` tests end without a clean of every line, because at 512 sets its walk
+  takes about 16,400 cycles, which is more than the rest of each test. They read every
+  line back or compare memory line by line instead, so a write-back of a dirty line
+  that is still cached at the end is not exercised by them.

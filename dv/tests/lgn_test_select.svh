@@ -20,6 +20,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_review_timing review_timing;
   lgn_test_quota_replay quota_replay;
   lgn_test_flood flood;
+  lgn_test_part_load part_load;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -139,6 +140,11 @@ function automatic lgn_test lgn_select_test(string name);
     "flood_fill", "flood_scrub", "quota_edge_replay", "quota_drain_victims": begin
       flood = new(name, name);
       test  = flood;
+    end
+    "part_quota_in_flight", "part_mask_in_flight", "part_exact_pressure", "part_exact_miss_aging":
+    begin
+      part_load = new(name, name);
+      test = part_load;
     end
     default: test = null;
   endcase
