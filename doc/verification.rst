@@ -318,10 +318,10 @@ PASSED`` or ``TEST FAILED`` with its first reason.
    * - Quota rewrites under load
      - ``part_quota_in_flight``: in every slice partition 8 holds 64 lines in ways 0 to 3
        of sets 0 to 31 and partition 12 holds one line in ways 8 to 15 of each of sets 32
-       to 63. The eight ports keep hits and
-       misses of both in flight, and partition 13 (ways 8 to 15, no quota) reads and
-       writes partition 12's lines and overfills eight of its sets, with backpressure on
-       every AXI channel and on the response ports. Under that load one boundary sets
+       to 63. The eight ports keep hits and misses of both in flight, and partition 13
+       (ways 8 to 15, no quota) reads and writes partition 12's lines and overfills eight
+       of its sets, with backpressure on every AXI channel and on the response ports.
+       Under that load one boundary sets
        the quota of partition 8 to 8 and of partition 12 to 0, and partitions 12 and 13
        then read and write partition 12's lines in its last sets, which the walk reaches
        late. Once partition 8's drain has taken lines in some slice, a second boundary
@@ -2481,10 +2481,9 @@ Known weaknesses of the bench
   seed.
 - ``part_quota_in_flight`` and ``part_mask_in_flight`` judge occupancy from APB
   samples, about 160 cycles apart per slice, so a rise and fall between two samples is
-  not seen. The number of quota
-  replays of one request is not visible at the ports, and the test bounds it only
-  through the counters, which must count every request once, and through the response
-  bound.
+  not seen. The number of quota replays of one request is not visible at the ports, and
+  ``part_quota_in_flight`` bounds it only through the counters, which must count every
+  request once, and through the response bound.
 - The ``part_*`` tests end without a clean of every line, because at 512 sets its walk
   takes about 16,400 cycles, which is more than the rest of each test. They read every
   line back or compare memory line by line instead, so a write-back of a dirty line

@@ -1,4 +1,4 @@
-// Quota and way mask rewrites, drains and zero quotas under load, and exact victims under partition pressure
+// Quota and way mask rewrites under load, and exact victims under partition pressure
 class lgn_test_part_load extends lgn_test_review_timing;
   // QUOTA REWRITES UNDER LOAD
   localparam int unsigned D = 8;  // drained, then raised before its drain ends
@@ -37,7 +37,7 @@ class lgn_test_part_load extends lgn_test_review_timing;
   // EXACT PRESSURE
   localparam int unsigned EXACT_PARTS = 5;
   localparam int unsigned EXACT_SETS = 4;  // sets 1 to 4, monitor sets of partitions 1 to 4
-  localparam int unsigned REUSE_TAGS = 4;
+  localparam int unsigned REUSE_TAGS = 2;
   localparam int unsigned STREAM_TAGS = 12;
   localparam int unsigned WAVES = 40;  // per phase
   localparam int unsigned PHASES = 4;
@@ -66,7 +66,7 @@ class lgn_test_part_load extends lgn_test_review_timing;
       "part_quota_in_flight": set_budget(100, 0, SETTLE_LIMIT + 10_000);
       "part_mask_in_flight": set_budget(100, 0, 4 * MASK_PHASE_CYCLES + 10_000);
       "part_exact_pressure", "part_exact_miss_aging":
-      set_budget(PHASES * WAVES * 3, PHASES + 2, 20_000);
+      set_budget(PHASES * WAVES * 3, PHASES - 1, 20_000);
       default: set_budget(40, 0, 1000);
     endcase
     env.wait_ready();
@@ -750,6 +750,9 @@ class lgn_test_part_load extends lgn_test_review_timing;
     int held_first[NUM_SLICES];
     int held_last[NUM_SLICES];
     int stream_last[NUM_SLICES];
+    int held_range[2] = '{-1, -1};
+    int stream_range[2] = '{-1, -1};
+    int unsigned judged = 0;
     longint start = env.cycle;
     foreach (held_last[slice]) begin
       held_first[slice] = -1;
@@ -771,10 +774,19 @@ class lgn_test_part_load extends lgn_test_review_timing;
         if (held_first[slice] < 0) held_first[slice] = held;
         held_last[slice] = held;
         stream_last[slice] = stream;
+        if (judged == 0 || int'(held) < held_range[0]) held_range[0] = held;
+        if (judged == 0 || int'(held) > held_range[1]) held_range[1] = held;
+        if (judged == 0 || int'(stream) < stream_range[0]) stream_range[0] = stream;
+        if (judged == 0 || int'(stream) > stream_range[1]) stream_range[1] = stream;
+        judged++;
       end
     end
     moved = 0;
     foreach (held_last[slice]) if (held_last[slice] != held_first[slice]) moved++;
+    lgn_report::info($sformatf(
+                     "%s: %0d samples, partition %0d at %0d to %0d lines, partition %0d at %0d to %0d, %0d slices moved",
+                     phase, judged, HELD, held_range[0], held_range[1], STREAM, stream_range[0],
+                     stream_range[1], moved));
   endtask
 
   function void judge_occupancy(string phase, int unsigned slice, int unsigned part, int value,
