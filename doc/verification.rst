@@ -354,6 +354,19 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        all. The occupancies are read over APB throughout, and together they must come to
        128 in every slice at the end. The test ends with a read of every line by a
        partition with quota 0, the request error record and the counters, as above.
+   * - Drain order under hits
+     - ``part_drain_order``: in every slice partitions 1, 2 and 3 each hold four lines,
+       half of them dirty, in their own four ways of sets 0 to 7, and partition 6 fills
+       the last four ways. While every port sends hits to partition 6's lines, one
+       boundary sets the three quotas to 8, 16 and 24 lines. Nothing else allocates or
+       evicts in those ways, so each drain must take exactly the partition's lines of its
+       first sets in walk order (sets 0 to 5, 0 to 3 and 0 and 1) and keep the rest.
+       The occupancies are read in every slice with the higher partition first, and a
+       partition may not be seen draining while a lower one is still over its quota.
+       Each occupancy may only fall, never below its quota, and must settle at it. Every
+       drained dirty line must be written back once and no other line, the request error
+       record must stay empty, and the read of every line by a partition with quota 0
+       must take the drained lines from memory and the kept ones from the slice.
    * - Exact victims under partition pressure
      - ``part_exact_pressure`` (access aging) and ``part_exact_miss_aging`` (miss
        aging): five partitions share four sets of every slice, with quotas of 0 to 20

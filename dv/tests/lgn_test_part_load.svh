@@ -34,6 +34,12 @@ class lgn_test_part_load extends lgn_test_review_timing;
   localparam int unsigned HELD_RAISE = 16;
   localparam int unsigned MASK_PHASE_CYCLES = 1200;
 
+  // DRAIN ORDER UNDER HITS
+  localparam int unsigned DRAINED_PARTS = 3;  // partitions 1 to 3, ways 0 to 11
+  localparam int unsigned HIT_PART = 6;  // ways 12 to 15
+  localparam int unsigned ORDER_SETS = 8;  // sets 0 to 7
+  localparam int unsigned ORDER_LINES = 4;  // per set and partition, one per way of its mask
+
   // EXACT PRESSURE
   localparam int unsigned EXACT_PARTS = 5;
   localparam int unsigned EXACT_SETS = 4;  // sets 1 to 4, monitor sets of partitions 1 to 4
@@ -65,6 +71,7 @@ class lgn_test_part_load extends lgn_test_review_timing;
     case (variant)
       "part_quota_in_flight": set_budget(100, 0, SETTLE_LIMIT + 10_000);
       "part_mask_in_flight": set_budget(100, 0, 4 * MASK_PHASE_CYCLES + 10_000);
+      "part_drain_order": set_budget(100, 0, SETTLE_LIMIT + 10_000);
       "part_exact_pressure", "part_exact_miss_aging":
       set_budget(PHASES * WAVES * 3, PHASES - 1, 20_000);
       default: set_budget(40, 0, 1000);
@@ -73,6 +80,7 @@ class lgn_test_part_load extends lgn_test_review_timing;
     case (variant)
       "part_quota_in_flight": quota_in_flight();
       "part_mask_in_flight": mask_in_flight();
+      "part_drain_order": drain_order();
       "part_exact_pressure": exact_pressure(1'b0);
       "part_exact_miss_aging": exact_pressure(1'b1);
       default: fail($sformatf("unknown partition load test %s", variant));
@@ -299,7 +307,7 @@ class lgn_test_part_load extends lgn_test_review_timing;
 
     // Lines and counters, without a walk of every set
     read_back_unallocated(Z);
-    check_counters_of('{D, Z, O});
+    check_counters_of((1 << D) | (1 << Z) | (1 << O));
   endtask
 
   // Reads the occupancies of D and Z in every slice until Z is empty everywhere and D has
@@ -448,24 +456,30 @@ class lgn_test_part_load extends lgn_test_review_timing;
     wait_all(reads, "read-back");
     env.drain();
     if (memory_writes() != writes_before)
-      fail($sformatf("read-back by partition %0d wrote %0d lines to memory", part,
-                     memory_writes() - writes_before));
-    lgn_report::info($sformatf("%0d lines read back, %0d of them from memory", reads.size(),
-                               memory_reads() - reads_before));
+      fail($sformatf(
+           "read-back by partition %0d wrote %0d lines to memory",
+           part,
+           memory_writes() - writes_before
+           ));
+    lgn_report::info(
+        $sformatf(
+        "%0d lines read back, %0d of them from memory", reads.size(), memory_reads() - reads_before
+        ));
   endtask
 
   // Hit and miss counters of the partitions in use, against the answered requests. The
   // other partitions make no request and are not read.
-  task check_counters_of(int unsigned parts[3]);
+  task check_counters_of(bit [NUM_PARTS-1:0] parts);
     lgn_env::counter_table_t hits = '{default: 0};
     lgn_env::counter_table_t misses = '{default: 0};
     data_t value;
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
-      foreach (parts[index]) begin
-        read_counter(slice, CNT_HIT, parts[index], value);
-        hits[slice][parts[index]] = value;
-        read_counter(slice, CNT_MISS, parts[index], value);
-        misses[slice][parts[index]] = value;
+      for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+        if (!parts[part]) continue;
+        read_counter(slice, CNT_HIT, part, value);
+        hits[slice][part] = value;
+        read_counter(slice, CNT_MISS, part, value);
+        misses[slice][part] = value;
       end
     end
     env.check_lookup_counters(hits, misses);
@@ -587,8 +601,8 @@ class lgn_test_part_load extends lgn_test_review_timing;
           note_write(line, fill[$]);
           env.port[fill.size()%NUM_PORTS].send(fill[$]);
           fill.push_back(lgn_tb_request::make_read(
-                         lgn_env::addr_of(env.line_in(slice, set, STREAM_FIRST_TAG + k)), 63,
-                         STREAM));
+                         lgn_env::addr_of(env.line_in(slice, set, STREAM_FIRST_TAG + k)), 63, STREAM
+                         ));
           env.port[fill.size()%NUM_PORTS].send(fill[$]);
         end
       end
@@ -637,7 +651,7 @@ class lgn_test_part_load extends lgn_test_review_timing;
     sample_phase(MASK_PHASE_CYCLES, "after the first boundary", held_total, held_total, 0,
                  held_total, held_total, 0, moved);
     held_mode = 1;
-    wait_all(first_new_requests, "miss of HELD at its quota");
+    wait_all(first_new_requests, "miss at the quota");
 
     // Quota raised, so HELD allocates over STREAM's lines in ways 12 to 15
     env.regs.set_quota(HELD, held_total + HELD_RAISE, slverr);
@@ -646,22 +660,27 @@ class lgn_test_part_load extends lgn_test_review_timing;
     held_mode = 3;
     sample_phase(MASK_PHASE_CYCLES, "after the raise", held_total, held_total + HELD_RAISE, 1,
                  held_total - HELD_RAISE, held_total, -1, moved);
-    if (moved == 0) fail("HELD allocated in no slice after its quota was raised");
+    if (moved == 0)
+      fail($sformatf("partition %0d allocated in no slice after its quota was raised", HELD));
     held_mode = 0;
-    wait_all(held_requests, "request of HELD");
+    wait_all(held_requests, "request of the held partition");
     foreach (held_reads[line]) begin
       int unsigned slice = slice_of_line(line);
-      if (env.mem[slice].reads_of(line) != held_reads[line] ||
-          env.mem[slice].writes_of(line) != held_writes[line])
-        fail($sformatf("line %h of HELD went to memory while no mask allowed its way", line));
+      if (env.mem[slice].reads_of(
+              line
+          ) != held_reads[line] || env.mem[slice].writes_of(
+              line
+          ) != held_writes[line])
+        fail($sformatf(
+             "line %h of partition %0d went to memory while no mask allowed its way", line, HELD));
     end
 
     // STREAM may allocate in ways 0 to 7 again
     env.regs.set_way_mask(STREAM, 16'h00FF, slverr);
     if (slverr) fail("way mask refused");
     env.regs.end_interval();
-    sample_phase(MASK_PHASE_CYCLES, "with STREAM in ways 0 to 7", 0, held_total + HELD_RAISE, -1,
-                 held_total - HELD_RAISE, 2 * held_total, 1, moved);
+    sample_phase(MASK_PHASE_CYCLES, "with ways 0 to 7 in the other mask", 0,
+                 held_total + HELD_RAISE, -1, held_total - HELD_RAISE, 2 * held_total, 1, moved);
     load_running = 1'b0;
     foreach (env.port[index]) env.port[index].wait_idle();
     env.drain();
@@ -671,34 +690,66 @@ class lgn_test_part_load extends lgn_test_review_timing;
       read_counter(slice, CNT_OCC, HELD, held);
       read_counter(slice, CNT_OCC, STREAM, stream);
       if (held + stream != 2 * held_total)
-        fail($sformatf("slice %0d: HELD holds %0d lines and STREAM %0d, expected %0d together",
-                       slice, held, stream, 2 * held_total));
+        fail($sformatf(
+             "slice %0d: partitions %0d and %0d hold %0d and %0d lines, expected %0d together",
+             slice,
+             HELD,
+             STREAM,
+             held,
+             stream,
+             2 * held_total
+             ));
     end
     foreach (held_reads[line]) begin
       int unsigned slice = slice_of_line(line);
       int unsigned writes = env.mem[slice].writes_of(line) - held_writes[line];
       if (env.mem[slice].reads_of(line) != held_reads[line] || writes > 1)
-        fail($sformatf("line %h of HELD: %0d ARs and %0d AWs once STREAM could evict it", line,
-                       env.mem[slice].reads_of(line) - held_reads[line], writes));
+        fail($sformatf(
+             "line %h of partition %0d: %0d ARs and %0d AWs once another partition could evict it",
+             line,
+             HELD,
+             env.mem[slice].reads_of(
+                 line
+             ) - held_reads[line],
+             writes
+             ));
       evicted += writes;
     end
     foreach (first_new_reads[line]) begin
       int unsigned slice = slice_of_line(line);
-      if (env.mem[slice].reads_of(line) != first_new_reads[line] ||
-          env.mem[slice].writes_of(line) != first_new_writes[line])
+      if (env.mem[slice].reads_of(
+              line
+          ) != first_new_reads[line] || env.mem[slice].writes_of(
+              line
+          ) != first_new_writes[line])
         fail($sformatf(
-             "line %h missed by HELD at its quota: %0d reads and %0d writes sent, %0d ARs and %0d AWs seen",
-             line, first_new_reads[line], first_new_writes[line], env.mem[slice].reads_of(line),
-             env.mem[slice].writes_of(line)));
+             "line %h missed by partition %0d at its quota: %0d reads and %0d writes sent, %0d ARs and %0d AWs seen",
+             line,
+             HELD,
+             first_new_reads[line],
+             first_new_writes[line],
+             env.mem[slice].reads_of(
+                 line
+             ),
+             env.mem[slice].writes_of(
+                 line
+             )
+             ));
     end
     lgn_report::info($sformatf(
-                     "%0d requests of HELD, %0d lines missed at its quota, %0d of its lines written back once STREAM could evict them",
-                     held_requests.size(), first_new_reads.num(), evicted));
-    if (evicted == 0) fail("STREAM evicted none of HELD's dirty lines");
+                     "%0d requests of partition %0d, %0d lines missed at its quota, %0d of its lines written back once another partition could evict them",
+                     held_requests.size(),
+                     HELD,
+                     first_new_reads.num(),
+                     evicted
+                     ));
+    if (evicted == 0)
+      fail($sformatf("partition %0d evicted none of the dirty lines of partition %0d", STREAM, HELD
+           ));
     env.regs.check_record(0, 0, "request error record", -1, 0);
 
     read_back_unallocated(Z);
-    check_counters_of('{HELD, STREAM, Z});
+    check_counters_of((1 << HELD) | (1 << STREAM) | (1 << Z));
   endtask
 
   task mask_traffic(int unsigned port);
@@ -725,8 +776,12 @@ class lgn_test_part_load extends lgn_test_review_timing;
       line = env.line_in(slice, set, lgn_random::range(0, HELD_LINES - 1));
       request = make_access(line, HELD, port, 1'b1);
     end else begin
-      line = env.line_in(slice, set, NEW_FIRST_TAG + (held_mode - 2) * NEW_TAGS +
-                         lgn_random::range(0, NEW_TAGS - 1));
+      line = env.line_in(
+          slice,
+          set,
+          NEW_FIRST_TAG + (held_mode - 2) * NEW_TAGS + lgn_random::range(
+              0, NEW_TAGS - 1)
+      );
       request = make_access(line, HELD, port, 1'b1);
       if (held_mode == 2) begin
         if (!first_new_reads.exists(line)) begin
@@ -755,8 +810,8 @@ class lgn_test_part_load extends lgn_test_review_timing;
     int unsigned judged = 0;
     longint start = env.cycle;
     foreach (held_last[slice]) begin
-      held_first[slice] = -1;
-      held_last[slice] = -1;
+      held_first[slice]  = -1;
+      held_last[slice]   = -1;
       stream_last[slice] = -1;
     end
     while (env.cycle < start + cycles) begin
@@ -772,7 +827,7 @@ class lgn_test_part_load extends lgn_test_review_timing;
         judge_occupancy(phase, slice, STREAM, stream, stream_last[slice], stream_low, stream_high,
                         stream_trend);
         if (held_first[slice] < 0) held_first[slice] = held;
-        held_last[slice] = held;
+        held_last[slice]   = held;
         stream_last[slice] = stream;
         if (judged == 0 || int'(held) < held_range[0]) held_range[0] = held;
         if (judged == 0 || int'(held) > held_range[1]) held_range[1] = held;
@@ -785,19 +840,266 @@ class lgn_test_part_load extends lgn_test_review_timing;
     foreach (held_last[slice]) if (held_last[slice] != held_first[slice]) moved++;
     lgn_report::info($sformatf(
                      "%s: %0d samples, partition %0d at %0d to %0d lines, partition %0d at %0d to %0d, %0d slices moved",
-                     phase, judged, HELD, held_range[0], held_range[1], STREAM, stream_range[0],
-                     stream_range[1], moved));
+                     phase,
+                     judged,
+                     HELD,
+                     held_range[0],
+                     held_range[1],
+                     STREAM,
+                     stream_range[0],
+                     stream_range[1],
+                     moved
+                     ));
   endtask
 
   function void judge_occupancy(string phase, int unsigned slice, int unsigned part, int value,
                                 int last, int low, int high, int trend);
     if (value < low || value > high)
-      fail($sformatf("%s: slice %0d partition %0d holds %0d lines, expected %0d to %0d", phase,
-                     slice, part, value, low, high));
+      fail($sformatf(
+           "%s: slice %0d partition %0d holds %0d lines, expected %0d to %0d",
+           phase,
+           slice,
+           part,
+           value,
+           low,
+           high
+           ));
     else if (last >= 0 && ((trend > 0 && value < last) || (trend < 0 && value > last)))
-      fail($sformatf("%s: slice %0d partition %0d went from %0d to %0d lines", phase, slice, part,
-                     last, value));
+      fail($sformatf(
+           "%s: slice %0d partition %0d went from %0d to %0d lines", phase, slice, part, last, value
+           ));
   endfunction
+
+  // DRAIN ORDER UNDER HITS
+  // Partitions 1, 2 and 3 each hold four lines, some dirty, in their own four ways of sets
+  // 0 to 7 of every slice, and HIT_PART fills the last four ways. While every port sends
+  // hits of HIT_PART's lines, one boundary sets the three quotas to 8, 16 and 24 lines.
+  // Nothing else allocates or evicts in those ways, so each drain must follow walk order
+  // exactly and keep the partition's lines of its last sets, and the drains must run one
+  // after another, lowest partition first. The occupancies are read in every slice, the
+  // higher partition first, so a drain seen started means that the lower partition's
+  // drain had ended.
+  function int unsigned order_quota(int unsigned part);
+    return part * ORDER_SETS;
+  endfunction
+
+  function line_addr_t order_line(int unsigned slice, int unsigned part, int unsigned set,
+                                  int unsigned k);
+    return env.line_in(slice, set, part * ORDER_LINES + k);
+  endfunction
+
+  task drain_order();
+    lgn_tb_request fill[$];
+    bit dirty[line_addr_t];
+    bit evicted[line_addr_t];
+    int unsigned owner[line_addr_t];
+    int last[NUM_SLICES][DRAINED_PARTS + 1];
+    int unsigned writes_before[line_addr_t];
+    int unsigned reads_before[line_addr_t];
+    int unsigned full = ORDER_SETS * ORDER_LINES;
+    int unsigned drained = 0;
+    int unsigned dirty_drained = 0;
+    int unsigned rounds = 0;
+    int unsigned overlaps = 0;
+    bit settled = 1'b0;
+    longint boundary;
+    bit slverr;
+
+    env.regs.set_control(1'b0, 20, slverr);
+    for (int unsigned part = 1; part <= DRAINED_PARTS + 1; part++) begin
+      int unsigned mask_part = (part > DRAINED_PARTS) ? HIT_PART : part;
+      env.regs.set_way_mask(mask_part, 16'h000F << (4 * (part - 1)), slverr);
+    end
+    env.regs.set_quota(Z, 0, slverr);
+    if (slverr) fail("configuration write refused");
+    env.regs.end_interval();
+
+    // Fill, half of the drained partitions' lines dirty
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int unsigned set = 0; set < ORDER_SETS; set++) begin
+        for (int unsigned k = 0; k < ORDER_LINES; k++) begin
+          for (int unsigned part = 1; part <= DRAINED_PARTS; part++) begin
+            line_addr_t line = order_line(slice, part, set, k);
+            owner[line]   = part;
+            evicted[line] = set < ORDER_SETS - order_quota(part) / ORDER_LINES;
+            dirty[line]   = lgn_random::percent(50);
+            if (dirty[line]) begin
+              fill.push_back(lgn_tb_request::make_write(
+                             lgn_env::addr_of(line, lgn_random::range(0, 40)), 20, part));
+              note_write(line, fill[$]);
+            end else begin
+              fill.push_back(lgn_tb_request::make_read(lgn_env::addr_of(line), 63, part));
+            end
+            env.port[fill.size()%NUM_PORTS].send(fill[$]);
+          end
+          fill.push_back(make_access(
+                         order_line(slice, DRAINED_PARTS + 1, set, k), HIT_PART, 0, 1'b1, 1'b0));
+          env.port[fill.size()%NUM_PORTS].send(fill[$]);
+        end
+      end
+    end
+    wait_all(fill, "fill");
+    env.drain();
+    foreach (dirty[line]) begin
+      writes_before[line] = env.mem[slice_of_line(line)].writes_of(line);
+      reads_before[line]  = env.mem[slice_of_line(line)].reads_of(line);
+    end
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int unsigned part = 1; part <= DRAINED_PARTS; part++)
+      expect_counter(slice, CNT_OCC, part, full, "after the fill");
+      expect_counter(slice, CNT_OCC, HIT_PART, full, "after the fill");
+    end
+
+    foreach (env.mem[slice]) begin
+      env.mem[slice].ar_ready_percent = 80;
+      env.mem[slice].aw_ready_percent = 80;
+      env.mem[slice].w_ready_percent  = 80;
+      env.mem[slice].b_valid_percent  = 80;
+    end
+    foreach (env.port[index]) env.port[index].response_ready_percent = 90;
+    load_running = 1'b1;
+    for (int unsigned index = 0; index < NUM_PORTS; index++) begin
+      automatic int unsigned port = index;
+      fork
+        hit_traffic(port);
+      join_none
+    end
+    env.wait_cycles(WARM_UP);
+
+    for (int unsigned part = 1; part <= DRAINED_PARTS; part++)
+      env.regs.set_quota(part, order_quota(part), slverr);
+    if (slverr) fail("quota refused");
+    env.regs.end_interval();
+    boundary = env.cycle;
+
+    // Occupancies, the higher partition read first
+    foreach (last[slice, part]) last[slice][part] = full;
+    while (!settled) begin
+      settled = 1'b1;
+      for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+        data_t value[DRAINED_PARTS + 1];
+        longint start = env.cycle;
+        for (int unsigned part = DRAINED_PARTS; part >= 1; part--)
+        read_counter(slice, CNT_OCC, part, value[part]);
+        if (start < boundary + GUARD) begin
+          settled = 1'b0;
+          continue;
+        end
+        for (int unsigned part = 1; part <= DRAINED_PARTS; part++) begin
+          if (value[part] < order_quota(part) || int'(value[part]) > last[slice][part])
+            fail($sformatf(
+                 "slice %0d: partition %0d went from %0d to %0d lines while draining to %0d",
+                 slice,
+                 part,
+                 last[slice][part],
+                 value[part],
+                 order_quota(
+                     part
+                 )
+                 ));
+          if (value[part] != order_quota(part)) settled = 1'b0;
+          if (part > 1 && value[part] < full && value[part-1] != order_quota(part - 1))
+            fail($sformatf(
+                 "slice %0d: partition %0d held %0d lines after partition %0d had begun its drain",
+                 slice,
+                 part - 1,
+                 value[part-1],
+                 part
+                 ));
+          if (part > 1 && value[part] < full && value[part] > order_quota(
+                  part
+              ) && value[part-1] == order_quota(
+                  part - 1
+              ))
+            overlaps++;
+          last[slice][part] = value[part];
+        end
+      end
+      rounds++;
+      if (env.cycle > boundary + SETTLE_LIMIT) begin
+        fail($sformatf("drains not settled %0d cycles after the boundary", SETTLE_LIMIT));
+        break;
+      end
+    end
+    lgn_report::info($sformatf(
+                     "drains settled at cycle %0d after %0d sampling rounds, %0d samples inside a later drain",
+                     env.cycle,
+                     rounds,
+                     overlaps
+                     ));
+    if (overlaps == 0) fail("no sample fell inside the drain of partition 2 or 3");
+    load_running = 1'b0;
+    foreach (env.port[index]) env.port[index].wait_idle();
+    env.drain();
+
+    // Walk order: every dirty line of the first sets written back once, none of the last
+    foreach (dirty[line]) begin
+      int unsigned slice = slice_of_line(line);
+      int unsigned writes = env.mem[slice].writes_of(line) - writes_before[line];
+      if (writes != int'(evicted[line] && dirty[line]))
+        fail($sformatf(
+             "line %h of partition %0d in set %0d, %s and %s, written back %0d times",
+             line,
+             owner[line],
+             env.set_of_line(
+                 line
+             ),
+             evicted[line] ? "drained" : "kept",
+             dirty[line] ? "dirty" : "clean",
+             writes
+             ));
+      drained += evicted[line];
+      dirty_drained += evicted[line] && dirty[line];
+    end
+    lgn_report::info($sformatf(
+                     "%0d lines drained in walk order, %0d of them dirty", drained, dirty_drained));
+    env.regs.check_record(0, 0, "request error record", -1, 0);
+
+    // The read-back takes the drained lines from memory and the kept ones from the slice
+    read_back_unallocated(Z);
+    foreach (dirty[line]) begin
+      int unsigned slice = slice_of_line(line);
+      int unsigned reads = env.mem[slice].reads_of(line) - reads_before[line];
+      if (reads != int'(evicted[line]))
+        fail($sformatf(
+             "line %h of partition %0d in set %0d, %s, read from memory %0d times",
+             line,
+             owner[line],
+             env.set_of_line(
+                 line
+             ),
+             evicted[line] ? "drained" : "kept",
+             reads
+             ));
+    end
+    check_counters_of((1 << 1) | (1 << 2) | (1 << 3) | (1 << HIT_PART) | (1 << Z));
+  endtask
+
+  task hit_traffic(int unsigned port);
+    while (load_running) begin
+      while (load_running && env.port[port].outstanding_count() + env.port[port].pending.size() >=
+             LOAD_DEPTH)
+      env.wait_cycles(1);
+      if (!load_running) break;
+      env.port[port].send(make_access(
+                          order_line(
+                              lgn_random::range(
+                                  0, NUM_SLICES - 1
+                              ),
+                              DRAINED_PARTS + 1,
+                              lgn_random::range(
+                                  0, ORDER_SETS - 1
+                              ),
+                              lgn_random::range(
+                                  0, ORDER_LINES - 1)
+                          ),
+                          HIT_PART,
+                          port,
+                          1'b1
+                          ));
+      env.wait_cycles(1);
+    end
+  endtask
 
   // EXACT PRESSURE
   // Every slice gets one request of a wave, and the eight are sent in one cycle on eight
@@ -1032,10 +1334,14 @@ class lgn_test_part_load extends lgn_test_review_timing;
     wait_all(reads, "read of a dirty line after the last phase");
     env.drain();
     if (memory_writes() != writes_before || memory_reads() != reads_before)
-      fail($sformatf("reads of dirty lines after the last phase made %0d ARs and %0d AWs",
-                     memory_reads() - reads_before, memory_writes() - writes_before));
-    lgn_report::info($sformatf("%0d lines compared in memory, %0d dirty lines read back",
-                               compared, reads.size()));
+      fail($sformatf(
+           "reads of dirty lines after the last phase made %0d ARs and %0d AWs",
+           memory_reads() - reads_before,
+           memory_writes() - writes_before
+           ));
+    lgn_report::info(
+        $sformatf("%0d lines compared in memory, %0d dirty lines read back", compared, reads.size()
+        ));
   endtask
 
   task compare_occupancy(string step);

@@ -141,7 +141,8 @@ function automatic lgn_test lgn_select_test(string name);
       flood = new(name, name);
       test  = flood;
     end
-    "part_quota_in_flight", "part_mask_in_flight", "part_exact_pressure", "part_exact_miss_aging":
+    "part_quota_in_flight", "part_mask_in_flight", "part_drain_order", "part_exact_pressure",
+        "part_exact_miss_aging":
     begin
       part_load = new(name, name);
       test = part_load;
