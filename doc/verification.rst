@@ -2495,7 +2495,7 @@ Known weaknesses of the bench
 - ``part_quota_in_flight``, ``part_mask_in_flight`` and ``part_drain_order`` judge
   occupancy from APB samples, about 160 to 240 cycles apart per slice, so a rise and fall
   between two samples is not seen, and ``part_drain_order`` sees the drains of partitions
-  2 and 3 in progress in only a few samples (5 to 8 of 24 with the seeds run). The number of quota replays of one request is not visible at the ports, and
+  2 and 3 in progress in only five to eight samples a run. The number of quota replays of one request is not visible at the ports, and
   ``part_quota_in_flight`` bounds it only through the counters, which must count every
   request once, and through the response bound.
 - The ``part_*`` tests end without a clean of every line, because at 512 sets its walk
