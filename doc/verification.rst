@@ -2493,11 +2493,12 @@ Known weaknesses of the bench
   cycle of a drain step is not visible. Which misses meet a drain step depends on the
   seed.
 - ``part_quota_in_flight``, ``part_mask_in_flight`` and ``part_drain_order`` judge
-  occupancy from APB samples, about 160 to 240 cycles apart per slice, so a rise and fall
-  between two samples is not seen, and ``part_drain_order`` sees the drains of partitions
-  2 and 3 in progress in only five to eight samples a run. The number of quota replays of one request is not visible at the ports, and
-  ``part_quota_in_flight`` bounds it only through the counters, which must count every
-  request once, and through the response bound.
+  occupancy from APB samples, about 160 to 240 cycles apart per slice, so a rise and
+  fall between two samples is not seen, and ``part_drain_order`` sees the drains of
+  partitions 2 and 3 in progress in only five to eight samples a run. The number of
+  quota replays of one request is not visible at the ports, and ``part_quota_in_flight``
+  bounds it only through the counters, which must count every request once, and through
+  the response bound.
 - The ``part_*`` tests end without a clean of every line, because at 512 sets its walk
   takes about 16,400 cycles, which is more than the rest of each test. They read every
   line back or compare memory line by line instead, so a write-back of a dirty line
