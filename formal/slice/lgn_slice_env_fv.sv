@@ -6,6 +6,7 @@ module lgn_slice_env_fv
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic script_i,  // the fixed traffic drives the neighbours
 
     // DISTRIBUTOR
     input logic                                            dist_slice_req_valid_i,
@@ -94,33 +95,40 @@ module lgn_slice_env_fv
     end
   end
 
+  // RULES
+  // While the fixed traffic of the busy start drives the neighbours, each rule is asserted
+  // on it, so that Yosys checks the script in the simulated cycles. Once the neighbours are
+  // free the rules are assumptions.
+`define LGN_RULE(rule) begin if (script_i) assert (rule); else assume (rule); end
+
   always_comb begin
     if (!rst_ni) begin
       // Reset holds every neighbour in reset too, so nothing is offered
-      assume (!dist_slice_req_valid_i);
-      assume (!mem_slice_r_valid_i);
-      assume (!mem_slice_b_valid_i);
-      assume (!regs_slice_mt_valid_i);
-      assume (!regs_slice_cnt_valid_i);
-      assume (!regs_slice_end_interval_i);
+      `LGN_RULE(!dist_slice_req_valid_i);
+      `LGN_RULE(!mem_slice_r_valid_i);
+      `LGN_RULE(!mem_slice_b_valid_i);
+      `LGN_RULE(!regs_slice_mt_valid_i);
+      `LGN_RULE(!regs_slice_cnt_valid_i);
+      `LGN_RULE(!regs_slice_end_interval_i);
     end else begin
       // DISTRIBUTOR
       // The request register holds valid and payload until the slice takes them
       if (req_wait_q) begin
-        assume (dist_slice_req_valid_i);
-        assume (dist_slice_req_i == req_q);
+        `LGN_RULE(dist_slice_req_valid_i);
+        `LGN_RULE(dist_slice_req_i == req_q);
       end
       // Ports stay closed until the distributor has seen the sweep done
       if (!swept_q) begin
-        assume (!dist_slice_req_valid_i);
+        `LGN_RULE(!dist_slice_req_valid_i);
       end
-      // At most two transfers of a request reach the slice, back to back from one port
-      if (second_q) begin
-        assume (dist_slice_req_i.port == second_port_q);
+      // At most two transfers of a request reach the slice, back to back from one port. The
+      // payload is read only with valid.
+      if (second_q && dist_slice_req_valid_i) begin
+        `LGN_RULE(dist_slice_req_i.port == second_port_q);
       end
       // The header's fields are decoded before the distributor's slice register
-      if (!second_q) begin
-        assume (dist_slice_req_i.decode == decode_of_header(
+      if (!second_q && dist_slice_req_valid_i) begin
+        `LGN_RULE(dist_slice_req_i.decode == decode_of_header(
             dist_slice_req_i.req.addr[OFFSET_W-1:0],
             dist_slice_req_i.req.len,
             dist_slice_req_i.req.opcode,
@@ -128,47 +136,49 @@ module lgn_slice_env_fv
         ));
       end
       // A port takes a response beat only from a queue that offers one
-      assume ((dist_slice_rsp_pop_i & ~slice_dist_rsp_valid_o) == '0);
+      `LGN_RULE((dist_slice_rsp_pop_i & ~slice_dist_rsp_valid_o) == '0);
 
       // AXI4 MEMORY
       // R and B hold valid and payload until taken. Any ID, response and data may come,
       // because stray beats and responses are legal input.
       if (r_wait_q) begin
-        assume (mem_slice_r_valid_i);
-        assume (mem_slice_r_i == r_q);
+        `LGN_RULE(mem_slice_r_valid_i);
+        `LGN_RULE(mem_slice_r_i == r_q);
       end
       if (b_wait_q) begin
-        assume (mem_slice_b_valid_i);
-        assume (mem_slice_b_i == b_q);
+        `LGN_RULE(mem_slice_b_valid_i);
+        `LGN_RULE(mem_slice_b_i == b_q);
       end
 
       // REGISTERS
       // Refused writes never reach the slice, so the interval length is 4 to 24 and no way
       // mask is empty. A mask is read only in its low WAYS bits here.
-      assume (regs_slice_cfg_i.interval_log2 >= INTERVAL_LOG2_W'(INTERVAL_LOG2_MIN));
-      assume (regs_slice_cfg_i.interval_log2 <= INTERVAL_LOG2_W'(INTERVAL_LOG2_MAX));
+      `LGN_RULE(regs_slice_cfg_i.interval_log2 >= INTERVAL_LOG2_W'(INTERVAL_LOG2_MIN));
+      `LGN_RULE(regs_slice_cfg_i.interval_log2 <= INTERVAL_LOG2_W'(INTERVAL_LOG2_MAX));
       for (int part = 0; part < NUM_PARTS; part++) begin
-        assume (regs_slice_cfg_i.way_mask[part][WAYS-1:0] != '0);
+        `LGN_RULE(regs_slice_cfg_i.way_mask[part][WAYS-1:0] != '0);
       end
       // A command starts only when the last one has finished, with a legal op and scope,
       // and the registers hold it unchanged meanwhile
       if (mt_busy_q) begin
-        assume (!regs_slice_mt_valid_i);
-        assume (regs_slice_mt_cmd_i == mt_cmd_q);
+        `LGN_RULE(!regs_slice_mt_valid_i);
+        `LGN_RULE(regs_slice_mt_cmd_i == mt_cmd_q);
       end
       if (regs_slice_mt_valid_i) begin
-        assume (regs_slice_mt_cmd_i.op inside {MT_OP_CLEAN, MT_OP_INVAL});
-        assume (regs_slice_mt_cmd_i.scope inside {MT_SCOPE_ADDR, MT_SCOPE_PART, MT_SCOPE_ALL});
+        `LGN_RULE(regs_slice_mt_cmd_i.op inside {MT_OP_CLEAN, MT_OP_INVAL});
+        `LGN_RULE(regs_slice_mt_cmd_i.scope inside {MT_SCOPE_ADDR, MT_SCOPE_PART, MT_SCOPE_ALL});
       end
       // One counter read at a time, with its selection held until the answer
       if (cnt_busy_q) begin
-        assume (!regs_slice_cnt_valid_i);
-        assume (regs_slice_cnt_req_i == cnt_req_q);
+        `LGN_RULE(!regs_slice_cnt_valid_i);
+        `LGN_RULE(regs_slice_cnt_req_i == cnt_req_q);
       end
       if (regs_slice_cnt_valid_i) begin
-        assume (regs_slice_cnt_req_i.kind inside {CNT_HIT, CNT_MISS, CNT_OCC});
+        `LGN_RULE(regs_slice_cnt_req_i.kind inside {CNT_HIT, CNT_MISS, CNT_OCC});
       end
     end
   end
+
+`undef LGN_RULE
 
 endmodule

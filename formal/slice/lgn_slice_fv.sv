@@ -83,8 +83,11 @@ module lgn_slice_fv
   //   never limits allocation. Only the way mask bits below WAYS are used.
   // - The interval length is 2^24 misses, far beyond the bound, so boundaries come from
   //   END_INTERVAL only.
-  // - The patrol scrubber is off and no counter is read. Neither changes a tag entry or an
-  //   occupancy.
+  // - With LGN_FV_OWN the scrub period is below 16. The scrub counter starts at zero after
+  //   the sweep, so a longer period has no step within the bound. The other tasks keep the
+  //   scrubber off to stay within their processor time. Without bit flips a scrub step
+  //   changes no tag entry or occupancy, but it takes a tracker and a tag pipeline slot.
+  // - No counter is read, because a read changes no state.
   // - R and B IDs are below 16. Any ID at or above TRACKERS is stray alike.
   // - Request and R data are zero. The tasks cut the data array and line buffer RAMs, so
   //   written data is never read back.
@@ -156,7 +159,11 @@ module lgn_slice_fv
         cfg.stash_en[part] = 1'b0;
       end
     end
+`ifdef LGN_FV_OWN
+    scrub_period[15:4] = '0;
+`else
     scrub_period = '0;
+`endif
     cnt_valid = 1'b0;
     mem_r.id[AXI_ID_W-1:ID_BITS] = '0;
     mem_r.data = '0;
@@ -313,6 +320,7 @@ module lgn_slice_fv
   ) u_env (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
+      .script_i                 (!open),
       .dist_slice_req_valid_i   (dist_req_valid),
       .slice_dist_req_ready_o   (slice_dist_req_ready),
       .dist_slice_req_i         (dist_req),
