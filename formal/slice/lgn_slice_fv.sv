@@ -83,10 +83,11 @@ module lgn_slice_fv
   //   never limits allocation. Only the way mask bits below WAYS are used.
   // - The interval length is 2^24 misses, far beyond the bound, so boundaries come from
   //   END_INTERVAL only.
-  // - With LGN_FV_OWN the scrub period is below 16. The scrub counter starts at zero after
-  //   the sweep, so a longer period has no step within the bound. The other tasks keep the
-  //   scrubber off to stay within their processor time. Without bit flips a scrub step
-  //   changes no tag entry or occupancy, but it takes a tracker and a tag pipeline slot.
+  // - With LGN_FV_SCRUB the scrub period is below 16. The scrub counter starts at zero
+  //   after the sweep, so a longer period has no step within the bound. Without bit flips
+  //   a scrub step changes no tag entry or occupancy, but it takes a tracker and a tag
+  //   pipeline slot. The other tasks keep the scrubber off to save processor time, and
+  //   from the busy start no scrub step reaches T4 within 10 cycles anyway.
   // - No counter is read, because a read changes no state.
   // - R and B IDs are below 16. Any ID at or above TRACKERS is stray alike.
   // - Request and R data are zero. The tasks cut the data array and line buffer RAMs, so
@@ -159,7 +160,7 @@ module lgn_slice_fv
         cfg.stash_en[part] = 1'b0;
       end
     end
-`ifdef LGN_FV_OWN
+`ifdef LGN_FV_SCRUB
     scrub_period[15:4] = '0;
 `else
     scrub_period = '0;

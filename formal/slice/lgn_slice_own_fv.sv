@@ -286,8 +286,8 @@ module lgn_slice_own_fv
 
   // EVENTS
   // Outcomes at T4, where the tag RAM still holds the row that the lookup read. From the
-  // symbolic start the bound reaches hits, evictions, drain steps and scrub steps. From the
-  // busy start it also reaches installs and failed fills.
+  // symbolic start the bound reaches hits, evictions, drain steps and, with the scrubber
+  // free, scrub steps. From the busy start it also reaches installs and failed fills.
   logic        outcome_valid;
   lgn_tp_out_t outcome;
   logic        outcome_set_full;
@@ -306,7 +306,9 @@ module lgn_slice_own_fv
 `endif
       cover (outcome_valid && outcome.kind == TP_OUT_MISS && outcome.victim_wb);
       cover (u_slice.u_tag_pipe.s4_q.valid && u_slice.u_tag_pipe.s4_q.mt_drain);
+`ifdef LGN_FV_SCRUB
       cover (u_slice.u_tag_pipe.s4_q.valid && u_slice.u_tag_pipe.s4_q.op == TP_OP_MT_SCRUB);
+`endif
 `ifdef LGN_FV_BUSY
       cover (outcome_valid && outcome.kind == TP_OUT_INSTALL);
       cover (outcome_valid && outcome.kind == TP_OUT_FILL_FAIL);

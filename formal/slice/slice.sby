@@ -25,9 +25,9 @@ busy: abc bmc3
 busy_cover: smtbmc yices
 
 [script]
-own: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_START -D LGN_FV_OWN -f slice_fv.f --top lgn_slice_fv
+own: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_START -D LGN_FV_SCRUB -D LGN_FV_OWN -f slice_fv.f --top lgn_slice_fv
 quota: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_START -D LGN_FV_QUOTA -f slice_fv.f --top lgn_slice_fv
-cover: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_START -D LGN_FV_OWN -D LGN_FV_OCC -D LGN_FV_QUOTA -f slice_fv.f --top lgn_slice_fv
+cover: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_START -D LGN_FV_SCRUB -D LGN_FV_OWN -D LGN_FV_OCC -D LGN_FV_QUOTA -f slice_fv.f --top lgn_slice_fv
 busy: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_BUSY -D LGN_FV_OWN -D LGN_FV_OCC -D LGN_FV_QUOTA -f slice_fv.f --top lgn_slice_fv
 busy_cover: read_slang -D SYNTHESIS -D LGN_FV_LINES -D LGN_FV_WARM -D LGN_FV_BUSY -D LGN_FV_OWN -D LGN_FV_OCC -D LGN_FV_QUOTA -f slice_fv.f --top lgn_slice_fv
 prep -top lgn_slice_fv
