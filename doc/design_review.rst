@@ -1652,3 +1652,142 @@ answer the review of that change. We checked each case against the RTL.
      - none (wording)
      - The budget now says nine or more free entries and gives the depth of 16.
      - text only
+
+Review of the proof start states
+--------------------------------
+
+The slice tasks start from one of three states after the reset sweep: the warm start,
+the symbolic idle start, whose tag and replacement rows and occupancy counters are free
+under the predicates of ``lgn_slice_start_chk``, and the busy start, which Yosys reaches
+by simulating 66 cycles of fixed traffic. We read ``formal/slice`` (all but the flush
+harness), ``lgn_slice_start_chk`` and the RTL that they constrain, simulated the busy
+start in Yosys with a waveform, and checked each finding against the RTL and the
+interface. Every slice task except the flush tasks was run again on this version after
+the fixes. None of the rows is a design fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - PS-1
+     - The environment rules were not checked on the fixed traffic of the busy start
+       (DP-18), so its state was legal by construction only, and whether the first
+       request in cycle 12 met the sweep rule was not decided.
+     - unchecked assumption
+     - ``lgn_slice_env_fv`` asserts each rule while the fixed traffic drives the
+       neighbours and assumes it afterwards, so ``sim -assert`` checks the script in all
+       78 simulated cycles. The script meets every rule. The sweep is done in cycle 5 and
+       the rule sees it in cycle 6, before the first request.
+     - the simulation of every task from the busy start
+   * - PS-2
+     - The decode rule and the one-port rule of the request channel held in every cycle,
+       valid or not. The distributor's slice register keeps its last transfer, whose
+       decode matches its fields, so the rules are true of ``lgn_dist``. But they bound
+       an idle payload that the slice should not read, and asserted on the fixed traffic
+       they failed on the free payload of the warm cycles.
+     - minor
+     - Both rules apply only with valid, as ``a_header_decode`` and ``a_beats_together``
+       in ``lgn_ingress_chk`` state them. Every task passes with the rules narrowed so.
+     - every slice task
+   * - PS-3
+     - The scrubber was off in the narrowed tasks (FR-12, open) because it changes no tag
+       entry. A scrub step also takes a maintenance tracker and a tag pipeline slot and
+       reads two data beats, and 16 refused scrub reads stop the tag pipeline, so it
+       changes how lookups and allocations interleave.
+     - over-constraint
+     - ``slice_own`` and ``slice_cover`` leave the period free below 16. The scrub
+       counter starts at zero after the sweep, so a longer period has no step within the
+       bound, and a cover shows a scrub step at T4 in step 8. From the busy start the same
+       cover was not reached within 10 cycles, so the busy tasks keep the scrubber off.
+       ``slice_quota`` and the response tasks keep it off as well, because ``slice_own``
+       took 216 s of processor time with it against 131 s before.
+     - ``slice_own``, ``slice_cover``
+   * - PS-4
+     - The plan said that ``slice_busy`` checks the idle-point assertions at the idle
+       points of the fixed traffic and of the bounded run. The fixed traffic has two, in
+       cycles 11 and 52, and the first sees the empty arrays of the sweep. The bounded
+       run has none, because the read miss of cycle 74 holds its tracker until about
+       cycle 109.
+     - vacuous property (in the bound)
+     - Plan corrected. A cover run of the ``slice_busy`` harness with a cover of an
+       idle-point check did not reach it in 10 cycles. At proof size the predicates are
+       checked at one idle point with lines stored, and simulation at 512 sets carries
+       the rest.
+     - ``lgn_slice_start_chk`` in the top-level benches
+   * - PS-5
+     - The covers of ``slice_busy_cover`` were reached with the neighbours idle. Their
+       traces carry no free request, R or B beat or command, and only the cover of a
+       drain step that lowers an occupancy uses an interval end. The install, failed
+       fill, eviction and drain steps that they show are the fixed traffic's own.
+     - vacuous cover (claim)
+     - Plan states that these covers show that the assertions see those events, not
+       that free traffic reaches them within the bound.
+     - ``slice_busy_cover``
+   * - PS-6
+     - The flops that start free after the busy simulation, because they take unknown
+       values from the cut reads, were not listed (DP-12). Yosys also skips an
+       assertion whose enable is unknown in the simulation.
+     - none (checked)
+     - Listed from a waveform of the simulation of ``slice_busy``: FIFO storage never
+       written, the read-stage registers of the data banks, the read registers of both
+       RAMs, the second fill stage and unused reader flags of the line buffer, its
+       victim-done tracker register and the data of the response hold register. Each is
+       data or sits behind a valid flag with a known value. In every simulated cycle the
+       only unknown flops of the harness and checkers were the payload copies of the
+       environment (and the header copy of the flow checker) before their first
+       transfer, each read only behind a valid flag with a known value, so no assertion
+       was skipped. The simulations of ``resp_once`` and ``flow_credit`` leave the same
+       slice flops free and every checker flop known at the end, apart from the symbolic
+       pair, which is drawn when the neighbours open.
+     - ``slice_busy``
+   * - PS-7
+     - The symbolic start keeps the learning state of ``lgn_repl_part`` at reset: every
+       PHG at 15, no thrashing partition and no hit or miss in the interval. The plan did
+       not say so.
+     - minor (claim)
+     - None. A way's key is its owner's PHG less its HG plus 15 and the HG fields are
+       free at the start, so every order of the keys can occur at the first choices.
+       Other PHG values need a boundary, which ``CMD.END_INTERVAL`` can give in any
+       cycle. Plan states it beside DP-17.
+     - ``slice_own``, ``slice_cover``
+   * - PS-8
+     - Four environment rules have no assertion in simulation: R and B held until taken,
+       a maintenance command held until done with its fields legal, a counter selection
+       held until its answer, and nothing offered in reset. The bench memory, the
+       register block's refusal and its APB wait states give them by construction.
+     - unchecked assumption
+     - Open. The plan names the assertion of every other rule. The four belong to the
+       bench memory and ``lgn_regs_chk``.
+     - none
+   * - PS-9
+     - The response harness forbids a second request of the symbolic pair while one is
+       open, which the interface allows. With the narrowed rid of 0 the symbolic port then
+       has one request in flight at a time after the fixed traffic whenever the pair has
+       rid 0.
+     - over-constraint (stated)
+     - None. The check cannot tell apart the beats of two open requests of one pair.
+       Plan states it. ``lgn_slice_answer_chk`` counts open requests per pair in
+       simulation.
+     - ``lgn_slice_answer_chk``
+   * - PS-10
+     - The plan gave the late requests of the fixed traffic as 28 and 16 cycles before its
+       end. The waveform shows them in cycles 52 to 59 and 74 and 75, that is 26 to 19
+       and 4 and 3 cycles before the end.
+     - none (wording)
+     - Plan text corrected.
+     - text only
+   * - PS-11
+     - A maintenance command written during the reset sweep, which starts when the sweep
+       ends, configuration written during the sweep and a reset under traffic are outside
+       every slice task. The neighbours stay idle for the 12 warm cycles and the harness
+       resets once.
+     - stated limit
+     - None. The warm cycles are simulated with fixed inputs, so a command in them would
+       add one concrete case. The plan states the limit.
+     - ``maint_first_cycle``, ``reset_first_cycle``, ``rand_reset``,
+       ``maint_reset_mid_walk``

@@ -1695,22 +1695,68 @@ Slice proofs
 The slice tasks in ``formal/slice`` run one whole ``lgn_slice`` at 4 sets, 4 ways and 9
 trackers, the smallest count at which every class and maintenance can still take a
 tracker. The harness top ``lgn_slice_fv`` leaves every input of the slice free and
-``lgn_slice_env_fv`` constrains them with these assumptions:
+``lgn_slice_env_fv`` constrains them with the rules below. Each rule is an assumption
+once the neighbours are free. While the fixed traffic of the busy start drives them, the
+same rule is an assertion, so Yosys checks the script against it in every simulated
+cycle. The last column names the assertion that checks the rule in the Verilator
+benches, where the real distributor, registers and bench memory drive the slice.
 
-- the distributor holds a request transfer valid and unchanged until the slice takes it,
-  sends nothing before the sweep is done, sends at most two transfers of a request back
-  to back from one port, and decodes the header with ``decode_of_header``, as
-  ``lgn_dist`` does;
-- a port pops a response beat only from a queue that offers one;
-- the memory holds R and B valid and unchanged until taken. IDs, responses and data are
-  otherwise free, because stray beats and error responses are legal input;
-- the registers send an interval length of 4 to 24 and no empty way mask (they refuse
-  others), one maintenance command at a time with a legal op and scope, held until the
-  slice reports it done, and one counter read at a time;
-- nothing is offered during reset.
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
 
-The ownership, occupancy and quota tasks also narrow the stimulus, each restriction with
-its reason:
+   * - Rule
+     - Assumption
+     - Asserted in simulation by
+   * - E1
+     - The distributor holds a request transfer valid and unchanged until the slice
+       takes it.
+     - ``a_req_stable`` (``lgn_ingress_chk``), ``a_slice_req_stable``
+       (``lgn_dist_chk``)
+   * - E2
+     - No request comes before the cycle after the sweep is done.
+     - ``a_ready_after_sweep`` (``lgn_dist_chk``), on the port side: no port is ready
+       before every slice's sweep is done
+   * - E3
+     - A request is at most two transfers, back to back from one port. The rule is read
+       only with valid.
+     - ``a_beats_together`` (``lgn_ingress_chk``), ``a_slice_no_interleave``
+       (``lgn_dist_chk``)
+   * - E4
+     - A valid header carries the decode of ``decode_of_header``, as ``lgn_dist``
+       makes it.
+     - ``a_header_decode`` (``lgn_ingress_chk``), ``a_slice_decode`` (``lgn_dist_chk``)
+   * - E5
+     - A port pops a response beat only from a queue that offers one.
+     - ``a_pop_valid`` (``lgn_dist_chk``)
+   * - E6
+     - Memory holds R and B valid and unchanged until taken. IDs, responses and data
+       are otherwise free, because stray beats and error responses are legal input.
+     - none. The bench memory holds a beat until it is taken by construction
+       (``r_presenting``, ``b_presenting``)
+   * - E7
+     - The interval length is 4 to 24 and no way mask is empty in its low 4 bits,
+       because the registers refuse other writes.
+     - ``a_interval_range``, ``a_cfg_mask_not_empty`` (``lgn_regs_chk``)
+   * - E8
+     - One maintenance command at a time, with a legal op and scope, held unchanged
+       until the slice reports it done.
+     - ``a_mt_valid_pulse`` (``lgn_regs_chk``) for the one-cycle valid and the busy
+       flag behind it. The hold and the legal fields are not asserted. The register
+       block refuses a command while busy or with an illegal op or scope.
+   * - E9
+     - One counter read at a time, of a legal kind, with its selection held until the
+       answer.
+     - ``a_cnt_valid_onehot`` (``lgn_regs_chk``) for one slice at a time. The hold is
+       not asserted. The APB access waits for the answer, so no write can change the
+       selection.
+   * - E10
+     - Nothing is offered during reset.
+     - none. The neighbours' valid flops are reset with the slice.
+
+The ownership, occupancy and quota tasks and the response tasks also narrow the
+stimulus (``LGN_FV_LINES``). These restrictions are choices of the proof, not rules of
+the interface, so no simulation asserts them. Each has its reason:
 
 - requests and commands by address use tags 0 to 7 and partitions 0 to 3, and come from
   ports 0 and 1. Other lines, partitions and ports behave alike. Partition numbers of 16
@@ -1723,8 +1769,15 @@ its reason:
   allocation in a slice of 16 lines, and way mask bits above the 4 ways are zero;
 - the interval is 2^24 misses long, beyond the bound, so boundaries come from
   ``CMD.END_INTERVAL`` only;
-- the patrol scrubber is off and no counter is read. Neither changes a tag entry or an
-  occupancy.
+- in ``slice_own`` and ``slice_cover`` (``LGN_FV_SCRUB``) the scrub period is below 16.
+  The scrub counter starts at zero after the sweep, so a longer period has no scrub step
+  within the bound. The other narrowed tasks keep the scrubber off. Without bit flips a
+  scrub step changes no tag entry or occupancy, but it takes a maintenance tracker and a
+  tag pipeline slot, so ``slice_quota`` and the response tasks do not see scrub steps
+  beside the traffic. From the busy start a free scrubber would add nothing, because a
+  cover run of ``slice_busy_cover`` with the scrubber free reached no scrub step at T4
+  within its 10 cycles;
+- no counter is read. A read changes no state of the slice.
 
 The first 12 cycles after reset hold the reset sweep and its settling. The neighbours
 stay idle with the registers at their reset values for that time, the script simulates
@@ -1742,18 +1795,22 @@ can hold. It instances
 ``lgn_slice_start_chk`` with its assumptions on, so the start state is stated once, by
 the predicates that the checker asserts in simulation:
 
-- every tag entry is a good code word. Formal runs flip no bit, and the design writes
-  the poison pattern only after an uncorrectable read, so no entry is poisoned;
-- the valid entries of a set hold different lines;
-- every way entry and every 16-bit recency chunk of a replacement row has good parity;
-- each replacement way is valid exactly when its tag entry is, and a valid way has the
-  tag entry's owner;
-- the recency list of a set holds each of the 16 partitions once;
-- each occupancy counter equals the valid lines that its partition owns.
+- S1, every tag entry is a good code word (``a_idle_tag_codes``). Formal runs flip no
+  bit, and the design writes the poison pattern only after an uncorrectable read, so no
+  entry is poisoned;
+- S2, the valid entries of a set hold different lines (``a_idle_lines_unique``);
+- S3, every way entry and every 16-bit recency chunk of a replacement row has good
+  parity (``a_idle_repl_parity``);
+- S4, each replacement way is valid exactly when its tag entry is, and a valid way has
+  the tag entry's owner (``a_idle_repl_match``);
+- S5, the recency list of a set holds each of the 16 partitions once
+  (``a_idle_recency_order``);
+- S6, each occupancy counter equals the valid lines that its partition owns
+  (``a_idle_occ_owned``).
 
 Under the narrowed stimulus the stored tags are also assumed below 8 and the owners
-below 4, so requests can hit stored lines. These two assumptions hold for every entry,
-valid or not, and have no counterpart in ``lgn_slice_start_chk``. They narrow the start
+below 4 (S7), so requests can hit stored lines. These two assumptions hold for every
+entry, valid or not, and have no counterpart in ``lgn_slice_start_chk``. They narrow the start
 like the stimulus does and remove no state of the lines that the traffic can reach.
 Every other flop keeps its value from the sweep. The
 trackers, queues and pipelines are empty, the quota flags are clear and every quota holds
@@ -1767,14 +1824,18 @@ but not every idle state. An idle slice can also hold an occupancy above a quota
 drained (a drain that ended with ``ERR_DRAIN_OVER_QUOTA``), a partition at its quota
 with lines outside its way mask, a clean or drain walk paused between steps with every
 tracker free, set quota flags and slack, or stash and way mask settings other than the
-reset values. None of these is in the start set. Freeing them would need predicates
-that tie the flags and slack to the occupancy and quota, asserted at idle points beside
-the six above, and a longer solve. They are left to the busy start, which reaches a
+reset values. The learning state of ``lgn_repl_part`` is also at its reset values:
+every PHG is 15, no partition is thrashing, and the interval has no hit or miss. This
+loses no victim order at the first choices, because a way's key is its owner's PHG less
+its HG plus 15 and the HG fields are free, so every order of the keys can occur. Other
+PHG values need a boundary within the bound. None of these is in the start set. Freeing
+them would need predicates that tie the flags and slack to the occupancy and quota,
+asserted at idle points beside the six above, and a longer solve. They are left to the busy start, which reaches a
 drain and a lowered quota, and to simulation.
 
 From this start a lookup can meet a full set at once. The cover task reaches a hit, a
-miss that evicts a clean line of a full set and one that evicts a dirty line in cycle 7
-of traffic, and a drain step in cycle 10. An install and a failed fill were not reached in
+miss that evicts a clean line of a full set and one that evicts a dirty line at step 7,
+a scrub step at step 8 and a drain step at step 10. An install and a failed fill were not reached in
 cycles 0 to 21 of a cover run of the same harness, which we stopped after 5 minutes in
 cycle 22. The memory is not what makes them late, because it can already answer an AR
 in the next cycle, which is as soon as AXI allows. In the fixed traffic of the busy start
@@ -1799,38 +1860,60 @@ last W beat. Its traffic comes from ports 0 and 1 with rids 0 to 5:
 
 - a full-line write that leaves a dirty line in set 0, and two reads that leave clean
   lines in sets 1 and 2, all of partition 0. Partitions 0 and 1 may use way 0 only;
-- 28 cycles before the end, a read miss of partition 1 (port 0, rid 0), a read of tag
-  7, which the memory fails with SLVERR, and a full-line write of partition 1 (port 1,
-  rid 1);
-- 16 cycles before the end, an interval end that lowers the quota of partition 0 to 0,
-  so its lines are drained, and sets that of partition 1 to 4, a read miss of partition
-  1 in set 0 that evicts the dirty line, and a fourth read, which is retried because the
-  read class holds its three trackers, so a read credit of port 0 is owed.
+- in cycles 52 to 59, 26 to 19 cycles before the end, a read miss of partition 1 (port
+  0, rid 0), a read of tag 7, which the memory fails with SLVERR, and a full-line write
+  of partition 1 (port 1, rid 1);
+- in cycle 74, 4 cycles before the end, an interval end that lowers the quota of
+  partition 0 to 0, so its lines are drained, and sets that of partition 1 to 4, with a
+  read miss of partition 1 in set 0 that evicts the dirty line, and in cycle 75 a fourth
+  read, which is retried because the read class holds its three trackers, so a read
+  credit of port 0 is owed.
 
-The state that the simulation leaves is meant to be reachable, because the script is
-written as a legal environment. The environment assumptions of ``lgn_slice_env_fv`` are
-not checked on the script's outputs during the simulated cycles, because ``sim -assert``
-checks assertions only, so this rests on the script's construction and was not shown.
-One case was not decided. The script offers its first request in cycle 12, the
-environment allows a request only after a cycle with the sweep done, and the harness
-asserts that the sweep is done only from the cycle in which the neighbours open. The assertions of each task run during the simulated
-cycles (``-assert``), and a failure there fails the task. In ``slice_busy`` and
-``slice_busy_cover`` that includes the six idle-point assertions of
+The state that the simulation leaves is reachable, because the script meets every rule
+of the environment in every simulated cycle. ``lgn_slice_env_fv`` asserts its rules while
+the neighbours are closed, and ``sim -assert`` fails the task on any of them. In the
+simulation the sweep is done in cycle 5 and the distributor rule (E2) sees it in cycle 6,
+before the first request of the script in cycle 12. The harness also asserts that the
+sweep is done from the cycle in which the neighbours open. Yosys skips an assertion whose
+enable is unknown in the simulation. The enables of these rules and of the checkers'
+assertions are reset, sweep, script and valid flags, which were known in every simulated
+cycle of ``slice_busy``, ``resp_once`` and ``flow_credit``. The only unknown flops of the
+harness and checkers were payload copies before their first transfer, read only behind
+those flags.
+
+The other assertions of each task run during the simulated cycles as well. In
+``slice_busy`` and ``slice_busy_cover`` that includes the six idle-point assertions of
 ``lgn_slice_start_chk``, instanced with its assumptions off at 4 sets, 4 ways and 9
-trackers, so the start predicates are checked at the idle points of the fixed traffic
-and of the bounded run. After the fixed traffic every
-neighbour is free, under the same assumptions and narrowing as from the other starts.
-Within 7 cycles of traffic the cover task sees the miss that evicts the dirty line, the
-failed fill, an allocation that brings partition 1 to its quota, a drain step and an
-install, and the response and flow covers below see DATA, ACK and a grant.
+trackers. The fixed traffic has two idle points, in cycles 11 and 52. The first finds
+the empty arrays of the sweep and the second the three lines of the first requests. The
+bounded run has none, because the read miss of cycle 74 holds its tracker until about
+cycle 109, far past the bound. A cover of
+an idle-point check within 10 cycles of the busy start was not reached. At proof size
+the start predicates are therefore checked at one idle point with lines stored, and the
+wider check is simulation at 512 sets.
+
+After the fixed traffic every neighbour is free, under the same rules and narrowing as
+from the other starts. Within 7 cycles of traffic the cover task sees the miss that
+evicts the dirty line, the failed fill, an allocation that brings partition 1 to its
+quota, a drain step and an install, and the response and flow covers below see DATA,
+ACK and a grant. These events are the fixed traffic's own. The cover traces of
+``slice_busy_cover`` carry no free request, R or B beat or command, and only the cover of
+a drain step that lowers an occupancy uses an interval end. The covers show that the
+assertions see those events, not that free traffic reaches them within the bound.
 
 The busy start is one traffic pattern, not a set of patterns. The data array and line
 buffer reads and the decoder outputs are already cut when Yosys simulates the fixed
 traffic, so they are unknown in those cycles, and every flop that takes an unknown value
 from them starts the bounded run free (``sim -w`` writes no initial value for it). This
-adds states and removes none. Which flops are affected was not listed. The start adds
-the events that the symbolic start cannot reach, but only in the neighbourhood of that
-one pattern, so the two starts complement each other and neither replaces simulation.
+adds states and removes none. A waveform of the simulation of ``slice_busy`` lists them:
+the storage of FIFOs at entries never written, the read-stage registers of the four data
+banks (data, error flags, error word and write data), the read registers of both RAMs,
+the second fill stage of the line buffer, the bank and row flags of line buffer readers
+never granted, its victim-done tracker register and the data field of the response hold
+register. Each is data or sits behind a valid flag whose value is known, so no control
+state starts free. The start adds the events that the symbolic start cannot reach, but
+only in the neighbourhood of that one pattern, so the two starts complement each other
+and neither replaces simulation.
 
 A fault planted in a copy of ``lgn_tag_check`` (a deliberate test fault, not part of the
 design), in which the last way never matches, shows the difference. ``slice_own`` from
@@ -1882,17 +1965,15 @@ array one cycle late.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 30
+   :widths: 16 84
 
    * - Task
      - Properties
-     - Result
    * - ``slice_own``
      - Every stored tag entry is a good code word, so no entry has a flipped bit or the
-       poison pattern. The valid entries of a set hold
-       different lines. Two allocations in flight never hold one line or one way. A line
-       being installed is valid in no other way of its set.
-     - bounded, 11 cycles of traffic from the symbolic start, 163 s
+       poison pattern. The valid entries of a set hold different lines. Two allocations
+       in flight never hold one line or one way. A line being installed is valid in no
+       other way of its set.
    * - ``slice_quota``
      - An allocation never takes an occupancy above the active quota, where an
        allocation decided in the cycle of a boundary may use the quota of either side. A
@@ -1901,45 +1982,34 @@ array one cycle late.
        settled means that no drain of it is due or running, none has ended with
        ``ERR_DRAIN_OVER_QUOTA`` since the quota last changed, and a new quota has had three
        cycles to reach the maintenance engine.
-     - bounded, 11 cycles of traffic from the symbolic start, 137 s. The drain property is
-       not exercised here. The first drain step is at T4 in cycle 10 and its check comes
-       two cycles later, past the bound, and no drain ends within it either, so the
-       settled case after a drain is not exercised. ``slice_busy`` exercises the drain
-       property, and no cover shows the settled case after a drain in any task.
    * - ``slice_cover``
      - Covers from the symbolic start: a hit, a miss that evicts a clean line of a full
-       set, a miss that evicts a dirty line, a drain step, an allocation whose line is
-       written valid into its way while the way is busy, an occupancy counter that rises
-       and one that falls while it equals the lines its partition owns (counted from the
-       second cycle of traffic, because the start frees the counters but not the
-       harness's copy of their last value), and an allocation that brings an occupancy
-       to a nonzero quota.
-     - every cover reached within 11 cycles (the hit and both evictions in cycle 7, the
-       rising and falling counters and the allocation to the quota in cycle 8, the drain
-       step in cycle 10), 142 s
+       set, a miss that evicts a dirty line, a drain step, a scrub step, an allocation
+       whose line is written valid into its way while the way is busy, an occupancy
+       counter that rises and one that falls while it equals the lines its partition
+       owns (counted from the second cycle of traffic, because the start frees the
+       counters but not the harness's copy of their last value), and an allocation that
+       brings an occupancy to a nonzero quota.
    * - ``slice_busy``
-     - The properties of ``slice_own`` and ``slice_quota``, and each partition's
-       occupancy counter equals the valid lines it owns in the tag array.
-     - bounded, 10 cycles of traffic from the busy start, 152 s
+     - The properties of ``slice_own`` and ``slice_quota``, each partition's occupancy
+       counter equals the valid lines it owns in the tag array, and the six idle-point
+       assertions of ``lgn_slice_start_chk``.
    * - ``slice_busy_cover``
      - Covers from the busy start: a miss that evicts a dirty line, a drain step, an
-       install, a failed fill, an allocation whose line is written valid into its way
-       while the way is busy, an occupancy counter that rises and one that falls while it
-       equals the lines its partition owns, an allocation that brings an occupancy to a
-       nonzero quota, and a drain step that lowers an occupancy where the drain property
-       checks it.
-     - every cover reached within 10 cycles (the eviction in cycle 2, the failed fill in
-       cycle 3, the allocation to the quota and the rising and falling counters in cycle
-       4, the drain step in cycle 5, the install in cycle 6 and the drain step that lowers
-       an occupancy in cycle 7), 94 s
+       install, a failed fill, an allocation whose line is written valid into
+       its way while the way is busy, an occupancy counter that rises and one that falls
+       while it equals the lines its partition owns, an allocation that brings an
+       occupancy to a nonzero quota, and a drain step that lowers an occupancy where the
+       drain property checks it.
 
 Each cover is sampled one cycle late, so SymbiYosys reports an event of cycle n at step
-n+1. The times are processor time (user and system, ``/usr/bin/time``) of each task in
-the ``make formal`` run given under Budget below. About 80 s of each run is the build of
-the model and the simulation of the warm cycles, and from the symbolic start each further
-cycle of ``slice_own`` took about twice as long as the one before. ``slice_occ``, which
-checked the occupancy for 11 cycles after the reset sweep, was replaced by
-``slice_busy``, which checks it from the busy start beside the other properties.
+n+1. ``slice_quota`` does not exercise the drain property. From the symbolic start the
+first drain step is at T4 in cycle 10 and its check comes two cycles later, past the
+bound, and no drain ends within it either, so the settled case after a drain is not
+exercised. ``slice_busy`` exercises the drain property, and no cover shows the settled
+case after a drain in any task. ``slice_occ``, which checked the occupancy for 11 cycles
+after the reset sweep, was replaced by ``slice_busy``, which checks it from the busy
+start beside the other properties.
 
 These are bounded proofs, and the bound is short. From the symbolic start the bound
 covers hits, evictions of clean and dirty lines, allocations at a quota and drain steps
@@ -2044,14 +2114,13 @@ partition flipped, failed ``smoke_write_miss`` and ``rand_mix`` on
 The six assertions are immediate assertions in a clocked block, so that Yosys can read
 them as well. ``slice_busy`` and ``slice_busy_cover`` instance the checker with its
 assumptions off at 4 sets, 4 ways and 9 trackers, on the flop RAMs, with the idle
-condition above and no array error. Its assertions are then checked at every idle point
-of the fixed traffic (by ``sim -assert``) and of the bounded run. The response and flow
-tasks, which start from the same state, do not instance it, because with it there the
-run of ``make formal`` took 2,074 CPU seconds, above its budget of 2,000. The
-top-level tests above ran with the earlier concurrent form, which checked the same
-condition in the same cycle. The immediate form has passed a Verilator lint of the
-checker alone (``-Wall``, with and without ``SYNTHESIS``) and the two formal tasks, and
-no simulation bench has been run with it yet.
+condition above and no array error. Its assertions fire at the two idle points of the
+fixed traffic (by ``sim -assert``) and at none of the bounded run (see Busy start). The
+response and flow tasks, which start from the same state, do not instance it, because
+with it there the run of ``make formal`` took 2,074 CPU seconds, above its budget of
+2,000. The top-level tests above ran with the earlier concurrent form, which checked the
+same condition in the same cycle. ``rtl/lgn_sim.f`` binds the immediate form into every
+top-level bench, but no top-level test was run with it for the figures of this section.
 
 Slice flow proofs
 ~~~~~~~~~~~~~~~~~
@@ -2065,11 +2134,10 @@ are bounded runs with ``smtbmc`` and yices, and each has a cover task at its own
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 52 34
+   :widths: 16 84
 
    * - Task
      - Properties
-     - Result
    * - ``flow_credit``
      - A reference counts the owed credits and reservations of every port and class from
        the RETRY decisions, the grants and the credited requests (a use when one is
@@ -2079,22 +2147,17 @@ are bounded runs with ``smtbmc`` and yices, and each has a cover task at its own
        with a reservation is never retried. A request is admitted exactly when it gets
        no RETRY or ERROR, and then takes one tracker with its port and rid. No
        allocation takes a tracker that still holds a request or a maintenance step.
-     - bounded, 11 cycles of traffic from the busy start, 82 s
    * - ``flow_credit_cover``
      - A grant is made, a credited request with a reservation is admitted, a credited
        request comes without one, and a tracker is allocated again after it was freed.
-     - every cover reached within 12 cycles (the grant and the admission with a
-       reservation in cycle 8), 81 s
    * - ``flow_grant``
      - While a class is owed a credit and the admission rule lets it take a tracker, the
        grant is decided within two cycles of the first cycle without an allocation and
        is on the port a cycle later, and at most CLASS_RESERVE + MAINT_RESERVE (6)
        allocations from the pool go ahead of it.
-     - bounded, 11 cycles of traffic from the busy start, 99 s
    * - ``flow_grant_cover``
      - A grant comes after a due cycle without an allocation, and one comes after an
        allocation went ahead of it.
-     - both covers reached in cycle 8, 80 s
 
 ``flow_credit`` adds no assumption to the environment. Stray R and B beats, RRESP and
 RUSER errors, maintenance commands, the scrub period, counter reads and any legal
@@ -2161,26 +2224,23 @@ narrowed stimulus. For each pair it keeps whether a request is open (its header 
 and its beat with ``last`` not yet popped) and how many beats it has popped. It draws the
 symbolic pair from free values in the first cycle of free traffic and holds it, and
 assumes that a header with that pair is offered only when no request of the pair is
-open. The assumption is on the offer, not on its acceptance, so the slice's ready
+open (R1). The assumption is on the offer, not on its acceptance, so the slice's ready
 does not decide which traces are kept.
 Every response beat on that port with that rid therefore answers the open request. The
 other pairs stay free, so several requests are in flight beside it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 52 34
+   :widths: 16 84
 
    * - Task
      - Properties
-     - Result
    * - ``resp_once``
      - No beat of the pair is offered while no request of the pair is open, so none
        before its header is taken and none after its beat with ``last`` has been popped.
        A response has at most two beats, and a beat without ``last`` is DATA.
-     - bounded, 10 cycles of traffic from the busy start, 100 s
    * - ``resp_cover``
      - The request gets ERROR, RETRY, ACK, and DATA in two beats.
-     - every cover reached within 12 cycles (ERROR and RETRY in cycle 2, ACK in cycle 4, DATA in cycle 7), 78 s
 
 The symbolic pair is drawn when the neighbours open rather than in the reset cycle,
 because Yosys simulates the fixed traffic with an unknown value for it, and every pair is
@@ -2203,6 +2263,12 @@ What the response proofs do not show:
   has no memory latency assumption;
 - requests of one port with different rids, which the narrowed stimulus rules out. The
   same checker without the narrowing needed 341 s for its sixth frame and was stopped;
+- a second request of the symbolic pair while one is open (R1), which the interface
+  allows. The check cannot tell the beats of two open requests of one pair apart, so the
+  harness forbids it. With the narrowed rid of 0 this leaves the symbolic port one
+  request in flight at a time after the fixed traffic whenever the pair has rid 0.
+  ``lgn_slice_answer_chk`` counts the open requests of every pair in simulation and has
+  no such limit;
 - anything after the first 10 cycles of traffic.
 
 The k-induction of ``resp_once`` fails at its first step (``smtbmc`` with yices, depth 3,
@@ -2249,6 +2315,117 @@ ingress response written with the low rid bit flipped (a beat with no request of
 pair at step 3). In both runs ``abc bmc3`` found the failing frame and SymbiYosys then
 stopped with an internal error while writing the trace, so such a failure shows as
 ERROR and not FAIL in the runner's table. It still fails the target.
+
+Slice task results
+~~~~~~~~~~~~~~~~~~
+
+The table gives every slice task of this version apart from the flush tasks (see Slice
+flush checks) with its start, its assumptions, its depth in cycles of traffic, its covers
+and the result of one bounded or cover run. The rules E1 to E10,
+the start predicates S1 to S7 and the response rule R1 are given above, each with the
+assertion that checks it in simulation or the reason that none does. Narrowed means the
+restrictions of ``LGN_FV_LINES``, which no simulation asserts because they are choices
+of the proof. A cover reported at step n is an event of traffic cycle n-1. Each task was
+run alone, one at a time, with ``sby -f -d BUILD formal/slice/FILE.sby TASK`` from the
+repository root under ``/usr/bin/time`` on the 8-core machine beside other work at a
+load average of about 9 to 13. The time is processor time (user and system). About 80 s
+of each is the build of the model and the simulation of the warm cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 10 25 7 28 17
+
+   * - Task
+     - Start
+     - Assumptions
+     - Depth
+     - Covers
+     - Result
+   * - ``slice_own``
+     - symbolic idle
+     - E1 to E10, narrowed with the scrubber free, S1 to S7
+     - 11
+     - in ``slice_cover``
+     - passed, 216 s
+   * - ``slice_quota``
+     - symbolic idle
+     - E1 to E10, narrowed with the scrubber off, S1 to S7
+     - 11
+     - in ``slice_cover``
+     - passed, 172 s
+   * - ``slice_cover``
+     - symbolic idle
+     - as ``slice_own``
+     - 11
+     - a hit, a miss that evicts a clean line of a full set and one that evicts a dirty
+       line at step 7, a scrub step at step 8, an allocation written valid into its busy
+       way, a rising and a falling counter that equal the lines owned and an allocation
+       to a nonzero quota at step 9, a drain step at step 10
+     - every cover reached, 180 s
+   * - ``slice_busy``
+     - busy
+     - E1 to E10, also asserted on the fixed traffic, narrowed with the scrubber off
+     - 10
+     - in ``slice_busy_cover``
+     - passed, 196 s
+   * - ``slice_busy_cover``
+     - busy
+     - as ``slice_busy``
+     - 10
+     - an allocation written valid into its busy way at step 0, a miss that evicts a
+       dirty line at step 3, a failed fill at step 4, a rising and a falling counter that
+       equal the lines owned and an allocation to a nonzero quota at step 5, a drain step
+       at step 6, an install at step 7 and a drain step that lowers an occupancy at step
+       8, all events of the fixed traffic (see Busy start)
+     - every cover reached, 162 s
+   * - ``flow_credit``
+     - busy
+     - E1 to E10, also asserted on the fixed traffic, not narrowed
+     - 11
+     - in ``flow_credit_cover``
+     - passed, 156 s
+   * - ``flow_credit_cover``
+     - busy
+     - as ``flow_credit``
+     - 12
+     - a credited request without a reservation at step 1, a tracker allocated again
+       after it was freed at step 7, a grant and an admission with a reservation at
+       step 9
+     - every cover reached, 137 s
+   * - ``flow_grant``
+     - busy
+     - as ``flow_credit``
+     - 11
+     - in ``flow_grant_cover``
+     - passed, 126 s
+   * - ``flow_grant_cover``
+     - busy
+     - as ``flow_credit``
+     - 12
+     - a grant after a due cycle without an allocation and one after an allocation went
+       ahead of it, both at step 9
+     - both covers reached, 112 s
+   * - ``resp_once``
+     - busy
+     - E1 to E10, also asserted on the fixed traffic, narrowed with the scrubber off, R1
+     - 10
+     - in ``resp_cover``
+     - passed, 136 s
+   * - ``resp_cover``
+     - busy
+     - as ``resp_once``
+     - 12
+     - ERROR and RETRY at step 3, ACK at step 5, DATA in two beats at step 8
+     - every cover reached, 120 s
+
+The eleven tasks took 1,712 s of processor time together. Single runs of the previous
+harness on the same machine shortly before took 131 s for ``slice_own`` and 158 s for
+``slice_cover``, so the free scrubber adds about 85 s and 22 s to them. The other four
+tasks of that run (``slice_quota`` 130 s, ``slice_busy`` 181 s, ``slice_busy_cover`` 141 s
+and ``flow_credit`` 152 s) differ from this version by 4 s to 42 s. The runs were made at
+different loads and the payload rules changed in the same step, so the two effects were
+not measured apart. ``make formal`` was not run on this version, so its total is not
+given here (see Processor time of the slice tasks for the last run).
 
 Slice flush checks
 ~~~~~~~~~~~~~~~~~~
@@ -2364,10 +2541,13 @@ compared 736 lines after its clean with no mismatch, and ``maint_rand_flush`` an
 Processor time of the slice tasks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures in the tables above are processor time (user and system) as SymbiYosys
-reports it for each task, from one run of ``make formal`` with ``LGN_FORMAL_JOBS=2`` under
-``/usr/bin/time`` on the 8-core build machine beside other builds, at a load average of
-about 8 to 11. Every task gave its expected result (22 passed, ``flush_data`` passed and
+The last run of ``make formal`` was made before the environment changes of the slice
+tasks described above (rules asserted on the fixed traffic, payload rules only with
+valid, the scrubber free in ``slice_own`` and ``slice_cover``), so its figures below are
+those of the previous harness, and the task table above has the figures of this version.
+The run used ``LGN_FORMAL_JOBS=2`` under ``/usr/bin/time`` on the 8-core build machine
+beside other builds, at a load average of about 8 to 11. Every task gave its expected
+result (22 passed, ``flush_data`` passed and
 ``flush_cover`` failed as known issues) in 921 s of wall time and 2,146 CPU seconds
 (2,075 user, 71 system), which is above the budget of 2,000 CPU seconds for the run.
 ``flush_data`` took 143 s and ``flush_cover`` 156 s, and the unit tasks as before, the
