@@ -1723,11 +1723,15 @@ the fixes. None of the rows is a design fault.
      - The covers of ``slice_busy_cover`` were reached with the neighbours idle. Their
        traces carry no free request, R or B beat or command, and only the cover of a
        drain step that lowers an occupancy uses an interval end. The install, failed
-       fill, eviction and drain steps that they show are the fixed traffic's own.
+       fill, eviction and drain steps that they show are the fixed traffic's own, and so
+       are the ACK and DATA of ``resp_cover`` (the script's write of port 1, rid 1 and
+       read of port 0, rid 0).
      - vacuous cover (claim)
-     - Plan states that these covers show that the assertions see those events, not
-       that free traffic reaches them within the bound.
-     - ``slice_busy_cover``
+     - Plan states that these covers show that the assertions see those events, not that
+       free traffic reaches them within the bound. A hit cover from the busy start,
+       reached at step 8, now shows a free request meeting a line that the fixed traffic
+       left.
+     - ``slice_busy_cover``, ``resp_cover``
    * - PS-6
      - The flops that start free after the busy simulation, because they take unknown
        values from the cut reads, were not listed (DP-12). Yosys also skips an
@@ -1791,3 +1795,13 @@ the fixes. None of the rows is a design fault.
        add one concrete case. The plan states the limit.
      - ``maint_first_cycle``, ``reset_first_cycle``, ``rand_reset``,
        ``maint_reset_mid_walk``
+   * - PS-12
+     - No response check sees a DATA or ACK to a request sent after the fixed traffic.
+       A cover run of ``resp_cover`` with a DATA and an ACK cover for a request whose
+       header was taken after the neighbours opened reached neither in 12 cycles. Free
+       requests were shown to get ERROR and RETRY only.
+     - vacuous property (in part)
+     - None within the bound. ``resp_once`` checks no phantom or duplicate beat for the
+       DATA and ACK of the fixed traffic's requests only. The plan says so, and
+       ``lgn_slice_answer_chk`` carries the check in simulation.
+     - ``lgn_slice_answer_chk``

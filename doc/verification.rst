@@ -1896,10 +1896,15 @@ After the fixed traffic every neighbour is free, under the same rules and narrow
 from the other starts. Within 7 cycles of traffic the cover task sees the miss that
 evicts the dirty line, the failed fill, an allocation that brings partition 1 to its
 quota, a drain step and an install, and the response and flow covers below see DATA,
-ACK and a grant. These events are the fixed traffic's own. The cover traces of
+ACK and a grant. These events are the fixed traffic's own. The traces of those covers of
 ``slice_busy_cover`` carry no free request, R or B beat or command, and only the cover of
-a drain step that lowers an occupancy uses an interval end. The covers show that the
-assertions see those events, not that free traffic reaches them within the bound.
+a drain step that lowers an occupancy uses an interval end. The ACK and DATA covers of
+``resp_cover`` are reached by the write of port 1 with rid 1 and the read of port 0 with
+rid 0 that the script sent in cycles 52 to 59. The covers show that the assertions see
+those events, not that free traffic reaches them within the bound. A hit cover, reached
+in step 8, shows a free request meeting a line that the fixed traffic left. A cover run
+of ``resp_cover`` with two more covers, a DATA and an ACK response to a request whose
+header was taken after the neighbours opened, reached neither within its 12 cycles.
 
 The busy start is one traffic pattern, not a set of patterns. The data array and line
 buffer reads and the decoder outputs are already cut when Yosys simulates the fixed
@@ -1995,8 +2000,8 @@ array one cycle late.
        counter equals the valid lines it owns in the tag array, and the six idle-point
        assertions of ``lgn_slice_start_chk``.
    * - ``slice_busy_cover``
-     - Covers from the busy start: a miss that evicts a dirty line, a drain step, an
-       install, a failed fill, an allocation whose line is written valid into
+     - Covers from the busy start: a hit, a miss that evicts a dirty line, a drain step,
+       an install, a failed fill, an allocation whose line is written valid into
        its way while the way is busy, an occupancy counter that rises and one that falls
        while it equals the lines its partition owns, an allocation that brings an
        occupancy to a nonzero quota, and a drain step that lowers an occupancy where the
@@ -2263,6 +2268,9 @@ What the response proofs do not show:
   has no memory latency assumption;
 - requests of one port with different rids, which the narrowed stimulus rules out. The
   same checker without the narrowing needed 341 s for its sixth frame and was stopped;
+- a DATA or ACK response to a request sent after the fixed traffic. Within 12 cycles
+  only the requests of the fixed traffic get them, and ERROR and RETRY are the only
+  responses that free requests were shown to get;
 - a second request of the symbolic pair while one is open (R1), which the interface
   allows. The check cannot tell the beats of two open requests of one pair apart, so the
   harness forbids it. With the narrowed rid of 0 this leaves the symbolic port one
@@ -2367,7 +2375,7 @@ of each is the build of the model and the simulation of the warm cycles.
      - E1 to E10, also asserted on the fixed traffic, narrowed with the scrubber off
      - 10
      - in ``slice_busy_cover``
-     - passed, 196 s
+     - passed, 158 s
    * - ``slice_busy_cover``
      - busy
      - as ``slice_busy``
@@ -2375,9 +2383,9 @@ of each is the build of the model and the simulation of the warm cycles.
      - an allocation written valid into its busy way at step 0, a miss that evicts a
        dirty line at step 3, a failed fill at step 4, a rising and a falling counter that
        equal the lines owned and an allocation to a nonzero quota at step 5, a drain step
-       at step 6, an install at step 7 and a drain step that lowers an occupancy at step
-       8, all events of the fixed traffic (see Busy start)
-     - every cover reached, 162 s
+       at step 6, an install at step 7, all events of the fixed traffic (see Busy
+       start), and a hit and a drain step that lowers an occupancy at step 8
+     - every cover reached, 119 s
    * - ``flow_credit``
      - busy
      - E1 to E10, also asserted on the fixed traffic, not narrowed
@@ -2415,17 +2423,18 @@ of each is the build of the model and the simulation of the warm cycles.
      - busy
      - as ``resp_once``
      - 12
-     - ERROR and RETRY at step 3, ACK at step 5, DATA in two beats at step 8
+     - ERROR and RETRY at step 3, ACK at step 5, DATA in two beats at step 8, the ACK
+       and DATA for requests of the fixed traffic
      - every cover reached, 120 s
 
-The eleven tasks took 1,712 s of processor time together. Single runs of the previous
+The eleven tasks took 1,632 s of processor time together. Single runs of the previous
 harness on the same machine shortly before took 131 s for ``slice_own`` and 158 s for
-``slice_cover``, so the free scrubber adds about 85 s and 22 s to them. The other four
+``slice_cover``, and with the scrubber free they took 85 s and 22 s more. The other four
 tasks of that run (``slice_quota`` 130 s, ``slice_busy`` 181 s, ``slice_busy_cover`` 141 s
-and ``flow_credit`` 152 s) differ from this version by 4 s to 42 s. The runs were made at
-different loads and the payload rules changed in the same step, so the two effects were
-not measured apart. ``make formal`` was not run on this version, so its total is not
-given here (see Processor time of the slice tasks for the last run).
+and ``flow_credit`` 152 s) took between 23 s less and 42 s more in this version. The runs
+were made at different loads and the payload rules changed in the same step, so the two
+effects were not measured apart from the scrubber's. ``make formal`` was not run on this version, so its
+total is not given here (see Processor time of the slice tasks for the last run).
 
 Slice flush checks
 ~~~~~~~~~~~~~~~~~~

@@ -287,7 +287,8 @@ module lgn_slice_own_fv
   // EVENTS
   // Outcomes at T4, where the tag RAM still holds the row that the lookup read. From the
   // symbolic start the bound reaches hits, evictions, drain steps and, with the scrubber
-  // free, scrub steps. From the busy start it also reaches installs and failed fills.
+  // free, scrub steps. From the busy start it also reaches installs and failed fills, and
+  // a hit shows free requests reaching the lines that the fixed traffic left.
   logic        outcome_valid;
   lgn_tp_out_t outcome;
   logic        outcome_set_full;
@@ -299,8 +300,8 @@ module lgn_slice_own_fv
 `ifdef LGN_FV_OWN
   always_ff @(posedge clk_i) begin
     if (rst_ni && swept_q) begin
-`ifdef LGN_FV_START
       cover (outcome_valid && outcome.kind inside {TP_OUT_READ_HIT, TP_OUT_WRITE_HIT});
+`ifdef LGN_FV_START
       cover (outcome_valid && outcome.kind == TP_OUT_MISS && outcome_set_full &&
              !outcome.victim_wb);
 `endif
