@@ -2432,9 +2432,10 @@ harness on the same machine shortly before took 131 s for ``slice_own`` and 158 
 ``slice_cover``, and with the scrubber free they took 85 s and 22 s more. The other four
 tasks of that run (``slice_quota`` 130 s, ``slice_busy`` 181 s, ``slice_busy_cover`` 141 s
 and ``flow_credit`` 152 s) took between 23 s less and 42 s more in this version. The runs
-were made at different loads and the payload rules changed in the same step, so the two
-effects were not measured apart from the scrubber's. ``make formal`` was not run on this version, so its
-total is not given here (see Processor time of the slice tasks for the last run).
+were made at different loads and the payload rules changed in the same step, so the
+share of the load, of the payload rules and of the scrubber was not measured apart.
+``make formal`` was not run on this version, so its total is not given here (see
+Processor time of the slice tasks for the last run).
 
 Slice flush checks
 ~~~~~~~~~~~~~~~~~~
