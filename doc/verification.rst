@@ -1887,10 +1887,9 @@ The other assertions of each task run during the simulated cycles as well. In
 trackers. The fixed traffic has two idle points, in cycles 11 and 52. The first finds
 the empty arrays of the sweep and the second the three lines of the first requests. The
 bounded run has none, because the read miss of cycle 74 holds its tracker until about
-cycle 109, far past the bound. A cover of
-an idle-point check within 10 cycles of the busy start was not reached. At proof size
-the start predicates are therefore checked at one idle point with lines stored, and the
-wider check is simulation at 512 sets.
+cycle 109, far past the bound, and a cover of an idle-point check within 10 cycles of the
+busy start was not reached. At proof size the start predicates are therefore checked at
+one idle point with lines stored, and the wider check is simulation at 512 sets.
 
 After the fixed traffic every neighbour is free, under the same rules and narrowing as
 from the other starts. Within 7 cycles of traffic the cover task sees the miss that
