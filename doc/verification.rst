@@ -2569,6 +2569,16 @@ earlier run of the same tasks at a load of 14 to 28, with the flow tasks and
 ``resp_once`` still at 12 cycles, took 3,313 CPU seconds, 1,457 of them system time, so
 the figures depend on the load. The flow tasks run to 11 cycles and ``resp_once`` to 10, because their covers are all reached by cycle 8.
 
+On this version ``formal/run_formal.sh``, the script of ``make formal``, was run once with
+``LGN_FORMAL_JOBS=1`` under ``/usr/bin/time`` at a load average of about 10 to 12. Every
+task gave its expected result (22 passed, ``flush_data`` passed and ``flush_cover``
+failed as known issues) in 2,683 s of wall time and 2,825 CPU seconds (2,760 user, 65
+system), which is above the budget of 2,000 CPU seconds. The eleven slice tasks of the
+task table took 1,479 s of it one after another, against 1,632 s in their single runs.
+``repl_part`` (287 s) and ``repl_least`` (372 s) did not change and took 52 s and 51 s
+more than in the last run, so part of the rise is the load. With half the cores, as
+``.ci/run`` gives ``make formal`` on eight cores, the run was not timed.
+
 Not tested yet
 --------------
 
