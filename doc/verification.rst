@@ -2576,7 +2576,7 @@ failed as known issues) in 2,683 s of wall time and 2,825 CPU seconds (2,760 use
 system), which is above the budget of 2,000 CPU seconds. The eleven slice tasks of the
 task table took 1,479 s of it one after another, against 1,632 s in their single runs.
 ``repl_part`` (287 s) and ``repl_least`` (372 s) did not change and took 52 s and 51 s
-more than in the last run, so part of the rise is the load. With half the cores, as
+more than in the last run, so part of the rise is the load. With a quarter of the cores, as
 ``.ci/run`` gives ``make formal`` on eight cores, the run was not timed.
 
 Not tested yet
