@@ -1663,7 +1663,8 @@ by simulating 66 cycles of fixed traffic. We read ``formal/slice`` (all but the 
 harness), ``lgn_slice_start_chk`` and the RTL that they constrain, simulated the busy
 start in Yosys with a waveform, and checked each finding against the RTL and the
 interface. Every slice task except the flush tasks was run again on this version after
-the fixes. None of the rows is a design fault.
+the fixes, one at a time and once more in a full run of ``formal/run_formal.sh``, and
+every one passed. None of the rows is a design fault.
 
 .. list-table::
    :header-rows: 1
