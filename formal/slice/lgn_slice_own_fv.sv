@@ -286,8 +286,9 @@ module lgn_slice_own_fv
 
   // EVENTS
   // Outcomes at T4, where the tag RAM still holds the row that the lookup read. From the
-  // symbolic start the bound reaches hits, evictions and drain steps. From the busy start
-  // it also reaches installs and failed fills.
+  // symbolic start the bound reaches hits, evictions, drain steps and, with the scrubber
+  // free, scrub steps. From the busy start it also reaches installs and failed fills, and
+  // a hit shows free requests reaching the lines that the fixed traffic left.
   logic        outcome_valid;
   lgn_tp_out_t outcome;
   logic        outcome_set_full;
@@ -299,13 +300,16 @@ module lgn_slice_own_fv
 `ifdef LGN_FV_OWN
   always_ff @(posedge clk_i) begin
     if (rst_ni && swept_q) begin
-`ifdef LGN_FV_START
       cover (outcome_valid && outcome.kind inside {TP_OUT_READ_HIT, TP_OUT_WRITE_HIT});
+`ifdef LGN_FV_START
       cover (outcome_valid && outcome.kind == TP_OUT_MISS && outcome_set_full &&
              !outcome.victim_wb);
 `endif
       cover (outcome_valid && outcome.kind == TP_OUT_MISS && outcome.victim_wb);
       cover (u_slice.u_tag_pipe.s4_q.valid && u_slice.u_tag_pipe.s4_q.mt_drain);
+`ifdef LGN_FV_SCRUB
+      cover (u_slice.u_tag_pipe.s4_q.valid && u_slice.u_tag_pipe.s4_q.op == TP_OP_MT_SCRUB);
+`endif
 `ifdef LGN_FV_BUSY
       cover (outcome_valid && outcome.kind == TP_OUT_INSTALL);
       cover (outcome_valid && outcome.kind == TP_OUT_FILL_FAIL);
