@@ -217,6 +217,44 @@ PASSED`` or ``TEST FAILED`` with its first reason.
    * - Configuration and counters
      - ``waymask_dirty``, ``quota_occupancy``, ``stash_enable``, ``apb_registers``,
        ``counters_partition``.
+   * - Maintenance under load
+     - Commands run beside random reads, writes and stashes on all eight ports, sent
+       in bursts with no gap and quieter stretches so that the traffic lasts through
+       the walks. When a command reports done, every byte of every line in its scope
+       must hold in memory what the model held before the ``MAINT_CMD`` write began, or
+       the data of a write still open then or sent later. Each accepted command must
+       read back from ``MAINT_CMD`` without its reserved bits, ``MAINT_STATUS`` must
+       never show ``BUSY`` and ``DONE`` both set or both clear, and ``MAINT_DONE`` and
+       the maintenance interrupt must be set at done and fall at the clear. Half of the
+       commands are followed at once by a second one of the same scope, which must be
+       refused while the first runs. Illegal commands and ``CNT_SEL`` with ``KIND`` 3 are written at
+       random, also between the two APB accesses of a counter read, and the request
+       record must count every refused write and hold the first one. Racing counter
+       reads must never fall, and the hits and misses of a slice and partition must
+       lie between the lookups answered before the read and those accepted by its end.
+       ``maint_load_commands``: commands of every scope back to back and a quota drop
+       halfway that starts drains. ``maint_load_partition``: partition 7 owns lines in
+       ways 0 to 5 of the traffic's sets, which the traffic hits and writes but cannot
+       evict, because its partitions may allocate ways 8 to 15 only. A clean by
+       partition 7 must leave its occupancy unchanged and an invalidate by partition 7
+       must leave it at zero in every slice. ``maint_load_stash_quota``: partition 4
+       stashes with ``STASH.EN`` at a quota of 6 lines and partition 5 at a quota of 0
+       beside commands over every line. Polled occupancy must stay at or below 6 and
+       at 0, and each stash of partition 5 must be in memory, with one write and no
+       read of its line, when its ACK comes. ``maint_load_counters``: one request per
+       slice in flight in all eight slices, so the replacement model predicts every hit
+       and miss. Racing reads must lie between the model's count before and after the
+       read, plus one for a request of that slice and partition in flight. Between the
+       rounds, commands by partition, by address and over every line run alone, each
+       must write back exactly the model's dirty lines in scope, and every counter must
+       equal the model's. ``maint_load_reset``: three resets while a command runs. The
+       maintenance registers and interrupts must then read zero, and a command written
+       during the sweep must complete. ``maint_load_long`` (2048 sets): stashes, masks,
+       quotas and stash enables changed under traffic, the patrol scrubber at 200
+       cycles, commands by address and racing counter reads, then the settled occupancy
+       and lookup counter checks of the full flush and a read of every line. A walk over
+       2048 sets takes 65,000 cycles, which does not fit the test's time, so it has no
+       walk. Counter wrap at 2^32 cannot be reached in simulation and is not tested.
    * - Quota flags at a boundary
      - ``quota_boundary_behind``: in four slices a partition with quota 10, quota 5
        pending and four lines (one dirty in set 20) makes the miss to set 21 that ends

@@ -329,9 +329,10 @@ class lgn_env;
   // failed fill, a drain or an uncorrectable tag entry, and otherwise a miss with
   // allocation replaces a victim or fills an invalid way. So with the reset configuration,
   // no maintenance command and no failed fill since reset, a set holds exactly min(16, D)
-  // valid lines, D being the lines of the set that a read or write looked up. In a set with
-  // D at most 16 nothing was evicted and each line belongs to the partition of its first
-  // lookup, which the model knows when only one partition read or wrote the line. Every
+  // valid lines, D being the lines of the set that a read, a write or a stash of a
+  // partition with STASH.EN looked up. In a set with D at most 16 nothing was evicted and
+  // each line belongs to the partition of its first lookup, which the model knows when
+  // only one partition read or wrote the line. Every
   // other case gets bounds: at most min(16, D) lines per set and at most the lines that a
   // partition looked up, never more than its quota.
   task check_settled_occupancy(counter_table_t occupancy);
@@ -352,7 +353,9 @@ class lgn_env;
       foreach (port[index].lookups[position]) begin
         lgn_requester::lookup_t entry = port[index].lookups[position];
         int unsigned slice = lgn_pkg::slice_of_line(entry.line);
-        if (entry.stash) continue;
+        // A stash allocates only with STASH.EN set
+        if (entry.stash && !regs.applied.stash_en[entry.part] && !regs.pending.stash_en[entry.part])
+          continue;
         set_lines[slice][set_of_line(entry.line)][entry.line] = 1'b1;
         if (!owners.exists(entry.line)) owners[entry.line] = 0;
         owners[entry.line] |= 1 << entry.part;
