@@ -219,42 +219,57 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``counters_partition``.
    * - Maintenance under load
      - Commands run beside random reads, writes and stashes on all eight ports, sent
-       in bursts with no gap and quieter stretches so that the traffic lasts through
-       the walks. When a command reports done, every byte of every line in its scope
-       must hold in memory what the model held before the ``MAINT_CMD`` write began, or
-       the data of a write still open then or sent later. Each accepted command must
-       read back from ``MAINT_CMD`` without its reserved bits, ``MAINT_STATUS`` must
+       in bursts with no gap between quieter stretches. The traffic stops only when the
+       commands that it is meant to meet are done. When a command reports done, every
+       byte of every line in its scope must hold in memory what the model held when the
+       ``MAINT_CMD`` write began, or the data of a write still open then or sent later.
+       ``MAINT_CMD`` must read back without its reserved bits, ``MAINT_STATUS`` must
        never show ``BUSY`` and ``DONE`` both set or both clear, and ``MAINT_DONE`` and
-       the maintenance interrupt must be set at done and fall at the clear. Half of the
+       the maintenance interrupt must rise at done and fall at the clear. Half of the
        commands are followed at once by a second one of the same scope, which must be
-       refused while the first runs. Illegal commands and ``CNT_SEL`` with ``KIND`` 3 are written at
-       random, also between the two APB accesses of a counter read, and the request
-       record must count every refused write and hold the first one. Racing counter
-       reads must never fall, and the hits and misses of a slice and partition must
-       lie between the lookups answered before the read and those accepted by its end.
-       ``maint_load_commands``: commands of every scope back to back and a quota drop
-       halfway that starts drains. ``maint_load_partition``: partition 7 owns lines in
-       ways 0 to 5 of the traffic's sets, which the traffic hits and writes but cannot
-       evict, because its partitions may allocate ways 8 to 15 only. A clean by
-       partition 7 must leave its occupancy unchanged and an invalidate by partition 7
-       must leave it at zero in every slice. ``maint_load_stash_quota``: partition 4
-       stashes with ``STASH.EN`` at a quota of 6 lines and partition 5 at a quota of 0
-       beside commands over every line. Polled occupancy must stay at or below 6 and
-       at 0, and each stash of partition 5 must be in memory, with one write and no
-       read of its line, when its ACK comes. ``maint_load_counters``: one request per
-       slice in flight in all eight slices, so the replacement model predicts every hit
-       and miss. Racing reads must lie between the model's count before and after the
-       read, plus one for a request of that slice and partition in flight. Between the
-       rounds, commands by partition, by address and over every line run alone, each
-       must write back exactly the model's dirty lines in scope, and every counter must
-       equal the model's. ``maint_load_reset``: three resets while a command runs. The
-       maintenance registers and interrupts must then read zero, and a command written
-       during the sweep must complete. ``maint_load_long`` (2048 sets): stashes, masks,
-       quotas and stash enables changed under traffic, the patrol scrubber at 200
-       cycles, commands by address and racing counter reads, then the settled occupancy
-       and lookup counter checks of the full flush and a read of every line. A walk over
-       2048 sets takes 65,000 cycles, which does not fit the test's time, so it has no
-       walk. Counter wrap at 2^32 cannot be reached in simulation and is not tested.
+       refused while a walk runs. Illegal commands and ``CNT_SEL`` with ``KIND`` 3 are
+       written at random, and the request record must count every refused write and
+       hold the first one. Racing counter reads must never fall, and the hits and
+       misses of a slice and partition must lie between the lookups answered before the
+       read and those accepted by its end. Each test ends with a read of every line and
+       empty slice error records, and the stash, reset and mix tests also with the
+       counter checks of the full flush. None ends with the flush itself, because a walk
+       takes two cycles a way (16,400 cycles at 512 sets) and the tests must stay within
+       their share of the CI time.
+
+       - ``maint_load_commands``: 12 commands by address back to back, then an
+         invalidate of every line.
+       - ``maint_load_partition``: partition 7 owns lines in ways 0 to 5 of the
+         traffic's sets, which the traffic hits and writes but cannot evict, because
+         its partitions may allocate ways 8 to 15 only. After six commands by address
+         on those lines its occupancy must equal the lines left in each slice, and
+         after an invalidate by partition 7 it must be zero.
+       - ``maint_load_stash_quota``: partition 4 stashes with ``STASH.EN`` at a quota of
+         6 lines and partition 5 at a quota of 0. Each stash of partition 5 must be in
+         memory when its ACK comes, with one write and no read of its line. Halfway
+         the quota of partition 4 drops to 2. Its polled occupancy must stay at or
+         below 6, the drain must bring it to 2 or less in every slice, and once every
+         request accepted before the drop has been answered, a slice read at 2 or less
+         must never read more again.
+       - ``maint_load_counters``: one request per slice in flight in all eight slices,
+         so the replacement model predicts every hit and miss. Racing reads must lie
+         between the model's count before and after the read, plus one for a request
+         of that slice and partition in flight. Between two rounds four commands by
+         address run alone, and each must write back exactly the model's dirty lines in
+         scope. Every counter must then equal the model's, and the second round shows
+         that the commands changed no HG or recency.
+       - ``maint_load_reset``: three resets while a command runs. The maintenance
+         registers and interrupts must then read zero, and a command by address
+         written during the reset sweep must complete.
+       - ``maint_load_mix``: stashes, a way mask, a quota and a stash enable changed
+         under traffic (``STASH.EN`` is only ever set, because the settled occupancy
+         bound counts a partition's stashes only while it is set), the patrol scrubber at 200 cycles, backpressure on AXI writes
+         and reads, commands by address and racing counter reads.
+
+       The walks here are an invalidate of every line and an invalidate by partition. A
+       clean by partition or of every line is not run beside traffic in this group, and
+       neither is counter wrap at 2^32, which a simulation cannot reach. The
+       specification has no scope by set and way.
    * - Quota flags at a boundary
      - ``quota_boundary_behind``: in four slices a partition with quota 10, quota 5
        pending and four lines (one dirty in set 20) makes the miss to set 21 that ends

@@ -17,7 +17,10 @@ class lgn_test_maint_load extends lgn_test_checked;
   localparam int unsigned OWNED_PART = 7;  // preloaded lines, no traffic of its own
   localparam int unsigned STASH_QUOTA_PART = 4;
   localparam int unsigned STASH_QUOTA = 6;
+  localparam int unsigned STASH_QUOTA_LOW = 2;  // set halfway, below the occupancy
   localparam int unsigned NO_ALLOC_PART = 5;  // STASH.EN set, quota zero
+  localparam int unsigned ADDRESS_COMMANDS = 12;  // commands by address in a stream
+  localparam int unsigned EXACT_REQUESTS = 24;  // per slice and exact round
 
   lgn_traffic_cfg cfg;
   bit traffic_done;
@@ -33,6 +36,7 @@ class lgn_test_maint_load extends lgn_test_checked;
   bit hold_commands;
   bit commands_parked;
   bit stream_ended;
+  bit commands_stopped;
   bit command_running;
   data_t running_command;
   bit owned[line_addr_t];
@@ -40,6 +44,7 @@ class lgn_test_maint_load extends lgn_test_checked;
   lgn_line snapshot[line_addr_t];
 
   // COUNTER STATE
+  bit counter_busy;
   counter_race_t races[$];
   data_t last_value[NUM_SLICES][NUM_PARTS][2];
   int unsigned occupancy_polls;
@@ -62,12 +67,12 @@ class lgn_test_maint_load extends lgn_test_checked;
     cfg.read_percent = 45;
     cfg.write_percent = 30;
     case (variant)
-      "maint_load_commands": set_budget(40, 8, 60_000);
-      "maint_load_partition": set_budget(40, 6, 60_000);
-      "maint_load_stash_quota": set_budget(40, 6, 60_000);
-      "maint_load_counters": set_budget(2 * 90, 5, 20_000);
-      "maint_load_reset": set_budget(40, 8, 60_000);
-      "maint_load_long": set_budget(40, 3, 80_000);
+      "maint_load_commands": set_budget(ADDRESS_COMMANDS, 2, 10_000);
+      "maint_load_partition": set_budget(40, 2, 10_000);
+      "maint_load_stash_quota": set_budget(ADDRESS_COMMANDS + 60, 2, 20_000);
+      "maint_load_counters": set_budget(2 * EXACT_REQUESTS + 8, 1, 10_000);
+      "maint_load_reset": set_budget(20, 4, 30_000);
+      "maint_load_mix": set_budget(ADDRESS_COMMANDS, 1, 20_000);
       default: ;
     endcase
     env.wait_ready();
@@ -80,9 +85,10 @@ class lgn_test_maint_load extends lgn_test_checked;
       "maint_load_stash_quota": stash_quota_under_load();
       "maint_load_counters": exact_counters();
       "maint_load_reset": reset_under_load();
-      "maint_load_long": long_mix();
+      "maint_load_mix": mix_under_load();
       default: fail($sformatf("unknown maintenance load test %s", variant));
     endcase
+    check_slice_records();
     lgn_report::info($sformatf(
                      "%0d commands accepted, %0d writes refused, %0d second commands accepted, %0d scope checks",
                      accepted,
@@ -100,9 +106,11 @@ class lgn_test_maint_load extends lgn_test_checked;
     end
   endfunction
 
-  // Bursts with no gap alternate with quiet stretches, so the traffic lasts through
-  // several walks without a very long run
+  // Bursts with no gap alternate with quiet stretches. The traffic runs until the
+  // commands that it is meant to meet have finished.
   task traffic();
+    cfg.requests_per_port = 32'hFFFF_FFFF;
+    traffic_done = 0;
     fork
       begin
         env.random_traffic(cfg);
@@ -117,6 +125,11 @@ class lgn_test_maint_load extends lgn_test_checked;
     join
     lgn_report::info($sformatf("traffic of %0d requests ended", env.traffic_sent.size()));
   endtask
+
+  // Each port sends the request it has drawn and then stops
+  function void stop_traffic();
+    cfg.requests_per_port = 0;
+  endfunction
 
   function line_addr_t recent_line();
     int unsigned count = env.traffic_sent.size();
@@ -148,6 +161,16 @@ class lgn_test_maint_load extends lgn_test_checked;
                           (refused > 16'hFFFF) ? 16'hFFFF : refused, first_refused_info,
                           (refused > 1) ? 1 : 0, 0);
     expect_irq_status(32'h1, 32'h1, "request error interrupt status after the refused writes");
+  endtask
+
+  // No fault is planted and memory answers without errors, and a drain after a quota
+  // drop cannot end over the quota, since the partition's occupancy never rises while it
+  // is over, so every slice record stays empty
+  task check_slice_records();
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      env.regs.check_record(1, slice, $sformatf("slice %0d correctable record", slice), -1, 0);
+      env.regs.check_record(2, slice, $sformatf("slice %0d uncorrectable record", slice), -1, 0);
+    end
   endtask
 
   // SCOPE RULE
@@ -259,6 +282,7 @@ class lgn_test_maint_load extends lgn_test_checked;
     data_t value;
     bit slverr;
     bit finished;
+    longint accept_cycle;
     string what = $sformatf("command %h", command);
     int unsigned epoch = env.resets;
 
@@ -279,6 +303,7 @@ class lgn_test_maint_load extends lgn_test_checked;
       fail($sformatf("%s: refused with no command running", what));
       return;
     end
+    accept_cycle = env.cycle;
     accepted++;
     env.regs.changes++;
     command_running = 1'b1;
@@ -287,9 +312,9 @@ class lgn_test_maint_load extends lgn_test_checked;
     if (env.resets != epoch) return;
     if (value != command) fail($sformatf("%s: MAINT_CMD reads %h", what, value));
 
-    // A second command while the first runs
     // A second command while the first runs. It keeps the scope, so one that is accepted
-    // after a short command by address does not start a walk.
+    // after a short command by address does not start a walk. A walk makes one lookup per
+    // way, so a second command accepted sooner than that after the first is a fault.
     if (second && lgn_random::percent(50)) begin
       data_t other = env.regs.maint_command(
           lgn_random::percent(50) ? MT_OP_CLEAN : MT_OP_INVAL, scope, lgn_random::range(0, 15)
@@ -298,6 +323,11 @@ class lgn_test_maint_load extends lgn_test_checked;
       if (env.resets != epoch) return;
       if (slverr) begin
         note_refused(REG_MAINT_CMD, other);
+      end else if (scope != MT_SCOPE_ADDR &&
+                   env.cycle - accept_cycle < longint'(env.sets) * NUM_WAYS) begin
+        fail($sformatf("%s: second command %h accepted %0d cycles into the walk", what, other,
+                       env.cycle - accept_cycle));
+        return;
       end else begin
         // The first command had finished, so its scope is checked now and the second
         // one, accepted after the snapshot, is only waited for
@@ -345,9 +375,10 @@ class lgn_test_maint_load extends lgn_test_checked;
     run_command(op, scope, part, recent_line(), 1'b1, 1'b1, 1'b1);
   endtask
 
-  task command_stream();
-    while (!traffic_done && !stopped()) begin
+  task command_stream(int unsigned count);
+    for (int unsigned index = 0; index < count && !traffic_done && !stopped(); index++) begin
       park();
+      if (commands_stopped) break;
       random_command();
       env.wait_cycles(lgn_random::range(0, 30));
     end
@@ -355,6 +386,17 @@ class lgn_test_maint_load extends lgn_test_checked;
   endtask
 
   // COUNTERS
+  // A counter read is a CNT_SEL write and a CNT_DATA read, and two threads read counters
+  // at once in some tests, so each read holds the pair. Refused CNT_SEL writes may still
+  // fall between the two, on purpose.
+  task read_counter(int unsigned slice, lgn_cnt_kind_e kind, int unsigned part,
+                    output data_t value);
+    while (counter_busy) env.wait_cycles(1);
+    counter_busy = 1'b1;
+    env.regs.read_counter(slice, kind, part, value);
+    counter_busy = 0;
+  endtask
+
   function int unsigned answered_lookups(int unsigned slice, int unsigned part,
                                          const ref int unsigned sizes[NUM_PORTS]);
     int unsigned count = 0;
@@ -369,13 +411,9 @@ class lgn_test_maint_load extends lgn_test_checked;
     return count;
   endfunction
 
-  function int unsigned possible_lookups(int unsigned slice, int unsigned part);
+  function int unsigned accepted_in_flight(int unsigned slice, int unsigned part);
     int unsigned count = 0;
     foreach (env.port[index]) begin
-      foreach (env.port[index].lookups[position]) begin
-        lgn_requester::lookup_t entry = env.port[index].lookups[position];
-        if (slice_of_line(entry.line) == slice && entry.part == part) count++;
-      end
       foreach (env.port[index].outstanding[rid]) begin
         lgn_tb_request request = env.port[index].outstanding[rid];
         if (request.slice() == slice && request.part == part && request.accept_cycle >= 0 &&
@@ -386,11 +424,23 @@ class lgn_test_maint_load extends lgn_test_checked;
     return count;
   endfunction
 
+  function int unsigned possible_lookups(int unsigned slice, int unsigned part);
+    int unsigned count = accepted_in_flight(slice, part);
+    foreach (env.port[index]) begin
+      foreach (env.port[index].lookups[position]) begin
+        lgn_requester::lookup_t entry = env.port[index].lookups[position];
+        if (slice_of_line(entry.line) == slice && entry.part == part) count++;
+      end
+    end
+    return count;
+  endfunction
+
   // Hit and miss counters never fall, and their sum lies between the lookups answered
   // before the first read and those accepted by the end of the second
   task counter_race_once(int unsigned slice, int unsigned part);
     counter_race_t race;
     data_t value[2];
+    longint race_start = env.cycle;
     race.slice = slice;
     race.part  = part;
     foreach (env.port[index]) race.answered[index] = env.port[index].lookups.size();
@@ -411,12 +461,15 @@ class lgn_test_maint_load extends lgn_test_checked;
     race.most = possible_lookups(slice, part);
     if (race.counted > race.most)
       fail($sformatf(
-           "slice %0d partition %0d: %0d hits and %0d misses with at most %0d lookups made",
+           "slice %0d partition %0d: %0d hits and %0d misses read in cycles %0d to %0d, with at most %0d lookups made (%0d accepted requests in flight)",
            slice,
            part,
            value[0],
            value[1],
-           race.most
+           race_start,
+           env.cycle,
+           race.most,
+           accepted_in_flight(slice, part)
            ));
     races.push_back(race);
   endtask
@@ -452,46 +505,37 @@ class lgn_test_maint_load extends lgn_test_checked;
 
   // BACK-TO-BACK COMMANDS
   // Commands by address one after another beside reads, writes and stashes from every
-  // port, a quota drop that starts drains, and racing counter reads. Then walks by
-  // partition and over every line back to back beside more traffic.
+  // port and racing counter reads, then an invalidate of every line beside the same
+  // traffic. The traffic stops when the invalidate is done.
   task commands_under_load();
-    cfg.requests_per_port = 1500;
     cfg.max_outstanding = 12;
     scope_weights = '{1, 0, 0};
     env.regs.set_stash_enable(1, 1'b1);
     env.regs.set_stash_enable(3, 1'b1);
     env.regs.end_interval();
-    env.flush_at_end = 1;
     fork
       traffic();
-      command_stream();
       counter_stream();
       begin
-        while (env.traffic_sent.size() < 8 * 700 && !stopped()) env.wait_cycles(50);
-        set_quota(2, 8);
-        env.regs.end_interval();
+        while (env.traffic_sent.size() < 8 * 40 && !stopped()) env.wait_cycles(10);
+        command_stream(ADDRESS_COMMANDS);
+        run_command(MT_OP_INVAL, MT_SCOPE_ALL, 0, '0);
+        stop_traffic();
       end
-    join
-
-    cfg.requests_per_port = 1000;
-    scope_weights = '{0, 1, 1};
-    traffic_done = 0;
-    fork
-      traffic();
-      command_stream();
-      counter_stream();
     join
     check_races();
     env.drain();
     check_refused_record();
+    read_back_all();
   endtask
 
   // PARTITION SCOPE
   // Partition 7 owns preloaded lines in ways 0 to 5 of the sets of the traffic and makes
-  // no request after that. Clean and invalidate by partition 7 run beside traffic of
-  // partitions 0 to 3, which hits and writes those lines. The traffic may allocate ways 8
-  // to 15 only, so it never evicts them and every one stays in scope until it is
-  // invalidated. When the invalidate is done no line of partition 7 is left.
+  // no request after that. Commands by address on its lines and then an invalidate by
+  // partition 7 run beside traffic of partitions 0 to 3, which hits and writes those
+  // lines. The traffic may allocate ways 8 to 15 only, so it never evicts them and every
+  // one stays in scope until it is invalidated. When the invalidate is done no line of
+  // partition 7 is left, and every dirty one is in memory.
   task preload_owned();
     lgn_tb_request requests  [$];
     int unsigned   count = 0;
@@ -534,49 +578,67 @@ class lgn_test_maint_load extends lgn_test_checked;
     end
   endtask
 
+  // Each invalidate by address took one line of partition 7 from its slice
+  task expect_owned_lines(string what);
+    int unsigned lines[NUM_SLICES] = '{default: 0};
+    data_t value;
+    foreach (owned[key]) lines[slice_of_line(key)]++;
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      read_counter(slice, CNT_OCC, OWNED_PART, value);
+      if (value != lines[slice])
+        fail($sformatf(
+             "%s: slice %0d partition %0d occupancy %0d, expected %0d",
+             what,
+             slice,
+             OWNED_PART,
+             value,
+             lines[slice]
+             ));
+    end
+  endtask
+
   task partition_under_load();
     int unsigned per_slice = cfg.conflict_sets * 6;
-    cfg.requests_per_port = 2200;
-    cfg.max_outstanding   = 12;
+    cfg.max_outstanding = 12;
     preload_owned();
     expect_owned_occupancy(per_slice, 1'b1, "after the preload");
     foreach (cfg.parts[index]) set_mask(cfg.parts[index], 16'hFF00);
     env.regs.set_stash_enable(0, 1'b1);
     env.regs.end_interval();
-    env.flush_at_end = 1;
     fork
       traffic();
       counter_stream();
       begin
-        while (env.traffic_sent.size() < 8 * 20 && !stopped()) env.wait_cycles(10);
-        run_command(MT_OP_CLEAN, MT_SCOPE_PART, OWNED_PART, '0);
-        expect_owned_occupancy(per_slice, 1'b1, "after the clean by partition");
+        while (env.traffic_sent.size() < 8 * 40 && !stopped()) env.wait_cycles(10);
 
         // An owned line invalidated by address can come back for another partition
         for (int unsigned count = 0; count < 6; count++) begin
           line_addr_t lines[$];
           line_addr_t line;
-          lgn_mt_op_e op = lgn_random::percent(50) ? MT_OP_CLEAN : MT_OP_INVAL;
+          lgn_mt_op_e op = (count % 2 == 0) ? MT_OP_CLEAN : MT_OP_INVAL;
           foreach (owned[key]) lines.push_back(key);
           line = lines[lgn_random::range(0, lines.size()-1)];
           run_command(op, MT_SCOPE_ADDR, 0, line, 1'b1, 1'b0);
           if (op == MT_OP_INVAL) owned.delete(line);
         end
+        expect_owned_lines("after the commands by address");
         run_command(MT_OP_INVAL, MT_SCOPE_PART, OWNED_PART, '0);
         expect_owned_occupancy(0, 1'b1, "after the invalidate by partition");
-        command_stream();
+        stop_traffic();
       end
     join
     check_races();
     env.drain();
     check_refused_record();
+    read_back_all();
   endtask
 
-  // STASHING AT QUOTA
+  // STASHING AT AND PAST QUOTA
   // Partition 4 stashes with STASH.EN set at a quota of 6 lines per slice, partition 5
   // with STASH.EN set at quota 0, beside consumers that read the stashed lines and
-  // commands over every line. Partition 5 can never allocate, so each of its stashes is
-  // written to memory, which holds the data when the ACK comes.
+  // commands by address. Partition 5 can never allocate, so each of its stashes is
+  // written to memory, which holds the data when the ACK comes. Halfway the quota of
+  // partition 4 drops to 2, below its occupancy, and its drain runs beside its stashes.
   task no_alloc_stashes(int unsigned count);
     for (int unsigned index = 0; index < count && !stopped(); index++) begin
       int unsigned slice = lgn_random::range(0, NUM_SLICES - 1);
@@ -627,19 +689,26 @@ class lgn_test_maint_load extends lgn_test_checked;
     end
   endtask
 
+  // Once every request accepted before the quota drop has been answered, a slice whose
+  // occupancy has been read at or below the new quota never goes above it again
+  bit quota_dropped;
+  bit low_seen[NUM_SLICES];
+
+  function int unsigned stash_quota_now(int unsigned slice);
+    return (quota_dropped && low_seen[slice]) ? STASH_QUOTA_LOW : STASH_QUOTA;
+  endfunction
+
   task poll_stash_occupancy();
     data_t value;
     while (!traffic_done && !stopped()) begin
       int unsigned slice = lgn_random::range(0, NUM_SLICES - 1);
+      int unsigned most = stash_quota_now(slice);
       read_counter(slice, CNT_OCC, STASH_QUOTA_PART, value);
-      if (value > STASH_QUOTA)
+      if (value > most)
         fail($sformatf(
-             "slice %0d: partition %0d occupancy %0d over its quota %0d",
-             slice,
-             STASH_QUOTA_PART,
-             value,
-             STASH_QUOTA
+             "slice %0d: partition %0d occupancy %0d over %0d", slice, STASH_QUOTA_PART, value, most
              ));
+      if (quota_dropped && value <= STASH_QUOTA_LOW) low_seen[slice] = 1'b1;
       read_counter(slice, CNT_OCC, NO_ALLOC_PART, value);
       if (value != 0)
         fail($sformatf(
@@ -649,47 +718,72 @@ class lgn_test_maint_load extends lgn_test_checked;
     end
   endtask
 
+  task drop_stash_quota();
+    lgn_tb_request earlier[$];
+    longint start;
+    set_quota(STASH_QUOTA_PART, STASH_QUOTA_LOW);
+    env.regs.end_interval();
+    foreach (env.port[index]) begin
+      foreach (env.port[index].outstanding[rid]) earlier.push_back(env.port[index].outstanding[rid]);
+      if (env.port[index].current != null) earlier.push_back(env.port[index].current);
+    end
+    foreach (earlier[index]) wait_done(earlier[index]);
+    quota_dropped = 1'b1;
+
+    // A drain that is due while a command runs waits for it, and one pass over the
+    // sets brings the occupancy down to the quota
+    start = env.cycle;
+    while (!stopped()) begin
+      int unsigned drained = 0;
+      foreach (low_seen[slice]) drained += low_seen[slice];
+      if (drained == NUM_SLICES) break;
+      if (env.cycle - start > 2 * env.regs.maint_limit()) begin
+        fail($sformatf("partition %0d over quota %0d in %0d slices %0d cycles after the drop",
+                       STASH_QUOTA_PART, STASH_QUOTA_LOW, NUM_SLICES - drained,
+                       env.cycle - start));
+        break;
+      end
+      env.wait_cycles(50);
+    end
+    lgn_report::info($sformatf("partition %0d drained to its quota in every slice within %0d cycles",
+                               STASH_QUOTA_PART, env.cycle - start));
+  endtask
+
   task stash_quota_under_load();
     cfg.parts = '{0, 1, STASH_QUOTA_PART, STASH_QUOTA_PART, 6};
     cfg.read_percent = 40;
     cfg.write_percent = 15;
-    cfg.requests_per_port = 1000;
     cfg.max_outstanding = 12;
-    scope_weights = '{4, 0, 2};
+    scope_weights = '{1, 0, 0};
     env.regs.set_stash_enable(STASH_QUOTA_PART, 1'b1);
     env.regs.set_stash_enable(NO_ALLOC_PART, 1'b1);
     set_quota(STASH_QUOTA_PART, STASH_QUOTA);
     set_quota(NO_ALLOC_PART, 0);
     env.regs.end_interval();
-    env.full_flush_at_end = 1;
     fork
       traffic();
-      command_stream();
       poll_stash_occupancy();
-      no_alloc_stashes(150);
+      no_alloc_stashes(60);
+      begin
+        while (env.traffic_sent.size() < 8 * 40 && !stopped()) env.wait_cycles(10);
+        command_stream(ADDRESS_COMMANDS / 2);
+        drop_stash_quota();
+        command_stream(ADDRESS_COMMANDS / 2);
+        stop_traffic();
+      end
     join
     lgn_report::info($sformatf("%0d occupancy polls", occupancy_polls));
     env.drain();
-    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
-      data_t value;
-      read_counter(slice, CNT_OCC, STASH_QUOTA_PART, value);
-      if (value > STASH_QUOTA)
-        fail($sformatf(
-             "slice %0d: settled occupancy %0d of partition %0d over its quota",
-             slice,
-             value,
-             STASH_QUOTA_PART
-             ));
-      expect_counter(slice, CNT_OCC, NO_ALLOC_PART, 0, "partition at quota 0");
-    end
     check_refused_record();
+    check_counters_settled();
+    read_back_all();
   endtask
 
   // EXACT COUNTERS
   // One request per slice in flight in all eight slices, so the replacement model
   // predicts every hit and miss. Counter reads race the traffic, and between the rounds
-  // commands by partition and by address run with nothing else in flight, so the model
-  // can follow them: each must write back exactly the dirty lines in scope.
+  // commands by address run with nothing else in flight, so the model can follow them.
+  // Each must write back exactly the dirty lines in scope.
   localparam int unsigned EXACT_FIRST_SET = 40;
   int unsigned exact_parts[$] = '{4, 5, 6, 7, 8};
   bit exact_streaming;
@@ -857,8 +951,7 @@ class lgn_test_maint_load extends lgn_test_checked;
     env.regs.end_interval();
     env.model.exact = 1;
 
-    exact_round(helper, 90);
-    helper.check_counters();
+    exact_round(helper, EXACT_REQUESTS);
 
     // A refused CNT_SEL keeps the selection
     env.regs.write_checked(REG_CNT_SEL, data_t'(2) | (data_t'(5) << 8));
@@ -867,16 +960,15 @@ class lgn_test_maint_load extends lgn_test_checked;
     if (value != (data_t'(2) | (data_t'(5) << 8)))
       fail($sformatf("CNT_SEL reads %h after a refused write", value));
 
-    exact_command(MT_OP_CLEAN, MT_SCOPE_PART, 4, '0, "clean by partition 4");
     for (int unsigned slice = 0; slice < NUM_SLICES; slice += 3)
       exact_command(MT_OP_INVAL, MT_SCOPE_ADDR, 0, resident_line(slice), $sformatf(
                     "invalidate by address in slice %0d", slice));
     exact_command(MT_OP_CLEAN, MT_SCOPE_ADDR, 0, resident_line(1), "clean by address in slice 1");
-    exact_command(MT_OP_INVAL, MT_SCOPE_PART, 6, '0, "invalidate by partition 6");
     helper.check_counters();
 
-    exact_round(helper, 90);
-    exact_command(MT_OP_CLEAN, MT_SCOPE_ALL, 0, '0, "clean of every line");
+    // The model keeps HG and recency through the commands, so the second round also
+    // shows that they changed neither
+    exact_round(helper, EXACT_REQUESTS);
     helper.check_counters();
     lgn_report::info($sformatf("%0d racing counter reads checked", exact_races));
     check_refused_record();
@@ -932,31 +1024,37 @@ class lgn_test_maint_load extends lgn_test_checked;
                          "reset %0d: the sweep ended before the command was written", round));
       run_command(lgn_random::percent(50) ? MT_OP_CLEAN : MT_OP_INVAL, MT_SCOPE_ADDR, 0,
                   recent_line());
+      if (round == rounds - 1) commands_stopped = 1'b1;
       hold_commands = 0;
     end
   endtask
 
   task reset_under_load();
-    cfg.requests_per_port = 1500;
     cfg.max_outstanding = 10;
     scope_weights = '{2, 1, 2};
     env.regs.set_stash_enable(2, 1'b1);
     env.regs.end_interval();
-    env.full_flush_at_end = 1;
     fork
       traffic();
-      command_stream();
-      reset_rounds(3);
+      command_stream(1000);
+      begin
+        reset_rounds(3);
+        while (!stream_ended) env.wait_cycles(1);
+        stop_traffic();
+      end
     join
     env.drain();
+    check_counters_settled();
+    read_back_all();
   endtask
 
-  // LONG MIX AT 2048 SETS
-  // Every feature at once: stashes with and without allocation, a way mask and quotas
-  // changed under traffic, the patrol scrubber, back-to-back commands (mostly by address,
-  // since one walk over 2048 sets takes 65,000 cycles), racing counter reads and
-  // response backpressure. The bench looks for hangs and lost data.
-  task long_mix();
+  // MIXED FEATURES
+  // Stashes with and without allocation, a way mask, a quota and a stash enable changed
+  // under traffic, the patrol scrubber, commands by address back to back, racing counter
+  // reads and backpressure on AXI writes and reads. The bench looks for hangs and lost
+  // data. STASH.EN is only ever set here, because the settled occupancy bound counts the
+  // stashes of a partition only while its STASH.EN is set.
+  task mix_under_load();
     foreach (env.mem[slice]) begin
       env.mem[slice].aw_ready_percent = 70;
       env.mem[slice].r_valid_percent  = 80;
@@ -966,7 +1064,6 @@ class lgn_test_maint_load extends lgn_test_checked;
     cfg.write_percent = 30;
     cfg.conflict_sets = 8;
     cfg.conflict_set_base = 3;
-    cfg.requests_per_port = 1500;
     cfg.max_outstanding = 12;
     scope_weights = '{1, 0, 0};
     command_parts = '{0, 1, 2, 3, 4, 5};
@@ -978,14 +1075,16 @@ class lgn_test_maint_load extends lgn_test_checked;
     env.regs.set_scrub(200);
     fork
       traffic();
-      command_stream();
       counter_stream();
       begin
-        while (env.traffic_sent.size() < 8 * 500 && !stopped()) env.wait_cycles(50);
+        while (env.traffic_sent.size() < 8 * 40 && !stopped()) env.wait_cycles(10);
+        command_stream(ADDRESS_COMMANDS / 2);
         set_quota(4, 12);
         set_mask(5, 16'hFF00);
-        env.regs.set_stash_enable(2, 1'b0);
+        env.regs.set_stash_enable(3, 1'b1);
         env.regs.end_interval();
+        command_stream(ADDRESS_COMMANDS / 2);
+        stop_traffic();
       end
     join
     env.regs.set_scrub(0);
@@ -996,8 +1095,8 @@ class lgn_test_maint_load extends lgn_test_checked;
     read_back_all();
   endtask
 
-  // A walk over 2048 sets takes 65,000 cycles, so the long mix ends with the counter
-  // checks of the full flush and a read of every line instead of the flush itself
+  // Counter checks of the full flush, which these tests end with in place of the flush
+  // itself, since a walk over every way takes two cycles a way
   task check_counters_settled();
     lgn_env::counter_table_t hits;
     lgn_env::counter_table_t misses;

@@ -142,7 +142,7 @@ function automatic lgn_test lgn_select_test(string name);
       test  = flood;
     end
     "maint_load_commands", "maint_load_partition", "maint_load_stash_quota",
-        "maint_load_counters", "maint_load_reset", "maint_load_long": begin
+        "maint_load_counters", "maint_load_reset", "maint_load_mix": begin
       maint_load = new(name, name);
       test = maint_load;
     end
