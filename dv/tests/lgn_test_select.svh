@@ -21,6 +21,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_quota_replay quota_replay;
   lgn_test_flood flood;
   lgn_test_part_load part_load;
+  lgn_test_maint_load maint_load;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -146,6 +147,11 @@ function automatic lgn_test lgn_select_test(string name);
     begin
       part_load = new(name, name);
       test = part_load;
+    end
+    "maint_load_commands", "maint_load_partition", "maint_load_stash_quota",
+        "maint_load_counters", "maint_load_reset", "maint_load_mix": begin
+      maint_load = new(name, name);
+      test = maint_load;
     end
     default: test = null;
   endcase
