@@ -62,7 +62,7 @@ trackers. The layout slice has 512 sets, and the slice proofs run at 4 sets, 4 w
 | `make synth` | the above, the top level synthesized with the slice as a black box, the top timed with the slice netlist in all eight instances (as synthesized, and with the buffered slice under the top level's own logic), and `syn/report.py`, which fails on a missing section, an unparsed line or a failing path that `syn/known_issues.txt` does not list (outside CI) |
 | `make synth-unit-<unit>` | one unit of the slice synthesized alone at its layout size (or at `LGN_PARAMS_<unit>` given on the command line), buffered, and timed at both corners with the unit SDC of the layout flow (outside CI) |
 | `make pnr` | unit-by-unit layout of the 512-set slice with the stock flow from one `syn/pnr/config.mk` and one `syn/pnr/lgn_unit.sdc`, setup and hold of the routed design at both corners, and `syn/pnr/report.py`; `make pnr-<unit>` lays out one unit (outside CI) |
-| `make netlist-test` | the maintenance engine, AXI master and reduced slice netlists started from unknown state in Icarus with every control output checked after reset, and `make netlist-top`, one top-level test with the maintenance engine's netlist in all eight slices (outside CI) |
+| `make netlist-test` | the slice netlist of `make synth-slice` (2048 sets) and the maintenance engine and AXI master netlists started from unknown state in Icarus with every control output checked after reset, the checks of the folded netlist, and `make netlist-top`, one top-level test on the 2048-set bench with the slice netlist in all eight slices (outside CI) |
 | `make model` | the rumur models (outside CI, installs the Debian package `rumur`) |
 
 The test command is `.ci/run`. It runs `make test COVERAGE=1` and then `make coverage`,
@@ -386,35 +386,53 @@ an older version).
 
 ## Netlist tests
 
-`make netlist-test` synthesizes each netlist with its unit's layout settings and
-parameters and the flow's area script, in a flow variant of its own, starts the
-maintenance engine, AXI master and slice netlists from unknown state in Icarus
-(`dv/netlist/xcheck.sh`), and runs one top-level test with the maintenance engine's
-netlist in place of its RTL in all eight slices. The cell models are the ones the platform ships, and the
-fakeram and fakeregfile macros have our own behavioural models. Every flop starts
-unknown, reset is held for eight cycles, and for 64 cycles after reset every control
-output must be known.
+`make netlist-test` runs on the slice netlist that `make synth-slice` writes (2048 sets,
+16 ways, 64 trackers, mapped with the flow's timing script), so the tests see the netlist
+that the timing figures come from. `NETLIST_SLICE` can name another slice netlist of that
+size. The maintenance engine and AXI master netlists are synthesized by the target itself,
+with their layout settings and the flow's area script. The fakeram and fakeregfile macros
+have our own behavioural models (`dv/netlist/lgn_macro_models.v`).
 
-The slice netlist is built at 512 sets, 4 ways and 9 trackers (372,545 cells and 42
-macros), because the full slice at 512 sets is about 600,000 cells. The top-level bench
-cannot be built at 4 ways or 9 trackers, because it passes only SETS to `lgn_llc` and its
-reference model assumes 16 ways. `make netlist-top NETLIST_TOP_UNIT=lgn_slice` builds the
-top level at its defaults around the reduced slice netlist instead. With the slice's
-netlist it now leaves out the checkers bound to the replaced units, strips the cell
-models' specify blocks and builds without optimization on one compiler job. Two earlier
-versions' builds passed 19 GB and 10 GB in Verilator's first pass, which reads the whole
-netlist into the bench before any C++ is written, and were stopped, so no top-level test
-has run with the slice netlist. No netlist was synthesized or checked on this version,
-because the machine's time alone went to the slice synthesis and the unit layouts. The
-results below are those of earlier versions.
+- X-check (`make netlist-xcheck-<unit>`, `dv/netlist/xcheck.sh`). Each netlist runs in
+  Icarus with the platform's cell models as shipped. Every flop starts unknown, every input
+  is held at zero, reset is held for eight cycles, and for 64 cycles after reset every
+  control output must be known. Control outputs are the single-bit ports and the valid,
+  ready, done, grant, pop, busy, free and full vectors. The other ports are counted, and
+  those still unknown in the last cycle are printed bit by bit.
+- Top-level test (`make netlist-top`). `smoke_read_miss` runs on the 2048-set bench with
+  the slice netlist in place of the RTL of all eight slices, and the checkers bound inside
+  the slice are left out. The bench is built through `rand_long`, the test listed at 2048
+  sets, and the test then runs on it with its own seed. The pass rule is the runner's.
+  `NETLIST_TOP_TEST` picks another test.
+- Folded netlist. The bench reads the netlist folded by `dv/netlist/fold_cells.py`. Every
+  combinational cell becomes one assignment per output, and the flops of one clock and one
+  reset net become vectors of up to 1,024 bits. As cell instances, the slice netlist took
+  more than 10 GB in Verilator before any C++ was written, and Verilator's time grows with
+  the square of the number of flop instances. `make netlist-fold-check` proves each folded
+  combinational cell equal to its model with Yosys. Yosys does not read the table
+  primitives of the flop models, so each flop cell is instead simulated beside its folded
+  form in Icarus for 20,000 random steps, with its asynchronous reset or set live and the
+  other pin tied high, as synthesis leaves them. A flop with both pins live is kept as an
+  instance of the shipped model. `make netlist-fold-compare-<unit>` runs a whole netlist
+  beside its folded form under random inputs and compares every output bit, unknown bits
+  included.
 
 | Netlist | Result | Make target |
 |---|---|---|
-| `lgn_slice`, 512 sets, 4 ways, 9 trackers | every control output known (11 control outputs), 4 of 6 data outputs unknown in the last cycle | `make netlist-xcheck-lgn_slice` |
-| `lgn_maint`, 512 sets | every control output known, no data output unknown | `make netlist-xcheck-lgn_maint` |
-| `lgn_axi_master` | every control output known, 5 data outputs unknown in the last cycle | `make netlist-xcheck-lgn_axi_master` |
-| `smoke_read_miss` with the `lgn_maint` netlist (512 sets, 16 ways, 64 trackers) in all eight slices of the RTL | passed (an earlier version, not run again) | `make netlist-top` |
-| `smoke_read_miss` with the reduced slice netlist in all eight slices | not run, the bench build passed 10 GB in its first Verilator pass and was stopped | `make netlist-top NETLIST_TOP_UNIT=lgn_slice` |
+| `lgn_slice`, 2048 sets, 681,505 cells (71,913 flops) and 364 macros | every control output known (11), 4 of 6 data outputs unknown in the last cycle (the response, AR, AW and W payloads), 243 to 309 s and 7.5 GB in Icarus | `make netlist-xcheck-lgn_slice` |
+| `lgn_maint`, 512 sets, 4,027 cells | every control output known, no data output unknown | `make netlist-xcheck-lgn_maint` |
+| `lgn_axi_master`, 64 trackers, 9,628 cells | every control output known, 5 data outputs unknown in the last cycle (line buffer read and fill, AR, AW and W payloads) | `make netlist-xcheck-lgn_axi_master` |
+| Folded cells | 169 combinational cells proved equal to their models, 9 flop cells (10 forms) matched over 20,000 steps | `make netlist-fold-check` |
+| Folded netlists | `lgn_maint` and `lgn_axi_master` matched their netlists over 4,000 cycles, `lgn_slice` over 200 cycles (452 s, 11.5 GB) | `make netlist-fold-compare-<unit>` |
+| `smoke_read_miss` with the slice netlist in all eight slices (2048 sets) | passed, in 164.6 and 206.4 s of CPU time in two runs. The bench build took 15 min 11 s and its largest process 5.1 GB, with the top-level and slice Verilator runs holding 5.0 and 4.5 GB at the same time | `make netlist-top` |
+
+The other five smoke tests (`smoke_read_hit`, `smoke_write_hit`, `smoke_write_miss`,
+`smoke_partial_write`, `smoke_two_beat_read`) also passed on that bench, each in 168 to
+222 s of CPU time (`make netlist-top NETLIST_TOP_TEST=<test>`).
+
+The slice netlist of these runs is of this version's RTL before its last two timing
+changes (the interval miss count and the wake port's attributes), which were made after
+the netlist tests had run.
 
 ## Known issues
 
@@ -450,10 +468,16 @@ their list.
   clock tree synthesis). `lgn_tracker`, `lgn_tag_pipe` and `lgn_line_buffer` have no
   layout, and the data array's logic around its banks is not a module of its own, so it
   has no layout run.
-- No top-level test has run with the slice netlist, whose bench build passed 10 GB and
-  more in Verilator's first pass. No netlist test was run on this version.
-- The netlists for simulation are mapped with the flow's area script, so they are not
-  exactly the netlists the layouts start from.
+- Only the six smoke tests have run with the slice netlist at the top level. The bench
+  reads the netlist folded: the folded combinational cells are proved equal to the
+  platform's models, but the folded flops are only compared with the flop models in
+  simulation, and the folded slice was compared with its netlist for 200 cycles of random
+  inputs during the reset sweep.
+- The X-check holds every input at zero, so it covers the first 64 cycles of the reset
+  sweep only. The slice's error event ports count as data outputs although each event
+  carries a valid bit (they were fully known in the last cycle of the slice run).
+- The netlists of the maintenance engine and the AXI master are mapped with the flow's
+  area script, so they are not exactly the netlists the layouts start from.
 - Slice proofs are bounded. `slice_own` and `slice_quota` check 11 cycles of traffic
   from a symbolic idle state, which frees only the tag and replacement arrays and the
   occupancy counters (the trackers, quotas, masks, drain state and learning state keep
