@@ -90,16 +90,19 @@ interface states it. The grant decision, the admission of uncredited
 requests and the admission of maintenance steps of a cycle all read one
 view, the spare trackers of each class and of maintenance at the end of the
 cycle before. Admission takes one tracker off the view for each tracker
-already taken in the cycle, the grant included, whatever its class.
+already taken in the cycle, the grant included, whatever its class. Ingress
+reads the owed counts and reservations of the start of the cycle, so it does
+not see the grant made before it in the same cycle.
 
 One ``slice cycle`` rule is one cycle of the slice. It makes the grant, then
-takes at most one request from the head of one port's queue, then starts at
-most one maintenance step, and finally registers the view for the next
-cycle. Completions, maintenance step ends, time-outs and everything the
-ports do happen between these rules. The view therefore misses a tracker
-freed between two cycles for one cycle, for the grant and admission alike,
-which is the lag of the counts register. The rule may also pick no port, so
-idle cycles exist.
+either takes one request from the head of one port's queue or starts one
+maintenance step, and finally registers the view for the next cycle. A
+request and a maintenance step share the ingress allocation port, and a
+request that arrives keeps the step out of that cycle. Completions,
+maintenance step ends, time-outs and everything the ports do happen between
+these rules. The view therefore misses a tracker freed between two cycles
+for one cycle, for the grant and admission alike, which is the lag of the
+counts register. The rule may also pick no port, so idle cycles exist.
 
 Sizes are scaled down. There are four trackers, one reserved per class and
 one for maintenance (4 and 2 of 64 scale to 1 and 1 of 4), so one tracker is
@@ -151,8 +154,15 @@ follows:
   only the trackers freed since. This is the interface's view, which takes
   each allocation off the reserve it came from, with the frees lagging by
   one cycle in place of the counts' delay.
-- A request and a maintenance step can both take a tracker in one cycle, and
-  the view takes one tracker off for each.
+- A maintenance step takes a tracker only in a cycle without a request, as
+  the ingress does, so at most one tracker is allocated a cycle besides the
+  grant.
+- Ingress decides from the owed counts and reservations of the start of the
+  cycle. An uncredited request of a class whose last owed credit is granted
+  in that cycle is still retried. A credited request that arrives in the
+  cycle of its pair's first grant gets ERROR, and the new reservation stays
+  until it is used or times out. A RETRY adds no credit when the count was
+  saturated at the start of the cycle, even if that cycle's grant lowers it.
 - A maintenance step is admitted under the maintenance formula of the
   interface whenever fewer than two steps are in flight, and it ends at any
   time.
@@ -395,19 +405,21 @@ the slice still makes progress.
 Results
 -------
 
-The table gives the last run of each model. The tag pipeline runs were made
-again after the bound on quota replays was added to the model, one run of each
-through its ``make model`` target, one after the other, on a shared machine with
-a layout run and bench builds beside them (load average 10 to 13 on 8 cores).
-The retry runs were made after grant, requests and maintenance steps came to
-read one view, through their ``make model`` targets with ``MODEL_THREADS=1``
-and ``MODEL_TIMEOUT=900`` (``make MODEL_THREADS=1 MODEL_TIMEOUT=900 build/model/credit_<run>.result``,
-one after the other), with a load average between 14 and 24 on 8 cores. The
-time limit was raised because the view is now kept in every state, which
-took ``credit_fair_read`` past five minutes at that load. The times are
-wall-clock times under load and vary by a factor of two from run to run.
-The runs with exact counts have fewer states than before because they no
-longer keep the view that they do not read.
+The table gives the last run of each model. All sixteen runs were made in one
+``make model`` with its defaults (four threads, five-minute limit), one after
+the other, on a shared machine with a layout run and bench builds beside them
+(load average 15 to 26 on 8 cores). The retry runs were made after the model
+was brought in line with the ingress of this version: ingress decides from
+the owed counts and reservations of the start of the cycle, and a
+maintenance step takes a tracker only in a cycle without a request. The tag
+pipeline model did not change. The times are wall-clock times under load and
+vary by a factor of two from run to run. On a loaded machine
+``credit_return_write`` (271 s) and ``credit_fair_read`` (248 s) come close to
+the limit. The whole target took 1,530 s and 1,913 CPU seconds. In copies
+of ``credit_fair_no_maint`` with an assertion against each of the two
+ingress cases above (a request retried on a credit granted in its own cycle,
+and a credited request refused in the cycle of its grant), each assertion
+fails within 500 states, so the model reaches both cases.
 
 .. list-table::
    :header-rows: 1
@@ -417,69 +429,69 @@ longer keep the view that they do not read.
      - Result
      - Time
    * - credit_drain_read
-     - 1,368,258
+     - 1,367,786
      - pass
-     - 614 s
+     - 120 s
    * - credit_drain_write
-     - 1,317,688
+     - 1,317,528
      - pass
-     - 212 s
+     - 110 s
    * - credit_return_read
-     - 1,368,258
+     - 1,367,786
      - pass
-     - 414 s
+     - 102 s
    * - credit_return_write
-     - 1,317,688
+     - 1,317,528
      - pass
-     - 195 s
+     - 271 s
    * - credit_fair_read
-     - 1,965,702
+     - 1,938,834
      - pass
-     - 390 s
+     - 248 s
    * - credit_fair_write
-     - 1,884,480
+     - 1,870,896
      - pass
-     - 429 s
-   * - credit_fair_no_maint
-     - 393,138
-     - pass
-     - 28 s
-   * - credit_wait_no_maint
-     - 492,106
-     - pass
-     - 36 s
+     - 120 s
    * - credit_exact_read
-     - 367,720
+     - 344,668
      - pass
-     - 45 s
+     - 17 s
    * - credit_exact_write
-     - 360,684
+     - 337,632
      - pass
-     - 46 s
+     - 14 s
+   * - credit_fair_no_maint
+     - 393,728
+     - pass
+     - 10 s
+   * - credit_wait_no_maint
+     - 490,604
+     - pass
+     - 11 s
    * - tag_empty_read_full
      - 2,320,384
      - pass
-     - 81 s
+     - 87 s
    * - tag_empty_read_part
      - 6,067,585
      - pass
-     - 223 s
+     - 211 s
    * - tag_empty_full_part
      - 2,117,074
      - pass
-     - 83 s
+     - 70 s
    * - tag_filled_read_full
      - 1,221,845
      - pass
-     - 21 s
+     - 11 s
    * - tag_filled_read_part
      - 2,639,043
      - pass
-     - 51 s
+     - 33 s
    * - tag_filled_full_part
      - 1,208,119
      - pass
-     - 39 s
+     - 17 s
 
 In an earlier form of the model, in which only the grant read the view and
 the view was kept in every state, a run with both liveness properties and
@@ -494,6 +506,16 @@ What the models leave out
   delay from a tracker's last duty to the counts (a tracker ends at any time
   between two cycles), grant and response latency other than "any order",
   and the error records of time-outs and saturation.
+- Credit, where the ingress does more than the model: a credited request
+  with a reservation that finds no free tracker in the free vector is
+  retried and uses its reservation. The model gives each reservation a
+  tracker of its own, and in the slice the free vector is current while the
+  counts lag, so this cannot happen while the reserves hold. An illegal
+  credited request (opcode, range, partition or framing) uses its
+  reservation and gets ERROR. The bad port's requests are all legal, and an
+  admitted request that ends at once leaves the same counts. Time-outs come
+  at most one a cycle and wait a cycle while their pair uses a reservation,
+  where the model lets them come at any time.
 - Credit, to stay within five minutes: the bad port sends requests of one
   class a run, and the two liveness properties and the starvation watch are
   checked in separate runs. Its misbehaviour in two classes at once (for

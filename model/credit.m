@@ -490,7 +490,10 @@ begin
   rr_port[c] := 1 - p;
 end;
 
-procedure ingress(p: port_t; used: count_t);
+-- Ingress reads the owed and reservation counts of the start of the cycle, so it misses
+-- the grant made before it in the same cycle.
+procedure ingress(p: port_t; used: count_t; class_owed: boolean; had_reservation: boolean;
+                  saturated: boolean);
 var head: request_t;
     found: boolean;
 begin
@@ -498,7 +501,7 @@ begin
   pop_request(p);
 
   if head.credited then
-    if reserved[p][head.cls] > 0 then
+    if had_reservation then
       found := false;
       for t: tracker_t do
         if !found & trackers[t].state = TRK_RESERVED & trackers[t].port = p
@@ -521,8 +524,8 @@ begin
       push_response(p, RSP_ERROR, head.id);
     end;
 
-  elsif owed_in_class(head.cls) | !request_admissible(head.cls, used) then
-    if owed[p][head.cls] < OWED_MAX then
+  elsif class_owed | !request_admissible(head.cls, used) then
+    if !saturated then
       owed[p][head.cls] := owed[p][head.cls] + 1;
     else
       assert p != GOOD "owed count saturated for good port";
@@ -541,29 +544,39 @@ begin
   end;
 end;
 
--- One rule is one slice cycle: the grant, at most one request from ingress and at most
--- one maintenance step, in that order. Completions, time-outs and the ports act between
--- cycles, and the view of the next cycle misses them.
+-- One rule is one slice cycle: the grant, then either one request from ingress or one
+-- maintenance step, because the two share one allocation port and a request that arrives
+-- keeps the step out. Completions, time-outs and the ports act between cycles, and the
+-- view of the next cycle misses them.
 ruleset source: source_t; step: boolean do
   rule "slice cycle"
-    (source = NO_PORT | req_count[source] > 0) & (!step | step_admissible(0))
+    (source = NO_PORT | req_count[source] > 0)
+    & (!step | source = NO_PORT & step_admissible(0))
   ==>
   var start_free: count_t;
       start_flight: array [class_t] of count_t;
       due: array [class_t] of boolean;
+      class_owed: boolean;
+      had_reservation: boolean;
+      saturated: boolean;
   begin
     for c: class_t do
       start_flight[c] := grant_flight[c];
       due[c] := good_due(c);
     end;
     start_free := free_count();
+    if source != NO_PORT then
+      class_owed := owed_in_class(req_queue[source][0].cls);
+      had_reservation := reserved[source][req_queue[source][0].cls] > 0;
+      saturated := owed[source][req_queue[source][0].cls] = OWED_MAX;
+    end;
 
     if grant_pending() then
       grant();
     end;
 
     if source != NO_PORT then
-      ingress(source, start_free - free_count());
+      ingress(source, start_free - free_count(), class_owed, had_reservation, saturated);
     end;
 
     if step & step_admissible(start_free - free_count()) then
