@@ -143,10 +143,14 @@ make_copy() {
 # OPT_SLOW stays empty, which also compiles without optimization. With -O0 in both, the
 # fast and slow precompiled headers are built by the same command, ccache keeps one
 # header for both, and every file of the other kind then misses in each mutant.
+# Verilator's data-flow optimizer is left out. Its temporaries are numbered across the
+# whole model, so a fault in one unit often changed the root class's declarations, the
+# precompiled header with them, and every file of the block missed the cache.
 run_tests_in() {
   local copy=$1 pattern=$2 jobs=$3 log=${4:-run.log}
+  local flags="--output-groups 0 -fno-dfg"
   (cd "$copy" && MAKEFLAGS="OPT=-O0 OPT_FAST=-O0 OPT_GLOBAL=-O0" \
-    LGN_UNIT_FLAGS="--output-groups 0" LGN_TOP_FLAGS="--output-groups 0" LGN_OPT_FAST=-O0 \
+    LGN_UNIT_FLAGS="$flags" LGN_TOP_FLAGS="$flags" LGN_OPT_FAST=-O0 \
     CCACHE_DIR="$WORK/ccache" CCACHE_BASEDIR="$WORK" LGN_JOBS=$jobs \
     LGN_TEST_TIMEOUT=${LGN_TEST_TIMEOUT:-900} \
     bash dv/run_tests.sh "$copy/build" "$pattern" >"$copy/$log" 2>&1) || true
