@@ -189,8 +189,10 @@ while read -r name bench sets seed rest; do
 done < <(cat $lists)
 
 # BUILDS
-# The top-level benches build first and share the compiler jobs between them. The unit
-# benches are small and build after them, as many at once as there are jobs, beside the
+# The top-level benches build first, one after another with every compiler job, the
+# largest first because its tests are the longest. Verilator's runtime library is then
+# compiled once and the second bench takes it from the compiler cache. The unit benches
+# are small and build after them, as many at once as there are jobs, beside the
 # top-level tests. Each build leaves ok or fail in logs/build_KEY.result for the test
 # feed below.
 top_keys=()
@@ -202,8 +204,7 @@ for key in "${build_keys[@]}"; do
     *) unit_keys+=("$key") ;;
   esac
 done
-top_jobs=$jobs
-[ ${#top_keys[@]} -gt 1 ] && top_jobs=$(((jobs + ${#top_keys[@]} - 1) / ${#top_keys[@]}))
+[ ${#top_keys[@]} -eq 0 ] || mapfile -t top_keys < <(printf '%s\n' "${top_keys[@]}" | sort -t_ -k2,2nr)
 unit_builds=$((${#unit_keys[@]} > 0 ? ${#unit_keys[@]} : 1))
 unit_jobs=${LGN_UNIT_JOBS:-$(((jobs + unit_builds - 1) / unit_builds))}
 
@@ -235,9 +236,8 @@ build_one() {
 
 (
   for key in "${top_keys[@]}"; do
-    build_one "$key" "$top_jobs" &
+    build_one "$key" "$jobs"
   done
-  wait
   running=0
   for key in "${unit_keys[@]}"; do
     if [ $running -ge "$jobs" ]; then
