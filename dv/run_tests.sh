@@ -59,6 +59,13 @@ fi
 # than at -O1, and the -O1 model runs the tests slightly faster.
 opt_fast=${LGN_OPT_FAST:--O1}
 
+# The top-level benches are verilated without Verilator's data-flow optimizer. On the
+# 512-set coverage bench it made the slice's C++ larger and slower: without it the build
+# takes 30% less CPU time and the tests we compared 17 to 30% less, with the same logs.
+# The random initial values fall on other flops with it, so a coverage point that only a
+# random start state reaches can come and go.
+top_dfg=-fno-dfg
+
 # Verilator's runtime library is compiled at -Os by default. Its coverage code registers
 # every point of the eight slices when a test starts and writes them at $finish, which
 # takes about 1.5 s of CPU time a test on the top-level coverage bench, and about 0.95 s
@@ -116,7 +123,7 @@ build_top() {
   MAKEFLAGS="VM_HIER_VERILATOR=$root/dv/verilate_block.sh OPT_FAST=$opt_fast OPT_GLOBAL=$opt_global" \
     LGN_BENCH_FILES="${bench_files[*]}" \
     verilator --binary --timing --assert -j "$top_jobs" --x-assign unique --x-initial unique \
-    --hierarchical dv/lgn_sim.vlt --output-groups 4 \
+    --hierarchical dv/lgn_sim.vlt --output-groups 4 $top_dfg \
     $waivers $defines $coverage_flags $coverage_top ${LGN_TOP_FLAGS:-} \
     --top-module lgn_tb_top -GSETS="$sets" \
     -Idv/tb -Idv/tests --Mdir "$dir" -o Vlgn_tb_top \
