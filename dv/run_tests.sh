@@ -59,6 +59,13 @@ fi
 # than at -O1, and the -O1 model runs the tests slightly faster.
 opt_fast=${LGN_OPT_FAST:--O1}
 
+# The top-level benches are verilated without Verilator's data-flow optimizer. On the
+# 512-set coverage bench it made the slice's C++ larger and slower: without it the build
+# takes 30% less CPU time and the tests we compared 17 to 30% less, with the same logs.
+# The random initial values fall on other flops with it, so a coverage point that only a
+# random start state reaches can come and go.
+top_dfg=-fno-dfg
+
 # Verilator's runtime library is compiled at -Os by default. Its coverage code registers
 # every point of the eight slices when a test starts and writes them at $finish, which
 # takes about 1.5 s of CPU time a test on the top-level coverage bench, and about 0.95 s
@@ -116,7 +123,7 @@ build_top() {
   MAKEFLAGS="VM_HIER_VERILATOR=$root/dv/verilate_block.sh OPT_FAST=$opt_fast OPT_GLOBAL=$opt_global" \
     LGN_BENCH_FILES="${bench_files[*]}" \
     verilator --binary --timing --assert -j "$top_jobs" --x-assign unique --x-initial unique \
-    --hierarchical dv/lgn_sim.vlt --output-groups 4 \
+    --hierarchical dv/lgn_sim.vlt --output-groups 4 $top_dfg \
     $waivers $defines $coverage_flags $coverage_top ${LGN_TOP_FLAGS:-} \
     --top-module lgn_tb_top -GSETS="$sets" \
     -Idv/tb -Idv/tests --Mdir "$dir" -o Vlgn_tb_top \
@@ -189,8 +196,10 @@ while read -r name bench sets seed rest; do
 done < <(cat $lists)
 
 # BUILDS
-# The top-level benches build first and share the compiler jobs between them. The unit
-# benches are small and build after them, as many at once as there are jobs, beside the
+# The top-level benches build first, one after another with every compiler job, the
+# largest first because its tests are the longest. Verilator's runtime library is then
+# compiled once and the second bench takes it from the compiler cache. The unit benches
+# are small and build after them, as many at once as there are jobs, beside the
 # top-level tests. Each build leaves ok or fail in logs/build_KEY.result for the test
 # feed below.
 top_keys=()
@@ -202,8 +211,7 @@ for key in "${build_keys[@]}"; do
     *) unit_keys+=("$key") ;;
   esac
 done
-top_jobs=$jobs
-[ ${#top_keys[@]} -gt 1 ] && top_jobs=$(((jobs + ${#top_keys[@]} - 1) / ${#top_keys[@]}))
+[ ${#top_keys[@]} -eq 0 ] || mapfile -t top_keys < <(printf '%s\n' "${top_keys[@]}" | sort -t_ -k2,2nr)
 unit_builds=$((${#unit_keys[@]} > 0 ? ${#unit_keys[@]} : 1))
 unit_jobs=${LGN_UNIT_JOBS:-$(((jobs + unit_builds - 1) / unit_builds))}
 
@@ -235,9 +243,8 @@ build_one() {
 
 (
   for key in "${top_keys[@]}"; do
-    build_one "$key" "$top_jobs" &
+    build_one "$key" "$jobs"
   done
-  wait
   running=0
   for key in "${unit_keys[@]}"; do
     if [ $running -ge "$jobs" ]; then
