@@ -315,6 +315,67 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        order, and the occupancies of R and X must match the victims seen. Two rounds run
        on partitions of their own, on even and then odd sets near set 0, so the walk
        reaches them while the misses arrive.
+   * - Errors under load
+     - Five tests plant flips beside random traffic of every port that misses and evicts
+       in sets 7 to 10 of every slice, and compare the error records with the events the
+       bench expects. Only ``ecc_load_dirty_victims`` ends with a clean of every line and
+       a memory compare, because that walk would double the run time of the others, which
+       read every line they touched instead.
+
+       - ``ecc_load_record_clears``: every slice holds six lines that get a single-bit
+         flip before each read, check bits included, and two dirty lines with a
+         double-bit word that every read of its beat finds, each flipped a third time at
+         random once a read has made it sticky. Memory answers with RRESP and BRESP
+         errors and stray beats. The records and ``IRQ_STATUS`` are cleared and read at
+         random moments for 8,000 cycles. An array event is placed between the handshake
+         of its read and 16 cycles after its last beat, and a memory event within 17
+         cycles of its R or B. Each read must count at least the events that surely lay
+         between the clear and the read and at most those that may have, with ``VALID``
+         and ``OVERFLOW`` following the count and the first event one of those. An
+         enabled bit that reads as set must show on the error line, and ``IRQ_ENABLE`` 0
+         must keep it low. After the load one more read of every line is counted
+         exactly.
+       - ``ecc_load_scrub_misses``: partition 9 holds four lines in each of sets 120 to
+         127 of every slice, with a correctable data word in four sets, a double-bit
+         word, a correctable tag entry, a replacement parity error and an uncorrectable
+         tag entry on a dirty line. The scrubber runs at a period of 3 for four nominal
+         passes under load, while single-bit flips land in the traffic sets at most once
+         per row, and then for two more without traffic. Each planted correctable error
+         must be logged exactly once and each traffic flip at most once, the lost line
+         once, and the double-bit word at least once and at most once per pass. The
+         occupancy of partition 9 must fall by the lost line only, and every other line
+         must still hit with the model's data.
+       - ``ecc_load_dirty_victims``: way 0 of sets 140 and 141 of every slice holds a
+         dirty line of partition 5 with a double-bit word in one beat and a single-bit
+         flip in the other, and a line alone in set 142 has a double-bit word. Under
+         traffic with memory errors each victim set takes a read miss and each lone line
+         a write of all eight bytes of its bad word at a random moment. Memory must
+         receive WUSER on the bad beat and corrected data in the other, a later read
+         must return memory's poison, the rewritten word must read clean, and each slice
+         must log exactly two correctable and three uncorrectable data events beside its
+         memory events.
+       - ``ecc_load_clean_flips``: a clean of partition 10 starts over six dirty lines in
+         each of sets 40 to 47 of every slice. Until the walk has written back all of
+         them, reads, partial writes and stashes hit the lines and single-bit flips land
+         in their data and tag rows at random moments, at most one per row. The rest of
+         the walk runs without traffic. Reads must see corrected data, and when the
+         clean is done memory must hold the corrected data of every line of an even
+         set, which takes no writes. After a final read of every line, a data flip in an
+         even set must have been logged exactly once and any other flip at most once,
+         because a row write that read the row before the flip may overwrite it.
+       - ``ecc_load_buffer_flips``: a tracker seen at an AR or AW handshake gets a
+         single-bit flip in one beat of its request or victim line at random, in a data
+         or strobe word, at most once per buffer row. Reads and the lines read back must
+         see corrected data, the uncorrectable records must count exactly the memory
+         events, and the first correctable event must be one of the flips.
+
+       A tag or replacement flip is allowed one event, although several lookups of its
+       set can be in the pipeline when it is found, because each lookup must see the
+       effect of the lookups before it. A line buffer row can be read any number of
+       times, so the correctable count of ``ecc_load_buffer_flips`` has no bound, and a
+       flip that is overwritten before a read finds it is never seen. That test
+       therefore does not show that any one buffer flip was corrected, only that no read
+       returned a flipped bit and no flip was logged as uncorrectable.
    * - Reset
      - ``rand_reset``, ``reset_first_cycle``.
    * - Performance (``dv/tests/perf``)

@@ -20,6 +20,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_review_timing review_timing;
   lgn_test_quota_replay quota_replay;
   lgn_test_flood flood;
+  lgn_test_ecc_load ecc_load;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -139,6 +140,11 @@ function automatic lgn_test lgn_select_test(string name);
     "flood_fill", "flood_scrub", "quota_edge_replay", "quota_drain_victims": begin
       flood = new(name, name);
       test  = flood;
+    end
+    "ecc_load_record_clears", "ecc_load_scrub_misses", "ecc_load_dirty_victims",
+        "ecc_load_clean_flips", "ecc_load_buffer_flips": begin
+      ecc_load = new(name, name);
+      test = ecc_load;
     end
     default: test = null;
   endcase

@@ -23,6 +23,7 @@ package lgn_tests_pkg;
   `include "lgn_test_review_timing.svh"
   `include "lgn_test_quota_replay.svh"
   `include "lgn_test_flood.svh"
+  `include "lgn_test_ecc_load.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
