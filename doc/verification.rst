@@ -335,8 +335,8 @@ PASSED`` or ``TEST FAILED`` with its first reason.
          enabled bit that reads as set must show on the error line, and ``IRQ_ENABLE`` 0
          must keep it low. After the load one more read of every line is counted
          exactly.
-       - ``ecc_load_scrub_misses``: partition 9 holds four lines in each of sets 120 to
-         127 of every slice, with a correctable data word in four sets, a double-bit
+       - ``ecc_load_scrub_misses``: partition 9 holds four lines in each of sets 12 to
+         19 of every slice, with a correctable data word in four sets, a double-bit
          word, a correctable tag entry, a replacement parity error and an uncorrectable
          tag entry on a dirty line. The scrubber runs at a period of 3 for four nominal
          passes under load, while single-bit flips land in the traffic sets at most once

@@ -25,7 +25,7 @@ class lgn_test_ecc_load extends lgn_test_ecc;
 
   localparam int unsigned EVENT_SET_BASE = 100;
   localparam int unsigned EVENT_LINES = 8;  // per slice, the last two uncorrectable
-  localparam int unsigned SCRUB_SET_BASE = 120;
+  localparam int unsigned SCRUB_SET_BASE = 12;
   localparam int unsigned SCRUB_PART = 9;
   localparam int unsigned SCRUB_PERIOD = 3;
   localparam int unsigned VICTIM_SET_BASE = 140;
@@ -498,10 +498,10 @@ class lgn_test_ecc_load extends lgn_test_ecc;
   endtask
 
   // PATROL SCRUB BESIDE MISSES
-  // Partition 9 holds four lines in each of sets 120 to 127 of every slice, and no request
-  // goes there. Planted flips: one correctable word in sets 120 to 123, a double-bit word
-  // in set 124, a correctable tag entry in set 125, a replacement parity error in set 126
-  // and an uncorrectable tag entry in set 127, whose dirty line is lost. The scrubber runs
+  // Partition 9 holds four lines in each of sets 12 to 19 of every slice, and no request
+  // goes there. Planted flips: one correctable word in sets 12 to 15, a double-bit word
+  // in set 16, a correctable tag entry in set 17, a replacement parity error in set 18
+  // and an uncorrectable tag entry in set 19, whose dirty line is lost. The scrubber runs
   // every three cycles while the random traffic misses and evicts in sets 7 to 10 and
   // single-bit flips land in those sets, at most one per row. Each planted correctable
   // error is logged exactly once, the lost line exactly once, the double-bit word once per
@@ -512,6 +512,7 @@ class lgn_test_ecc_load extends lgn_test_ecc;
     int unsigned fills_before[$];
     bit flipped[string];
     int unsigned traffic_flips = 0;
+    int unsigned loaded_events;
     int unsigned entry_width = tag_entry_width();
     longint scrub_start;
     longint scrub_cycles;
@@ -618,6 +619,19 @@ class lgn_test_ecc_load extends lgn_test_ecc;
         traffic_flips++;
       end
     join
+    loaded_events = 0;
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      bit valid;
+      lgn_err_code_e code;
+      int unsigned count;
+      logic [51:0] info;
+      env.regs.read_record(2, slice, valid, code, count, info);
+      loaded_events += count;
+    end
+    lgn_report::info($sformatf(
+                     "%0d uncorrectable events in all slices by the end of the traffic",
+                     loaded_events
+                     ));
     env.drain();
 
     // Under load a scrub step can get as little as one slot in 16, so the planted errors
@@ -1045,7 +1059,7 @@ class lgn_test_ecc_load extends lgn_test_ecc;
   // number of times, so the correctable count has no bound, but its first event must be
   // one of the flips.
   task buffer_flips();
-    lgn_traffic_cfg cfg = load_config(120);
+    lgn_traffic_cfg cfg = load_config(400);
     expected_event_t list[$];
     bit flipped[string];
     int unsigned flips = 0;
