@@ -347,13 +347,14 @@ PASSED`` or ``TEST FAILED`` with its first reason.
          must still hit with the model's data.
        - ``ecc_load_dirty_victims``: way 0 of sets 140 and 141 of every slice holds a
          dirty line of partition 5 with a double-bit word in one beat and a single-bit
-         flip in the other, and a line alone in set 142 has a double-bit word. Under
-         traffic with memory errors each victim set takes a read miss and each lone line
-         a write of all eight bytes of its bad word at a random moment. Memory must
-         receive WUSER on the bad beat and corrected data in the other, a later read
-         must return memory's poison, the rewritten word must read clean, and each slice
-         must log exactly two correctable and three uncorrectable data events beside its
-         memory events.
+         flip in the other, and lines alone in sets 142 and 143 have a double-bit word.
+         Under traffic with memory errors, at random moments, each victim set takes a
+         read miss, the line of set 142 a write of all eight bytes of its bad word and
+         the line of set 143 a write of one to seven of them. Memory must receive WUSER
+         on the bad beat and corrected data in the other, a later read must return
+         memory's poison, the fully written word must read clean and the partly written
+         one poisoned, and each slice must log exactly two correctable and four
+         uncorrectable data events beside its memory events.
        - ``ecc_load_clean_flips``: a clean of partition 10 starts over six dirty lines in
          each of sets 40 to 47 of every slice. Until the walk has written back all of
          them, reads, partial writes and stashes hit the lines and single-bit flips land
@@ -375,7 +376,12 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        times, so the correctable count of ``ecc_load_buffer_flips`` has no bound, and a
        flip that is overwritten before a read finds it is never seen. That test
        therefore does not show that any one buffer flip was corrected, only that no read
-       returned a flipped bit and no flip was logged as uncorrectable.
+       returned a flipped bit and no flip was logged as uncorrectable. No double-bit flip
+       is planted in the line buffer under load, because the bench cannot tell when a
+       buffer row holds the line it expects and so cannot predict the poison. The
+       ``ecc_lbuf_*`` tests plant them without traffic. For the same reason no
+       uncorrectable tag entry is planted in a set that takes random traffic, since the
+       bench cannot tell which line, and so which dirty data, would be lost.
    * - Reset
      - ``rand_reset``, ``reset_first_cycle``.
    * - Performance (``dv/tests/perf``)

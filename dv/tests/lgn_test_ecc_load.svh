@@ -744,15 +744,18 @@ class lgn_test_ecc_load extends lgn_test_ecc;
   // DIRTY VICTIMS WITH FLIPS
   // Partition 5 writes sixteen lines into each of sets 140 and 141 of every slice, in order,
   // so way 0 is the victim of the next miss there. Its line gets a double-bit word in one
-  // beat and a single-bit flip in the other, and a line alone in set 142 gets a double-bit
-  // word in beat 0. Random traffic then runs with memory errors and stray beats, and at
-  // random moments each victim set takes a read miss and each set 142 line a write of all
-  // eight bytes of its bad word. The write-back must carry WUSER on the bad beat and the
-  // corrected other beat, a later read must see memory's poison, the written word must
-  // read clean, and each slice must log exactly two correctable and three uncorrectable
-  // data events beside its memory events.
+  // beat and a single-bit flip in the other. A line alone in set 142 gets a double-bit
+  // word in beat 0, and one alone in set 143 a double-bit word in beat 1. Random traffic
+  // then runs with memory errors and stray beats, and at random moments each victim set
+  // takes a read miss, each set 142 line a write of all eight bytes of its bad word and
+  // each set 143 line a write of fewer. The write-back must carry WUSER on the bad beat
+  // and the corrected other beat, a later read must see memory's poison, the fully
+  // written word must read clean and the partly written one poisoned, and each slice must
+  // log exactly two correctable and four uncorrectable data events beside its memory
+  // events.
   task dirty_victims();
     lgn_traffic_cfg cfg = load_config(100);
+    int unsigned partial_words[NUM_SLICES];
     cfg.poison_percent = 5;
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
       for (int unsigned index = 0; index < 2; index++) begin
@@ -764,8 +767,7 @@ class lgn_test_ecc_load extends lgn_test_ecc;
             lgn_tb_request request;
             for (int unsigned k = 0; k < NUM_WAYS; k++)
             write(port, env.line_in(slice_index, set, k), VICTIM_PART, request);
-            if (set == VICTIM_SET_BASE)
-              write(port, env.line_in(slice_index, VICTIM_SET_BASE + 2, 0), VICTIM_PART, request);
+            write(port, env.line_in(slice_index, set + 2, 0), VICTIM_PART, request);
           end
         join_none
       end
@@ -775,6 +777,7 @@ class lgn_test_ecc_load extends lgn_test_ecc;
 
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
       line_addr_t merged = env.line_in(slice, VICTIM_SET_BASE + 2, 0);
+      line_addr_t partial = env.line_in(slice, VICTIM_SET_BASE + 3, 0);
       for (int unsigned index = 0; index < 2; index++) begin
         int unsigned set = VICTIM_SET_BASE + index;
         int unsigned beat = index;
@@ -793,6 +796,12 @@ class lgn_test_ecc_load extends lgn_test_ecc;
       flip_data(slice, VICTIM_SET_BASE + 2, 0, 0, 2, 70);
       env.model.poison_word(merged, 2);
       add_event(0, 0, 2, slice, ERR_DATA_UE, data_info(VICTIM_SET_BASE + 2, 0, 0, 2));
+      partial_words[slice] = lgn_random::range(0, 3);
+      flip_data(slice, VICTIM_SET_BASE + 3, 0, 1, partial_words[slice], 3);
+      flip_data(slice, VICTIM_SET_BASE + 3, 0, 1, partial_words[slice], 40);
+      env.model.poison_word(partial, 4 + partial_words[slice]);
+      add_event(0, 0, 2, slice, ERR_DATA_UE, data_info(
+                VICTIM_SET_BASE + 3, 0, 1, partial_words[slice]));
     end
     env.wait_cycles(2);
 
@@ -815,6 +824,7 @@ class lgn_test_ecc_load extends lgn_test_ecc;
             automatic int unsigned slice_index = slice;
             fork
               merge_write(slice_index);
+              partial_write(slice_index, partial_words[slice_index]);
             join_none
           end
         end
@@ -878,6 +888,20 @@ class lgn_test_ecc_load extends lgn_test_ecc;
     env.port[port].execute(request);
     read((port + 3) % NUM_PORTS, line, VICTIM_PART, request);
     if (request.rpoison[0]) fail($sformatf("line %h: rewritten word still poisoned", line));
+  endtask
+
+  // Fewer than eight bytes of the bad word leave it poisoned
+  task partial_write(int unsigned slice, int unsigned word);
+    line_addr_t line = env.line_in(slice, VICTIM_SET_BASE + 3, 0);
+    int unsigned len = lgn_random::range(0, 6);
+    int unsigned offset = 32 + 8 * word + lgn_random::range(0, 7 - len);
+    lgn_tb_request request = lgn_tb_request::make_write(lgn_env::addr_of(line, offset), len,
+                                                        VICTIM_PART);
+    int unsigned port = lgn_random::range(0, NUM_PORTS - 1);
+    env.wait_cycles(lgn_random::range(50, 1500));
+    env.port[port].execute(request);
+    read((port + 5) % NUM_PORTS, line, VICTIM_PART, request);
+    if (!request.rpoison[1]) fail($sformatf("line %h: partly written word read clean", line));
   endtask
 
   // FLIPS DURING A CLEAN
