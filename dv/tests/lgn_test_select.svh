@@ -22,6 +22,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_flood flood;
   lgn_test_part_load part_load;
   lgn_test_maint_load maint_load;
+  lgn_test_ecc_load ecc_load;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -152,6 +153,11 @@ function automatic lgn_test lgn_select_test(string name);
         "maint_load_counters", "maint_load_reset", "maint_load_mix": begin
       maint_load = new(name, name);
       test = maint_load;
+    end
+    "ecc_load_record_clears", "ecc_load_scrub_misses", "ecc_load_dirty_victims",
+        "ecc_load_clean_flips", "ecc_load_buffer_flips": begin
+      ecc_load = new(name, name);
+      test = ecc_load;
     end
     default: test = null;
   endcase

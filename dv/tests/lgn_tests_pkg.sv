@@ -25,6 +25,7 @@ package lgn_tests_pkg;
   `include "lgn_test_flood.svh"
   `include "lgn_test_part_load.svh"
   `include "lgn_test_maint_load.svh"
+  `include "lgn_test_ecc_load.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
