@@ -384,8 +384,12 @@ with the allocations of the two outcomes since then added as masks, so the choic
 reads registered ways only. Per-partition state (PHG, sPHG, flags, thrash state,
 occupancy, active configuration) is in flops, 16 entries per slice.
 
-The occupancy changes of a lookup settle only after its outcome at T4, so the net change
-of each partition is registered as it arrives and applied at T5. The quota flags are
+The occupancy changes of a lookup settle only after its outcome at T4. To keep the count
+of removed lines out of T4, the changes are registered as they arrive: the allocation
+and its victim's decrement, netted per partition, and for each way whether its line was
+removed and its owner. Each partition's count of removed lines and its net change are
+formed from these registers in the T5 cycle and applied to the occupancy at the end of
+that cycle. The quota flags are
 registered beside the occupancy. Each is computed from the new occupancy against both
 the active and the pending quota, and an interval boundary only selects between the two,
 so the flags always agree with the occupancy and the quota of their cycle. In cycle k

@@ -336,7 +336,8 @@ module lgn_repl
   logic                               alloc_commit;
   logic                               victim_dec;
   logic [   PART_W-1:0]               victim_owner;
-  logic [NUM_PARTS-1:0][     WAY_W:0] early_dec_count;
+  logic [ NUM_WAYS-1:0]               removed;
+  logic [ NUM_WAYS-1:0][  PART_W-1:0] removed_part;
   logic                               may_inc;
   logic                               may_dec;
   logic [   PART_W-1:0]               may_dec_part;
@@ -361,7 +362,8 @@ module lgn_repl
       .occ_inc_part_i          (s4_q.part),
       .occ_dec_valid_i         (victim_dec),
       .occ_dec_part_i          (victim_owner),
-      .occ_dec_count_i         (early_dec_count),
+      .occ_removed_i           (removed),
+      .occ_removed_part_i      (removed_part),
       .may_inc_valid_i         (may_inc),
       .may_inc_part_i          (s4_q.part),
       .may_dec_valid_i         (may_dec),
@@ -511,24 +513,17 @@ module lgn_repl
   assign may_dec_part = invalidate ? base.part[s4_way_q] : victim_owner;
   assign may_dec_many = ue_clear != '0;
 
+  // Lines removed per way, counted per partition at T5
   always_comb begin
-    logic [WAYS-1:0]             dec;
-    logic [WAYS-1:0][PART_W-1:0] dec_part;
+    removed      = '0;
+    removed_part = '0;
     for (int unsigned way = 0; way < WAYS; way++) begin
       if (ue_clear[way]) begin
-        dec[way]      = t4_raw_valid[way] && t4_way_ok[way];
-        dec_part[way] = t4_raw_part[way];
+        removed[way]      = t4_raw_valid[way] && t4_way_ok[way];
+        removed_part[way] = t4_raw_part[way];
       end else begin
-        dec[way]      = invalidate_commit && s4_way_q == WAY_BITS'(way) && base.valid[way];
-        dec_part[way] = base.part[way];
-      end
-    end
-    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-      early_dec_count[part] = '0;
-      for (int unsigned way = 0; way < WAYS; way++) begin
-        if (dec[way] && dec_part[way] == PART_W'(part)) begin
-          early_dec_count[part] = early_dec_count[part] + (WAY_W + 1)'(1);
-        end
+        removed[way]      = invalidate_commit && s4_way_q == WAY_BITS'(way) && base.valid[way];
+        removed_part[way] = base.part[way];
       end
     end
   end

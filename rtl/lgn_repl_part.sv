@@ -13,17 +13,18 @@ module lgn_repl_part
     output logic          [NUM_PARTS-1:0]               part_stash_en_o,
 
     // EVENTS OF THE OPERATION AT T4
-    input logic                          hit_valid_i,
-    input logic [   PART_W-1:0]          hit_req_part_i,
-    input logic [   PART_W-1:0]          hit_owner_i,
-    input logic [     HG_W-1:0]          hit_hg_i,
-    input logic                          miss_valid_i,
-    input logic [   PART_W-1:0]          miss_part_i,
-    input logic                          occ_inc_valid_i,
-    input logic [   PART_W-1:0]          occ_inc_part_i,
-    input logic                          occ_dec_valid_i,
-    input logic [   PART_W-1:0]          occ_dec_part_i,
-    input logic [NUM_PARTS-1:0][WAY_W:0] occ_dec_count_i,
+    input logic                            hit_valid_i,
+    input logic [  PART_W-1:0]             hit_req_part_i,
+    input logic [  PART_W-1:0]             hit_owner_i,
+    input logic [    HG_W-1:0]             hit_hg_i,
+    input logic                            miss_valid_i,
+    input logic [  PART_W-1:0]             miss_part_i,
+    input logic                            occ_inc_valid_i,
+    input logic [  PART_W-1:0]             occ_inc_part_i,
+    input logic                            occ_dec_valid_i,
+    input logic [  PART_W-1:0]             occ_dec_part_i,
+    input logic [NUM_WAYS-1:0]             occ_removed_i,
+    input logic [NUM_WAYS-1:0][PART_W-1:0] occ_removed_part_i,
 
     // LARGEST CHANGE OF THE OPERATION AT T4
     input logic              may_inc_valid_i,
@@ -218,10 +219,27 @@ module lgn_repl_part
   assign part_phg_o = phg_q;
 
   // OCCUPANCY CHANGES AT T5
-  // The T4 changes settle after the tag outcome, so each partition's net change is
-  // registered and applied one cycle later.
-  logic [NUM_PARTS-1:0][DELTA_W-1:0] occ_delta;
-  logic [NUM_PARTS-1:0][DELTA_W-1:0] occ_delta_q;
+  // The T4 changes settle after the tag outcome, so they are registered as they arrive: the
+  // net of the increment and the victim's decrement per partition, and every removed line
+  // with its partition. The lines are counted per partition in the T5 cycle.
+  logic [NUM_PARTS-1:0][        1:0] occ_delta;
+  logic [NUM_PARTS-1:0][        1:0] occ_delta_q;
+  logic [ NUM_WAYS-1:0]              removed_q;
+  logic [ NUM_WAYS-1:0][ PART_W-1:0] removed_part_q;
+  logic [NUM_PARTS-1:0][DELTA_W-1:0] occ_change;
+
+  function automatic logic [WAY_W:0] count_lines(input logic [NUM_WAYS-1:0] lines);
+    logic [NUM_WAYS-1:0][WAY_W:0] sum;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      sum[way] = (WAY_W + 1)'(lines[way]);
+    end
+    for (int unsigned width = NUM_WAYS / 2; width > 0; width = width / 2) begin
+      for (int unsigned index = 0; index < width; index++) begin
+        sum[index] = sum[2*index] + sum[2*index+1];
+      end
+    end
+    return sum[0];
+  endfunction
 
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
@@ -229,15 +247,29 @@ module lgn_repl_part
       logic dec;
       inc = occ_inc_valid_i && occ_inc_part_i == PART_W'(part);
       dec = occ_dec_valid_i && occ_dec_part_i == PART_W'(part);
-      occ_delta[part] = DELTA_W'(inc) - DELTA_W'(dec) - DELTA_W'(occ_dec_count_i[part]);
+      occ_delta[part] = 2'(inc) - 2'(dec);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      occ_delta_q <= '0;
+      occ_delta_q    <= '0;
+      removed_q      <= '0;
+      removed_part_q <= '0;
     end else begin
-      occ_delta_q <= occ_delta;
+      occ_delta_q    <= occ_delta;
+      removed_q      <= occ_removed_i;
+      removed_part_q <= occ_removed_part_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      logic [NUM_WAYS-1:0] lines;
+      for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+        lines[way] = removed_q[way] && removed_part_q[way] == PART_W'(part);
+      end
+      occ_change[part] = DELTA_W'($signed(occ_delta_q[part])) - DELTA_W'(count_lines(lines));
     end
   end
 
@@ -248,7 +280,7 @@ module lgn_repl_part
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       logic signed [OCC_CALC_W-1:0] sum;
-      sum = $signed({2'b00, occ_q[part]}) + OCC_CALC_W'($signed(occ_delta_q[part]));
+      sum = $signed({2'b00, occ_q[part]}) + OCC_CALC_W'($signed(occ_change[part]));
       if (sum < 0) begin
         occ_next[part] = '0;
       end else if (sum > $signed(OCC_CALC_W'({OCC_W{1'b1}}))) begin
@@ -264,7 +296,7 @@ module lgn_repl_part
       occ_q <= '0;
     end else begin
       for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-        if (occ_delta_q[part] != '0) begin
+        if (occ_change[part] != '0) begin
           occ_q[part] <= occ_next[part];
         end
       end
@@ -333,7 +365,7 @@ module lgn_repl_part
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       slack_now[part] = $signed({slack_q[part][SLACK_W-1], slack_q[part]}) +
-          $signed({occ_delta_q[part][DELTA_W-1], occ_delta_q[part]});
+          $signed({occ_change[part][DELTA_W-1], occ_change[part]});
       at_quota_now[part] = !slack_now[part][SLACK_W] || quota_q[part] == '0;
       over_quota_now[part] = !slack_now[part][SLACK_W] && slack_now[part] != '0;
     end

@@ -4,25 +4,26 @@ module lgn_repl_part_fv
 (
     input logic clk_i,
 
-    input lgn_part_cfg_t                          regs_repl_cfg_i,
-    input logic                                   regs_repl_end_interval_i,
-    input logic                                   hit_valid_i,
-    input logic          [   PART_W-1:0]          hit_req_part_i,
-    input logic          [   PART_W-1:0]          hit_owner_i,
-    input logic          [     HG_W-1:0]          hit_hg_i,
-    input logic                                   miss_valid_i,
-    input logic                                   occ_inc_valid_i,
-    input logic                                   occ_dec_valid_i,
-    input logic          [   PART_W-1:0]          occ_dec_part_i,
-    input logic          [NUM_PARTS-1:0][WAY_W:0] occ_dec_count_i,
-    input logic                                   regs_repl_cnt_valid_i,
-    input lgn_cnt_req_t                           regs_repl_cnt_req_i,
-    input logic          [   PART_W-1:0]          miss_part_i,
-    input logic                                   may_inc_valid_i,
-    input logic                                   may_dec_valid_i,
-    input logic          [   PART_W-1:0]          may_dec_part_i,
-    input logic                                   may_dec_many_i,
-    input logic          [   PART_W-1:0]          choice_part_t3_i
+    input lgn_part_cfg_t                            regs_repl_cfg_i,
+    input logic                                     regs_repl_end_interval_i,
+    input logic                                     hit_valid_i,
+    input logic          [  PART_W-1:0]             hit_req_part_i,
+    input logic          [  PART_W-1:0]             hit_owner_i,
+    input logic          [    HG_W-1:0]             hit_hg_i,
+    input logic                                     miss_valid_i,
+    input logic                                     occ_inc_valid_i,
+    input logic                                     occ_dec_valid_i,
+    input logic          [  PART_W-1:0]             occ_dec_part_i,
+    input logic          [NUM_WAYS-1:0]             occ_removed_i,
+    input logic          [NUM_WAYS-1:0][PART_W-1:0] occ_removed_part_i,
+    input logic                                     regs_repl_cnt_valid_i,
+    input lgn_cnt_req_t                             regs_repl_cnt_req_i,
+    input logic          [  PART_W-1:0]             miss_part_i,
+    input logic                                     may_inc_valid_i,
+    input logic                                     may_dec_valid_i,
+    input logic          [  PART_W-1:0]             may_dec_part_i,
+    input logic                                     may_dec_many_i,
+    input logic          [  PART_W-1:0]             choice_part_t3_i
 );
 
   localparam int unsigned LINES_MAX = 2 ** (OCC_W - 1);
@@ -67,7 +68,8 @@ module lgn_repl_part_fv
       .occ_inc_part_i          (miss_part_i),
       .occ_dec_valid_i         (occ_dec_valid_i),
       .occ_dec_part_i          (occ_dec_part_i),
-      .occ_dec_count_i         (occ_dec_count_i),
+      .occ_removed_i           (occ_removed_i),
+      .occ_removed_part_i      (occ_removed_part_i),
       .may_inc_valid_i         (may_inc_valid_i),
       .may_inc_part_i          (miss_part_i),
       .may_dec_valid_i         (may_dec_valid_i),
@@ -103,6 +105,18 @@ module lgn_repl_part_fv
     cfg_load_q      <= u_part.cfg_load;
   end
 
+  // LINES REMOVED PER PARTITION
+  logic [NUM_PARTS-1:0][WAY_W:0] occ_dec_count;
+
+  always_comb begin
+    occ_dec_count = '0;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      if (occ_removed_i[way]) begin
+        occ_dec_count[occ_removed_part_i[way]] = occ_dec_count[occ_removed_part_i[way]] + 1'b1;
+      end
+    end
+  end
+
   // OCCUPANCY BEFORE THE OPERATION AT T4
   // The registered occupancy with the change of the previous operation, still in T5, added.
   logic                            inc_valid_q;
@@ -120,7 +134,7 @@ module lgn_repl_part_fv
     end else begin
       inc_valid_q <= occ_inc_valid_i;
       dec_valid_q <= occ_dec_valid_i;
-      dec_count_q <= occ_dec_count_i;
+      dec_count_q <= occ_dec_count;
     end
     inc_part_q <= miss_part_i;
     dec_part_q <= occ_dec_part_i;
@@ -192,7 +206,7 @@ module lgn_repl_part_fv
   always_comb begin
     removed = 32'(occ_dec_valid_i);
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-      removed = removed + 32'(occ_dec_count_i[part]);
+      removed = removed + 32'(occ_dec_count[part]);
     end
   end
 
@@ -212,13 +226,13 @@ module lgn_repl_part_fv
     assume (!occ_dec_valid_i || (may_inc_valid_i && may_dec_valid_i
                                  && may_dec_part_i == occ_dec_part_i));
     assume (!(occ_inc_valid_i && may_dec_valid_i) || occ_dec_valid_i);
-    assume (occ_dec_count_i == '0 || may_dec_many_i
-            || (may_dec_valid_i && !may_inc_valid_i && occ_dec_count_i == one_line));
+    assume (occ_dec_count == '0 || may_dec_many_i
+            || (may_dec_valid_i && !may_inc_valid_i && occ_dec_count == one_line));
     // A partition never holds more lines than the largest slice, and never loses more
     // lines than it holds
     assume (!occ_inc_valid_i || occ_now[miss_part_i] < (OCC_W + 2)'(LINES_MAX));
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-      assume (32'(occ_dec_count_i[part]) + 32'(occ_dec_valid_i && occ_dec_part_i == PART_W'(part))
+      assume (32'(occ_dec_count[part]) + 32'(occ_dec_valid_i && occ_dec_part_i == PART_W'(part))
               <= 32'(occ_now[part]));
     end
     assume (regs_repl_cfg_i.interval_log2 >= INTERVAL_LOG2_W'(INTERVAL_LOG2_MIN));
@@ -246,7 +260,7 @@ module lgn_repl_part_fv
         assert (u_part.at_quota_now[part] == (occ_now[part] >= (OCC_W + 2)'(u_part.quota_q[part]))
                 || u_part.quota_q[part] == '0);
         // The change in T5 is the one that the harness registered
-        assert ($signed(u_part.occ_delta_q[part]) == delta_of(part));
+        assert ($signed(u_part.occ_change[part]) == delta_of(part));
         // Near the quota the slack with the change in T5 is exact, which the flip test reads
         assert (near_quota(
             occ_now[part], u_part.quota_q[part]

@@ -13,7 +13,8 @@ module lgn_repl_part_chk
     input logic [           PART_W-1:0]              occ_inc_part_i,
     input logic                                      occ_dec_valid_i,
     input logic [           PART_W-1:0]              occ_dec_part_i,
-    input logic [        NUM_PARTS-1:0][    WAY_W:0] occ_dec_count_i,
+    input logic [         NUM_WAYS-1:0]              occ_removed_i,
+    input logic [         NUM_WAYS-1:0][ PART_W-1:0] occ_removed_part_i,
     input logic [        NUM_PARTS-1:0][  OCC_W-1:0] occ_q,
     input logic [        NUM_PARTS-1:0][QUOTA_W-1:0] quota_q,
     input logic [INTERVAL_LOG2_MAX-1:0]              miss_count_q,
@@ -43,11 +44,21 @@ module lgn_repl_part_chk
   assign own_victim = occ_dec_valid_i && occ_dec_part_i == occ_inc_part_i;
 
   // CHANGE STILL IN T5
+  logic [NUM_PARTS-1:0][WAY_W:0] removed_count;
   logic                          delta_inc_valid_q;
   logic [   PART_W-1:0]          delta_inc_part_q;
   logic                          delta_dec_valid_q;
   logic [   PART_W-1:0]          delta_dec_part_q;
   logic [NUM_PARTS-1:0][WAY_W:0] delta_dec_count_q;
+
+  always_comb begin
+    removed_count = '0;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      if (occ_removed_i[way]) begin
+        removed_count[occ_removed_part_i[way]] = removed_count[occ_removed_part_i[way]] + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -61,7 +72,7 @@ module lgn_repl_part_chk
       delta_inc_part_q  <= occ_inc_part_i;
       delta_dec_valid_q <= occ_dec_valid_i;
       delta_dec_part_q  <= occ_dec_part_i;
-      delta_dec_count_q <= occ_dec_count_i;
+      delta_dec_count_q <= removed_count;
     end
   end
 
@@ -205,7 +216,8 @@ bind lgn_repl_part lgn_repl_part_chk u_lgn_repl_part_chk (
     .occ_inc_part_i      (occ_inc_part_i),
     .occ_dec_valid_i     (occ_dec_valid_i),
     .occ_dec_part_i      (occ_dec_part_i),
-    .occ_dec_count_i     (occ_dec_count_i),
+    .occ_removed_i       (occ_removed_i),
+    .occ_removed_part_i  (occ_removed_part_i),
     .occ_q               (occ_q),
     .quota_q             (quota_q),
     .miss_count_q        (miss_count_q),
