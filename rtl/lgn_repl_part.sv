@@ -107,7 +107,19 @@ module lgn_repl_part
 
   // INTERVAL COUNTER
   logic [MISS_CNT_W-1:0] miss_count_q;
+  logic [MISS_CNT_W-1:0] miss_count_carry;
   logic                  miss_count_last;
+
+  // The increment is written as a carry of the count alone, because Yosys otherwise folds
+  // the late miss strobe into the adder's carry-in and puts it at the head of the chain.
+  always_comb begin
+    logic ones_below;
+    ones_below = 1'b1;
+    for (int unsigned bit_idx = 0; bit_idx < MISS_CNT_W; bit_idx++) begin
+      miss_count_carry[bit_idx] = ones_below;
+      ones_below = ones_below && miss_count_q[bit_idx];
+    end
+  end
 
   assign miss_count_last = miss_count_q == interval_limit_q;
   assign boundary = regs_repl_end_interval_i || (miss_valid_i && miss_count_last);
@@ -116,7 +128,7 @@ module lgn_repl_part
     if (!rst_ni) begin
       miss_count_q <= '0;
     end else if (boundary || miss_valid_i) begin
-      miss_count_q <= boundary ? '0 : miss_count_q + MISS_CNT_W'(1);
+      miss_count_q <= boundary ? '0 : miss_count_q ^ miss_count_carry;
     end
   end
 

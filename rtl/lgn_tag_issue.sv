@@ -14,6 +14,8 @@ module lgn_tag_issue
     input  logic                                     trk_tp_wake_valid_i,
     input  logic        [      TRK_W-1:0]            trk_tp_wake_trk_i,
     input  lgn_tp_op_e                               trk_tp_wake_op_i,
+    input  logic                                     trk_tp_wake_read_i,
+    input  logic        [     PORT_W-1:0]            trk_tp_wake_port_i,
     output logic                                     tp_trk_wake_pop_o,
     input  logic                                     mt_tp_req_valid_i,
     output logic                                     tp_mt_req_ready_o,
@@ -125,18 +127,19 @@ module lgn_tag_issue
                                            && mt_tp_req_i.revisit));
 
   // A read needs two entries of its port's response queue before it may issue.
-  logic needs_rsv;
-  logic blocked;
+  logic              needs_rsv;
+  logic [PORT_W-1:0] rsv_port;
+  logic              blocked;
 
-  assign needs_rsv = (source == SRC_WAKE || source == SRC_HEAD)
-                   && trk_tp_attr_i.kind == KIND_READ
-                   && (source == SRC_HEAD || trk_tp_wake_op_i == TP_OP_REQ);
-  assign blocked = needs_rsv && !rsp_tp_can_rsv_i[trk_tp_attr_i.port] || spacing_wait;
+  assign needs_rsv = (source == SRC_WAKE && trk_tp_wake_read_i && trk_tp_wake_op_i == TP_OP_REQ)
+                  || (source == SRC_HEAD && trk_tp_attr_i.kind == KIND_READ);
+  assign rsv_port = (source == SRC_WAKE) ? trk_tp_wake_port_i : trk_tp_attr_i.port;
+  assign blocked = needs_rsv && !rsp_tp_can_rsv_i[rsv_port] || spacing_wait;
 
   assign issue_valid_o = (source != SRC_NONE) && !blocked;
   assign issue_rsv_o = needs_rsv && !blocked;
   assign tp_rsp_rsv_valid_o = issue_rsv_o;
-  assign tp_rsp_rsv_port_o = trk_tp_attr_i.port;
+  assign tp_rsp_rsv_port_o = rsv_port;
   assign issue_mt_way_o = mt_tp_req_i.way;
   assign issue_mt_by_addr_o = mt_tp_req_i.by_addr;
   assign issue_mt_by_part_o = mt_tp_req_i.by_part;

@@ -26,6 +26,8 @@ module lgn_tracker_chk
     input logic                          trk_tp_wake_valid_o,
     input logic              [TRK_W-1:0] trk_tp_wake_trk_o,
     input lgn_tp_op_e                    trk_tp_wake_op_o,
+    input logic                          trk_tp_wake_read_o,
+    input logic              [PORT_W-1:0] trk_tp_wake_port_o,
     input logic                          tp_trk_wake_pop_i,
     input logic                          tp_out_valid_i,
     input lgn_tp_out_t                   tp_out_i,
@@ -76,6 +78,7 @@ module lgn_tracker_chk
     input logic [(1 << $bits(lgn_tp_out_e))-1:0] out_kind_q,
     input logic [TRACKERS-1:0]                  reader_inc_q,
     input logic [TRACKERS-1:0]                  lose_tail_q,
+    input lgn_trk_attr_t [TRACKERS-1:0]         attr,
 
     // GROUP COPIES
     input logic                                 out_valid_q,
@@ -202,6 +205,12 @@ module lgn_tracker_chk
       end
     end
   end
+
+  // WAKE PORT
+  a_wake_attr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_tp_wake_valid_o |-> trk_tp_wake_read_o == (attr[trk_tp_wake_trk_o].kind == KIND_READ)
+                           && trk_tp_wake_port_o == attr[trk_tp_wake_trk_o].port);
 
   // ALLOCATION
   a_alloc_free :
@@ -543,6 +552,8 @@ bind lgn_tracker lgn_tracker_chk #(
     .trk_tp_wake_valid_o       (trk_tp_wake_valid_o),
     .trk_tp_wake_trk_o         (trk_tp_wake_trk_o),
     .trk_tp_wake_op_o          (trk_tp_wake_op_o),
+    .trk_tp_wake_read_o        (trk_tp_wake_read_o),
+    .trk_tp_wake_port_o        (trk_tp_wake_port_o),
     .tp_trk_wake_pop_i         (tp_trk_wake_pop_i),
     .tp_out_valid_i            (tp_out_valid_i),
     .tp_out_i                  (tp_out_i),
@@ -589,6 +600,7 @@ bind lgn_tracker lgn_tracker_chk #(
     .out_kind_q                (out_kind),
     .reader_inc_q              (reader_inc_q),
     .lose_tail_q               (lose_tail_q),
+    .attr                      (attr),
     .out_valid_q               (out_q.valid),
     .group_out_q               (group_out_q[out_q.out.trk>>GROUP_BITS]),
     .out_fields_q              ({
