@@ -80,8 +80,7 @@ module lgn_slice
   logic                                           trk_tp_wake_valid;
   logic              [      TRK_W-1:0]            trk_tp_wake_trk;
   lgn_tp_op_e                                     trk_tp_wake_op;
-  logic                                           trk_tp_wake_read;
-  logic              [     PORT_W-1:0]            trk_tp_wake_port;
+  lgn_trk_attr_t                                  trk_tp_wake_attr;
   logic                                           tp_trk_wake_pop;
   logic              [      TRK_W-1:0]            tp_trk_attr_trk;
   lgn_trk_attr_t                                  trk_tp_attr;
@@ -232,8 +231,7 @@ module lgn_slice
       .trk_tp_wake_valid_i   (trk_tp_wake_valid),
       .trk_tp_wake_trk_i     (trk_tp_wake_trk),
       .trk_tp_wake_op_i      (trk_tp_wake_op),
-      .trk_tp_wake_read_i    (trk_tp_wake_read),
-      .trk_tp_wake_port_i    (trk_tp_wake_port),
+      .trk_tp_wake_attr_i    (trk_tp_wake_attr),
       .trk_tp_withhold_i     (trk_tp_withhold),
       .tp_trk_wake_pop_o     (tp_trk_wake_pop),
       .tp_trk_attr_trk_o     (tp_trk_attr_trk),
@@ -291,8 +289,7 @@ module lgn_slice
       .trk_tp_wake_valid_o       (trk_tp_wake_valid),
       .trk_tp_wake_trk_o         (trk_tp_wake_trk),
       .trk_tp_wake_op_o          (trk_tp_wake_op),
-      .trk_tp_wake_read_o        (trk_tp_wake_read),
-      .trk_tp_wake_port_o        (trk_tp_wake_port),
+      .trk_tp_wake_attr_o        (trk_tp_wake_attr),
       .tp_trk_wake_pop_i         (tp_trk_wake_pop),
       .tp_trk_attr_trk_i         (tp_trk_attr_trk),
       .trk_tp_attr_o             (trk_tp_attr),

@@ -14,8 +14,7 @@ module lgn_tag_issue
     input  logic                                     trk_tp_wake_valid_i,
     input  logic        [      TRK_W-1:0]            trk_tp_wake_trk_i,
     input  lgn_tp_op_e                               trk_tp_wake_op_i,
-    input  logic                                     trk_tp_wake_read_i,
-    input  logic        [     PORT_W-1:0]            trk_tp_wake_port_i,
+    input  lgn_trk_attr_t                            trk_tp_wake_attr_i,
     output logic                                     tp_trk_wake_pop_o,
     input  logic                                     mt_tp_req_valid_i,
     output logic                                     tp_mt_req_ready_o,
@@ -107,9 +106,12 @@ module lgn_tag_issue
   end
 
   // ATTRIBUTES
-  // A repair row write reads its holder through a port of its own, so this port serves
-  // only the issue.
-  assign tp_trk_attr_trk_o = (source == SRC_WAKE) ? trk_tp_wake_trk_i : ing_tp_head_trk_i[head_idx];
+  // The shared port reads the granted class queue head. The wake port and a repair row
+  // write bring the attributes of their trackers through ports of their own.
+  lgn_trk_attr_t attr;
+
+  assign tp_trk_attr_trk_o = ing_tp_head_trk_i[head_idx];
+  assign attr = (source == SRC_WAKE) ? trk_tp_wake_attr_i : trk_tp_attr_i;
 
   // QUOTA SPACING
   // A marked lookup and a revisited drain step are sent only with the issue register and
@@ -127,27 +129,26 @@ module lgn_tag_issue
                                            && mt_tp_req_i.revisit));
 
   // A read needs two entries of its port's response queue before it may issue.
-  logic              needs_rsv;
-  logic [PORT_W-1:0] rsv_port;
-  logic              blocked;
+  logic needs_rsv;
+  logic blocked;
 
-  assign needs_rsv = (source == SRC_WAKE && trk_tp_wake_read_i && trk_tp_wake_op_i == TP_OP_REQ)
-                  || (source == SRC_HEAD && trk_tp_attr_i.kind == KIND_READ);
-  assign rsv_port = (source == SRC_WAKE) ? trk_tp_wake_port_i : trk_tp_attr_i.port;
-  assign blocked = needs_rsv && !rsp_tp_can_rsv_i[rsv_port] || spacing_wait;
+  assign needs_rsv = (source == SRC_WAKE || source == SRC_HEAD)
+                   && attr.kind == KIND_READ
+                   && (source == SRC_HEAD || trk_tp_wake_op_i == TP_OP_REQ);
+  assign blocked = needs_rsv && !rsp_tp_can_rsv_i[attr.port] || spacing_wait;
 
   assign issue_valid_o = (source != SRC_NONE) && !blocked;
   assign issue_rsv_o = needs_rsv && !blocked;
   assign tp_rsp_rsv_valid_o = issue_rsv_o;
-  assign tp_rsp_rsv_port_o = rsv_port;
+  assign tp_rsp_rsv_port_o = attr.port;
   assign issue_mt_way_o = mt_tp_req_i.way;
   assign issue_mt_by_addr_o = mt_tp_req_i.by_addr;
   assign issue_mt_by_part_o = mt_tp_req_i.by_part;
   assign issue_mt_drain_o = mt_tp_req_i.drain;
 
   always_comb begin
-    issue_trk_o  = tp_trk_attr_trk_o;
-    issue_attr_o = trk_tp_attr_i;
+    issue_trk_o  = (source == SRC_WAKE) ? trk_tp_wake_trk_i : tp_trk_attr_trk_o;
+    issue_attr_o = attr;
     issue_op_o   = TP_OP_REQ;
     unique case (source)
       SRC_WAKE: issue_op_o = trk_tp_wake_op_i;

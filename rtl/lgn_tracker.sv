@@ -24,8 +24,7 @@ module lgn_tracker
     output logic                                       trk_tp_wake_valid_o,
     output logic          [      TRK_W-1:0]            trk_tp_wake_trk_o,
     output lgn_tp_op_e                                 trk_tp_wake_op_o,
-    output logic                                       trk_tp_wake_read_o,  // shown tracker holds a read
-    output logic          [     PORT_W-1:0]            trk_tp_wake_port_o,
+    output lgn_trk_attr_t                              trk_tp_wake_attr_o,
     input  logic                                       tp_trk_wake_pop_i,
     input  logic          [      TRK_W-1:0]            tp_trk_attr_trk_i,
     output lgn_trk_attr_t                              trk_tp_attr_o,
@@ -795,13 +794,12 @@ module lgn_tracker
   assign trk_ing_busy_maint_o = busy_maint_q;
   assign trk_tp_attr_o = attr[tp_trk_attr_trk_i];
 
-  // The issue's reservation check reads the kind and port of the tracker on the wake port.
-  // They are selected here from the registered install and wake picks, because through the
-  // shared attribute port they would come after the issue's source choice, and the pop
-  // decided from them loads the wake pick in the same cycle.
-  assign trk_tp_wake_read_o = install_sel ? attr[install_trk].kind == KIND_READ
-                                          : attr[wake_trk].kind == KIND_READ;
-  assign trk_tp_wake_port_o = install_sel ? attr[install_trk].port : attr[wake_trk].port;
+
+  // The tracker on the wake port has an attribute port of its own, read by the registered
+  // install and wake picks. Through the shared port its attributes would follow the
+  // issue's source choice, and the pop decided from them loads the wake pick in the same
+  // cycle.
+  assign trk_tp_wake_attr_o = install_sel ? attr[install_trk] : attr[wake_trk];
   assign trk_tp_repair_attr_o = attr[tp_trk_repair_trk_i];
   assign trk_mt_out_valid_o = out_q.valid;
   assign trk_mt_out_o = out_q.out;

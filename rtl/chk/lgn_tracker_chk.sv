@@ -26,8 +26,7 @@ module lgn_tracker_chk
     input logic                          trk_tp_wake_valid_o,
     input logic              [TRK_W-1:0] trk_tp_wake_trk_o,
     input lgn_tp_op_e                    trk_tp_wake_op_o,
-    input logic                          trk_tp_wake_read_o,
-    input logic              [PORT_W-1:0] trk_tp_wake_port_o,
+    input lgn_trk_attr_t                 trk_tp_wake_attr_o,
     input logic                          tp_trk_wake_pop_i,
     input logic                          tp_out_valid_i,
     input lgn_tp_out_t                   tp_out_i,
@@ -209,8 +208,7 @@ module lgn_tracker_chk
   // WAKE PORT
   a_wake_attr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      trk_tp_wake_valid_o |-> trk_tp_wake_read_o == (attr[trk_tp_wake_trk_o].kind == KIND_READ)
-                           && trk_tp_wake_port_o == attr[trk_tp_wake_trk_o].port);
+      trk_tp_wake_valid_o |-> trk_tp_wake_attr_o == attr[trk_tp_wake_trk_o]);
 
   // ALLOCATION
   a_alloc_free :
@@ -552,8 +550,7 @@ bind lgn_tracker lgn_tracker_chk #(
     .trk_tp_wake_valid_o       (trk_tp_wake_valid_o),
     .trk_tp_wake_trk_o         (trk_tp_wake_trk_o),
     .trk_tp_wake_op_o          (trk_tp_wake_op_o),
-    .trk_tp_wake_read_o        (trk_tp_wake_read_o),
-    .trk_tp_wake_port_o        (trk_tp_wake_port_o),
+    .trk_tp_wake_attr_o        (trk_tp_wake_attr_o),
     .tp_trk_wake_pop_i         (tp_trk_wake_pop_i),
     .tp_out_valid_i            (tp_out_valid_i),
     .tp_out_i                  (tp_out_i),

@@ -33,8 +33,7 @@ module tb_tracker
   logic                                           trk_tp_wake_valid_o;
   logic              [      TRK_W-1:0]            trk_tp_wake_trk_o;
   lgn_tp_op_e                                     trk_tp_wake_op_o;
-  logic                                           trk_tp_wake_read_o;
-  logic              [     PORT_W-1:0]            trk_tp_wake_port_o;
+  lgn_trk_attr_t                                  trk_tp_wake_attr_o;
   logic                                           tp_trk_wake_pop_i;
   logic              [      TRK_W-1:0]            tp_trk_attr_trk_i;
   lgn_trk_attr_t                                  trk_tp_attr_o;
@@ -99,8 +98,7 @@ module tb_tracker
       .trk_tp_wake_valid_o       (trk_tp_wake_valid_o),
       .trk_tp_wake_trk_o         (trk_tp_wake_trk_o),
       .trk_tp_wake_op_o          (trk_tp_wake_op_o),
-      .trk_tp_wake_read_o        (trk_tp_wake_read_o),
-      .trk_tp_wake_port_o        (trk_tp_wake_port_o),
+      .trk_tp_wake_attr_o        (trk_tp_wake_attr_o),
       .tp_trk_wake_pop_i         (tp_trk_wake_pop_i),
       .tp_trk_attr_trk_i         (tp_trk_attr_trk_i),
       .trk_tp_attr_o             (trk_tp_attr_o),
