@@ -24,6 +24,7 @@ module lgn_tracker
     output logic                                       trk_tp_wake_valid_o,
     output logic          [      TRK_W-1:0]            trk_tp_wake_trk_o,
     output lgn_tp_op_e                                 trk_tp_wake_op_o,
+    output lgn_trk_attr_t                              trk_tp_wake_attr_o,
     input  logic                                       tp_trk_wake_pop_i,
     input  logic          [      TRK_W-1:0]            tp_trk_attr_trk_i,
     output lgn_trk_attr_t                              trk_tp_attr_o,
@@ -792,6 +793,13 @@ module lgn_tracker
   assign trk_ing_busy_write_o = busy_write_q;
   assign trk_ing_busy_maint_o = busy_maint_q;
   assign trk_tp_attr_o = attr[tp_trk_attr_trk_i];
+
+
+  // The tracker on the wake port has an attribute port of its own, read by the registered
+  // install and wake picks. Through the shared port its attributes would follow the
+  // issue's source choice, and the pop decided from them loads the wake pick in the same
+  // cycle.
+  assign trk_tp_wake_attr_o = install_sel ? attr[install_trk] : attr[wake_trk];
   assign trk_tp_repair_attr_o = attr[tp_trk_repair_trk_i];
   assign trk_mt_out_valid_o = out_q.valid;
   assign trk_mt_out_o = out_q.out;
