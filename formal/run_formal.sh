@@ -53,8 +53,10 @@ tasks=(
   "formal/slice/flow.sby grant_cover covered"
   "formal/slice/resp.sby once bounded"
   "formal/slice/resp.sby cover covered"
-  "formal/slice/flush.sby data known"
-  "formal/slice/flush.sby cover known"
+  "formal/maint/maint.sby walk proved"
+  "formal/maint/maint.sby walk_cover covered"
+  "formal/slice/flush.sby data bounded"
+  "formal/slice/flush.sby cover covered"
 )
 
 run_task() {

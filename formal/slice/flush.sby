@@ -4,20 +4,22 @@ cover
 
 [options]
 data: mode bmc
-data: depth 12
+data: depth 24
 cover: mode cover
-cover: depth 12
+cover: depth 28
 
 [engines]
 data: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -f flush_fv.f --top lgn_slice_flush_fv
+data: read_slang -D SYNTHESIS -f flush_fv.f --top lgn_slice_flush_fv
+cover: read_slang -D SYNTHESIS -D LGN_FV_COVER -f flush_fv.f --top lgn_slice_flush_fv
 prep -top lgn_slice_flush_fv
+cutpoint lgn_slice_flush_fv/u_slice.u_data_array.g_bank*.u_bank.u_ram.g_flops.mem_q
 async2sync
 chformal -lower
-sim -clock clk_i -n 12 -w
+script flush_start.ys
 
 [files]
 rtl/lgn_pkg.sv
@@ -58,6 +60,7 @@ rtl/lgn_slice_resp_ctrl.sv
 rtl/lgn_slice_resp.sv
 rtl/lgn_maint.sv
 rtl/lgn_slice.sv
-formal/slice/lgn_slice_flush_env_fv.sv
+rtl/chk/lgn_slice_start_chk.sv
 formal/slice/lgn_slice_flush_fv.sv
 formal/slice/flush_fv.f
+formal/slice/flush_start.ys

@@ -36,5 +36,5 @@ lgn_slice_resp_ctrl.sv
 lgn_slice_resp.sv
 lgn_maint.sv
 lgn_slice.sv
-lgn_slice_flush_env_fv.sv
+lgn_slice_start_chk.sv
 lgn_slice_flush_fv.sv
