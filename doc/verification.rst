@@ -2253,113 +2253,211 @@ ERROR and not FAIL in the runner's table. It still fails the target.
 Slice flush checks
 ~~~~~~~~~~~~~~~~~~
 
-The tasks of ``formal/slice/flush.sby`` follow one byte through one ``lgn_slice`` at 4
-sets, 4 ways and 9 trackers, with the data array and line buffer RAMs kept whole. The
-harness top ``lgn_slice_flush_fv`` has the warm start of the other slice tasks, so each
-depth counts cycles of traffic after the reset sweep. Its environment
-``lgn_slice_flush_env_fv`` draws a line, a byte offset in it and the byte's first memory
-value from free values in the reset cycle and holds them. It keeps two copies of the
-byte:
+The interface promises that after a clean of every line with no traffic in flight, memory
+equals the data written by the requests. A bounded run of one slice does not reach the end
+of such a clean. In the traces of the line tasks below the engine held one walk step at a
+time, and no second tracker was granted to it while the first was busy. A step staged
+in the first cycle is answered in cycle 7, and a dirty line's W beats follow in cycles 18
+and 19, so the 8 steps of the smallest slice (4 sets, 2 ways) need far more than any
+bound that finishes. We therefore split the claim at the boundary between the maintenance
+engine and the rest of the slice, and prove each side on its own.
 
-- the shadow, the value of the last write to the byte that got ACK (its line, line beat,
-  range and strobe taken from the request transfers), or the first memory value before
-  any such write;
-- the memory byte, the value of the last W beat of a write to the line that strobed the
-  byte, or the first memory value.
+- The walk (``formal/maint/maint.sby``). ``lgn_maint_walk_fv`` instances ``lgn_maint``
+  alone and follows one symbolic set and way. It proves that the walk of a clean of every
+  line steps through every way once, in the order of the specification, that the
+  followed way is acted on exactly once, and that the command reports done only after
+  the write-back of that way has ended.
+- The line (``formal/slice/flush.sby``). ``lgn_slice_flush_fv`` instances a whole
+  ``lgn_slice`` in the middle of such a walk and follows one symbolic byte of one dirty
+  line from the data array to the memory model. It proves, to a bound, that the clean step
+  of that way writes exactly that byte to memory before its tracker reports the write
+  ended, and that nothing else writes the line.
 
-The memory answers every R beat of the line's beat with the memory byte in that lane and
-is free in the other lanes. The stimulus is narrower than that of the other slice tasks,
-each restriction with its reason:
+The two sides meet at two signals of ``lgn_maint``: the answer of a step
+(``tp_out_i``, as the trackers forward it) and the write-pending flag of each tracker
+(``trk_mt_wr_pending_i``). The walk takes the environment's side of both as free inputs
+and counts a write-back as ended in the first cycle after an MT_WB answer in which its
+tracker reports no memory write. The line task checks the other side on the slice: the
+step of the followed way answers MT_WB, and when its tracker's flag falls, memory holds
+the byte.
 
-- one request at a time, from port 0, with rid 0, partition 0 and no credit, a READ or
-  a WRITE, legal and framed. IDs are only returned, and the other ports, partitions and
-  STASH do not change how a byte is stored;
-- tags 0 and 1 in each of the 4 sets (8 lines), so no set holds more lines than ways and
-  no valid line is evicted;
-- request and R data are zero outside the lane of the byte (in both beats), which keeps
-  the SECDED trees of the data path small. A byte that lands in another lane still
-  shows, because a read or write-back of the byte then returns zero;
-- the memory returns OKAY with no RUSER poison and sends no stray beat. It takes an AW
-  only when the W beats of the last one are done and takes W beats only after their AW,
-  which AXI4 allows and which ties each W burst to its AW. ARREADY is always high, and R
-  and B come with any delay;
-- the registers stay at their reset values, the scrubber is off, no counter is read and
-  the only command is a clean of every line. It starts only with no request in flight or
-  offered, and no request is sent until it is done, which is the case in which the
-  interface promises that memory equals the data written.
+Walk
+^^^^
+
+``lgn_maint_walk_fv`` leaves every input of ``lgn_maint`` free within these rules:
+
+- the registers send only a clean of every line, one at a time, while none is open;
+- the tag pipeline takes a step when it is ready and answers every step once, after one
+  cycle or more, in any order, with MT_DONE, MT_WB or MT_BUSY, the step's own tracker, set
+  and way, and any link below the tracker count. Any order covers replays in the pipeline;
+- the ingress grants any tracker below the tracker count, and each tracker's write-pending
+  and allocation-busy flags are free in every cycle;
+- no partition is over its quota, so no drain runs, and the scrubber is off. A drain
+  leaves the engine idle with no step in flight and no revisit queued, as a finished clean
+  does, and a command written during a drain is held until it ends.
+
+The set and way followed are drawn in the reset cycle. The properties are:
+
+- the cursor steps through the sets from 0 upward and the ways of each set from 0
+  upward, one clean step each (``TP_OP_MT_CLEAN``, not by address, partition or drain),
+  and counts exactly SETS x WAYS steps before done;
+- a revisit goes back to a way that the cursor has passed;
+- the followed way gets exactly one answer other than MT_BUSY per command;
+- done comes only with no step in flight, after that answer, and after the write-back
+  that an MT_WB answer started has ended.
+
+The k-induction needs 35 lemma assertions, which the harness states after the properties: the
+engine's phase, command and job agree with the open command, the step count equals the
+staged step and the steps in the pipeline, the revisit queue has room, the cursor equals
+the steps taken plus the staged one, every step in flight and every revisit lies before the
+cursor, and the followed step has exactly one copy in flight from the moment the cursor
+passes it until it is acted on. The cover task shows that a whole walk ends: a clean done
+after a write-back of the followed way, after a write-back that ended while the engine
+waited for its B, and after a revisit of the followed way.
+
+We planted four faults in copies of ``lgn_maint`` (deliberate test faults, not part of the
+design): a cursor that skips set 2, a walk that ends with a revisit still queued, a done
+that does not wait for the B responses, and a busy way 0 that is never revisited. Each
+fails the induction of ``maint_walk``, which SymbiYosys reports as UNKNOWN and ``make
+formal`` counts as a failure. Run as bounded checks to 36 steps with an earlier form of
+the harness, the skipped set failed at step 19 and the early end at step 32, both on a
+lemma. The other two bounded runs were stopped, so for them only the failed induction was
+seen.
+
+Line
+^^^^
+
+``lgn_slice_flush_fv`` runs one ``lgn_slice`` at 4 sets, 2 ways and 9 trackers, the
+smallest slice, with the same warm start as the other slice tasks (12 simulated cycles of
+reset sweep). ``formal/slice/flush_start.ys`` then frees the tag and replacement RAM rows,
+the occupancy counters and the walk state of the maintenance engine (phase, job, cursor),
+and the harness assumes in the first cycle:
+
+- the six predicates of ``lgn_slice_start_chk``, as in the symbolic start of the other
+  slice tasks;
+- the followed way, drawn in the reset cycle with the offset of the followed byte, holds
+  a valid dirty line;
+- the engine walks a clean of every line with its cursor at or before the followed way and
+  no step in flight. Every other flop keeps its value from the sweep, so the trackers,
+  queues and pipelines are empty.
+
+The stimulus is narrower than that of the other slice tasks, each restriction with its
+reason:
+
+- no request, register write, counter read or scrub. The interface promises the result
+  only for a clean with no traffic in flight;
+- stored tags use their two low bits and every owner is partition 0, and every recency
+  list holds the partitions in order. Other lines and partitions are cleaned alike, a
+  clean step chooses no victim, and the narrowing keeps the SECDED trees of the tag
+  lookups small;
+- the data array RAMs and their decoders are cut. A read of the followed line returns the
+  followed byte in its lane and no poisoned or uncorrectable word, and every read is zero
+  outside that lane, which keeps the SECDED trees of the line buffer small. A byte moved to
+  another lane still shows as a zero. The harness asserts that no fill or write hit enters
+  the data array, which is what makes the read assumption hold;
+- the line buffer RAMs start at zero, so a write-back that read a row before its victim
+  beats arrived would send a zero;
+- the memory takes one AW at a time and its two W beats after it, which AXI4 allows, and
+  answers each burst with a B after any delay. No read is expected, and the harness
+  asserts that no AR comes.
+
+The properties are:
+
+- every AW is of a line that was valid and dirty in the first cycle;
+- every W beat of the followed line carries the followed byte in its lane, with its strobe
+  set and no poison, and the line gets one AW at most;
+- the step of the followed way is answered once, with MT_WB. Two cycles after the answer
+  the way holds the same line, valid and clean;
+- when the tracker of that answer reports no memory write, memory holds the byte, and a
+  clean done comes only after that.
+
+The cover task narrows further, so that the walk ends within the bound and the solver has
+little to search. It follows the last way of the walk from its own step, every other way
+is invalid, the offset (byte 2 of word 1 in beat 1), the byte (5Ah) and the first memory
+value (A5h) are fixed, no data array read is flagged correctable, AW and W are taken at
+once and each B is sent as soon as it is owed. Its covers are the MT_WB answer of the
+followed way, a W beat of the byte, the end of its write with the byte in memory, and the
+clean done.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 52 34
+   :widths: 16 44 40
 
    * - Task
-     - Properties
+     - Start, size and depth
      - Result
+   * - ``maint_walk``
+     - ``lgn_maint`` at 4 sets, 2 ways, 9 trackers, from reset, k-induction depth 4
+       (``smtbmc`` with bitwuzla)
+     - proved, 5 s
+   * - ``maint_walk_full``
+     - the same at 2048 sets, 16 ways and 64 trackers, the product size
+     - proved, 24 s
+   * - ``maint_walk_cover``
+     - 4 sets, 2 ways, 9 trackers, covers to 36 steps (``smtbmc`` with yices)
+     - every cover reached (both write-back covers at step 33, the revisit at step 35),
+       68 s
    * - ``flush_data``
-     - A DATA beat of a read of the line that carries the byte's line beat returns the
-       shadow, without poison. When a clean of every line reports done, the memory byte
-       equals the shadow. No W beat of the line carries WUSER.
-     - passed to 12 cycles of traffic, 141 s of processor time, vacuous for the two data checks
-       (below). The earlier depth of 20 took 337 s of processor time and was just as
-       vacuous, so the depth was cut to that of ``flush_cover``
+     - ``lgn_slice`` at 4 sets, 2 ways, 9 trackers, from the symbolic mid-walk start,
+       bounded to 24 cycles (``abc bmc3``)
+     - passed, 446 s. An earlier run without the check that every AW is of a dirty line
+       took 310 s at a lower load
    * - ``flush_cover``
-     - Covers: a read of the byte, a clean done, an acknowledged write of a new value, a
-       read of that value and a clean done after it.
-     - no cover reached. A run to 20 steps was stopped at 2,700 s in step 17 with no cover
-       reached in steps 0 to 16 (yices took 12 minutes for step 16 alone), so the task's
-       depth is 12, which ends within the runner's limit
+     - the same with the cover narrowing, covers to 28 cycles (``smtbmc`` with yices)
+     - every cover reached (the answer at step 7, the W beat of the byte at step 19, the
+       end of the write and the clean done at step 24), 816 s
 
-Both tasks are marked known in ``formal/run_formal.sh``, so their results are printed
-but neither passes nor fails ``make formal``. The bound does not reach the events that
-the properties are about. We measured the depths with a simulation of the same harness
-(Yosys ``sim``) and fixed stimulus, the memory answering one cycle after each AR and B
-being owed:
+The times are processor time (user and system) of each task run alone with
+``/usr/bin/time`` on the 8-core build machine beside other jobs, at a load average of about
+3 to 9, and not from a run of ``make formal``. Together they took 1,360 s, far above the
+budget of 300 s for these tasks, and the two line tasks take 1,260 s of it. About 80 s of
+each line task is the build of the model and the simulation of the warm cycles. The rest
+of ``flush_cover`` goes to the steps that find the W beat (step 19) and the end of the write
+(steps 23 and 24), and the rest of ``flush_data`` to cycles 18 to 23, where the byte passes
+the line buffer. We did not find a cheaper form. The covers took about the same time from
+a start with free tags, offset and byte. Bitwuzla had not finished step 8 of the cover task
+after ten minutes, and ``btor btormc`` had not finished bound 7 after two. Starting the line
+buffer rows at zero cut the solving of ``flush_data`` from about 270 s to 190 s. For the
+walk, the induction took 160 s with yices and 9 s with bitwuzla, and the cover task 80 s
+with yices and 278 s with bitwuzla, so each task uses the faster solver. The walk proof
+at 4 sets and 4 ways, the size of the other slice tasks, took 5 s with bitwuzla and 187 s
+with yices, and is not a task of its own, because ``maint_walk_full`` covers a larger
+size.
 
-- a read miss of a full line in traffic cycle 0 sends its AR in cycle 10, gets its R
-  beats in cycles 11 and 12, and returns its DATA beats in cycles 32 and 33;
-- a full-line write in cycles 0 and 1 gets its ACK in cycle 22. A clean of every line
-  sent in cycle 23 writes the line back (AW in cycle 40, B in cycle 45), then issues one
-  walk step about every 10 cycles, ends its walk in cycle 201 and reports done in
-  cycle 202, with the memory byte equal to the written value.
+Memory after a clean of every line
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Both scenarios send their request in the first cycle and have the memory answer at
-once, so a read of the byte needs about 33 cycles of traffic and a finished clean about
-200. ``abc bmc3`` took 801 s to reach 20 cycles in ``flush_data``, and a trial run of the
-same checks reached 25 cycles after 1,134 s of solving, at a load average of 20 to 30
-on the 8-core build machine. We therefore take the pass of ``flush_data`` as vacuous for
-its two data assertions, and ``flush_cover`` is there to show it. In trial runs the
-``smtbmc`` cover of the free stimulus spent more than four minutes on step 16, and
-``abc bmc3`` on a directed form of the write and clean took 515 s for its first 30 of
-about 200 steps, so no cover at the needed depth was kept.
+Take a clean of every line accepted with no traffic in flight, and a line that is valid
+and dirty in some way of its set at that moment. By the walk proof the command reports done
+only after that way has been acted on once and the write-back of an MT_WB answer has
+ended. By the line task the answer is MT_WB, the write carries the line's data byte for
+byte (the offset is symbolic), memory holds it when the tracker's flag falls, and the way
+is then clean. The start predicates let no other way of the set hold the line, the line
+gets one AW, and no request runs, so no later step writes the line again and memory keeps
+the data at done. A line that is valid and clean, or not in the cache, gets no AW (the
+line task asserts that every AW is of a line dirty at the start), so its memory copy is the
+one it had when the command was accepted.
 
-A finished clean of every line stays out of reach at the smallest slice the design
-allows (4 sets and 2 ways, the limits of ``size_problem``). Its walk has 8 steps of about
-10 cycles each, so a write and the clean after it need about 100 cycles of traffic, five
-times what ``flush_data`` reached. The busy start does not help either. Yosys simulates
-the fixed traffic with unknown values for the symbolic line, byte and memory value, so
-after the simulation the data array, the shadow and the memory byte become unrelated
-free values, and a concrete byte in the fixed traffic would prove one value only. A clean
-by address of the followed line is one walk step and is the path of one line through a
-clean, but from the warm start it still needs the write (ACK in cycle 22) and the clean
-with its write-back and B (about 20 more cycles), twice the depth that ``flush_data``
-reached. It was not tried.
+The argument has these limits, which we have not closed:
 
-What is not shown formally:
+- the line task is bounded. It covers a followed step that is staged within a few cycles
+  of the start, from a start with no step in flight. A step staged while other steps or
+  write-backs are in flight is covered by the walk proof for the engine, but not by the
+  line task for the data path. Within the bound, the properties about later steps (one AW
+  for the line, no AW of a clean line) see only the steps that fit in 24 cycles;
+- that a clean line or a line not in the cache already matches memory is an invariant of
+  fills and evictions, which no proof states. The memory compare of the simulation tests
+  checks it;
+- the walk is proved with drains and the scrubber off. The harness ties the command to a
+  clean of every line, so invalidates and commands by address or partition are not
+  covered;
+- the line task narrows tags, owners, recency, data lanes and the line buffer's stale
+  contents as listed above, and cuts the data array.
 
-- that memory holds the latest data after a clean of every line, and that a read
-  returns the latest data. The shadow, the memory model and both checks are in place,
-  but no run reaches a DATA response or a finished clean. A compositional proof (the
-  walk visits every way, a visited dirty line is written back with its current data,
-  and done waits for every B) was not written;
-- evictions, because 8 lines fit in 16 ways, and writes that meet a clean in flight.
-
-The property is checked in simulation at 512 sets against the reference model.
+The property is also checked in simulation at 512 sets against the reference model.
 ``rand_flush``, ``maint_rand_flush`` and every test that sets ``flush_at_end`` or
 ``full_flush_at_end`` clean every line after their traffic and, as soon as the clean
-reports done, compare every byte of every line that the model holds (every line that a
-request touched) with the memory model. On the bench of this version ``rand_flush``
-compared 736 lines after its clean with no mismatch, and ``maint_rand_flush`` and
-``maint_flush_under_misses`` passed.
+reports done, compare every byte of every line that the model holds with the memory model.
 
 Processor time of the slice tasks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

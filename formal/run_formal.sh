@@ -54,6 +54,7 @@ tasks=(
   "formal/slice/resp.sby once bounded"
   "formal/slice/resp.sby cover covered"
   "formal/maint/maint.sby walk proved"
+  "formal/maint/maint.sby walk_full proved"
   "formal/maint/maint.sby walk_cover covered"
   "formal/slice/flush.sby data bounded"
   "formal/slice/flush.sby cover covered"

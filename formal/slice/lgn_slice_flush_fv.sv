@@ -28,7 +28,6 @@ module lgn_slice_flush_fv
 
   localparam int unsigned WARM_CYCLES = 12;
   localparam int unsigned LANE_W = $clog2(STRB_W);
-  localparam int unsigned WORD_SEL_W = $clog2(WORDS_PER_BEAT);
   localparam int unsigned STORED_TAG_W = LINE_ADDR_W - SET_BITS;
   localparam int unsigned TAG_DATA_W = STORED_TAG_W + 2 + PART_W;
   localparam int unsigned TAG_CODE_W = TAG_DATA_W + 7;
@@ -87,12 +86,10 @@ module lgn_slice_flush_fv
 
   logic                  sym_beat;
   logic [    LANE_W-1:0] sym_lane;
-  logic [WORD_SEL_W-1:0] sym_word;
   logic [     ROW_W-1:0] sym_row;  // data array row of the line
 
   assign sym_beat       = sym_offset[OFFSET_W-1];
   assign sym_lane       = sym_offset[LANE_W-1:0];
-  assign sym_word       = sym_lane[LANE_W-1:3];
   assign sym_row        = {sym_set[SET_BITS-1:1], sym_way};
 
   // SELECTS
@@ -242,12 +239,38 @@ module lgn_slice_flush_fv
       .occ      (u_slice.u_tag_pipe.u_repl.u_part.occ_q)
   );
 
-  // Line address of the followed line, taken in the first cycle
+  // Line address of the followed line, and the dirty lines of every set, taken in the
+  // first cycle
   logic [LINE_ADDR_W-1:0] sym_line_q;
+  logic [LINE_ADDR_W-1:0] start_lines_q[SETS][WAYS];
+  logic [SETS-1:0][WAYS-1:0] start_dirty_q;
 
   always_ff @(posedge clk_i) begin
     if (first) begin
       sym_line_q <= {sym_entry[STORED_TAG_W-1:0], sym_set};
+      for (int set = 0; set < SETS; set++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          start_lines_q[set][way] <= {start_tag_rows[set][way*TAG_CODE_W+:STORED_TAG_W],
+                                      SET_BITS'(set)};
+          start_dirty_q[set][way] <= start_tag_rows[set][way*TAG_CODE_W+TAG_DATA_W-1] &&
+              start_tag_rows[set][way*TAG_CODE_W+TAG_DATA_W-2];
+        end
+      end
+    end
+  end
+
+  // Whether a write burst is of a line that was dirty in the first cycle
+  logic aw_of_dirty;
+
+  always_comb begin
+    aw_of_dirty = 1'b0;
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (start_dirty_q[set][way] &&
+            slice_mem_aw.addr[ADDR_W-1:OFFSET_W] == start_lines_q[set][way]) begin
+          aw_of_dirty = 1'b1;
+        end
+      end
     end
   end
 
@@ -497,8 +520,9 @@ module lgn_slice_flush_fv
   assign sym_entry_now = entry_of(u_slice.u_tag_pipe.u_tag_ram.g_flops.mem_q[sym_set], sym_way);
 
   // PROPERTIES
-  // Every W beat of the followed line carries the followed byte in its lane, without
-  // poison, and the line is written once. The clean step of the followed way answers
+  // Only lines that were dirty in the first cycle are written. Every W beat of the
+  // followed line carries the followed byte in its lane, without poison, and the line is
+  // written once. The clean step of the followed way answers
   // MT_WB, the way is then clean and still holds the line, and when the tracker's memory
   // write ends, memory holds the byte. A clean of every line reports done only then.
   always_comb begin
@@ -510,6 +534,9 @@ module lgn_slice_flush_fv
           assert (sym_strobe);
           assert (lane_of(slice_mem_w.data, sym_lane) == sym_byte);
         end
+      end
+      if (aw_fire) begin
+        assert (aw_of_dirty);
       end
       if (aw_fire && slice_mem_aw.addr[ADDR_W-1:OFFSET_W] == sym_line_q) begin
         assert (sym_writes_q == '0);
