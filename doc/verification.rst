@@ -2377,7 +2377,9 @@ is invalid, the offset (byte 2 of word 1 in beat 1), the byte (5Ah) and the firs
 value (A5h) are fixed, no data array read is flagged correctable, AW and W are taken at
 once and each B is sent as soon as it is owed. Its covers are the MT_WB answer of the
 followed way, a W beat of the byte, the end of its write with the byte in memory, and the
-clean done.
+clean done. Its environment lies within that of ``flush_data``, and its last covers come at
+step 24, so the 26 cycles of ``flush_data`` include a write-back that ends and a clean
+that reports done, and its last two properties are not vacuous.
 
 .. list-table::
    :header-rows: 1
@@ -2399,9 +2401,9 @@ clean done.
        68 s
    * - ``flush_data``
      - ``lgn_slice`` at 4 sets, 2 ways, 9 trackers, from the symbolic mid-walk start,
-       bounded to 24 cycles (``abc bmc3``)
-     - passed, 446 s. An earlier run without the check that every AW is of a dirty line
-       took 310 s at a lower load
+       bounded to 26 cycles (``abc bmc3``)
+     - passed, 412 s. Earlier runs to 24 cycles took 446 s, and 310 s without the check
+       that every AW is of a dirty line
    * - ``flush_cover``
      - the same with the cover narrowing, covers to 28 cycles (``smtbmc`` with yices)
      - every cover reached (the answer at step 7, the W beat of the byte at step 19, the
@@ -2409,8 +2411,8 @@ clean done.
 
 The times are processor time (user and system) of each task run alone with
 ``/usr/bin/time`` on the 8-core build machine beside other jobs, at a load average of about
-3 to 9, and not from a run of ``make formal``. Together they took 1,360 s, far above the
-budget of 300 s for these tasks, and the two line tasks take 1,260 s of it. About 80 s of
+3 to 9, and not from a run of ``make formal``. Together they took 1,325 s, far above the
+budget of 300 s for these tasks, and the two line tasks take 1,228 s of it. About 80 s of
 each line task is the build of the model and the simulation of the warm cycles. The rest
 of ``flush_cover`` goes to the steps that find the W beat (step 19) and the end of the write
 (steps 23 and 24), and the rest of ``flush_data`` to cycles 18 to 23, where the byte passes
@@ -2444,7 +2446,7 @@ The argument has these limits, which we have not closed:
   of the start, from a start with no step in flight. A step staged while other steps or
   write-backs are in flight is covered by the walk proof for the engine, but not by the
   line task for the data path. Within the bound, the properties about later steps (one AW
-  for the line, no AW of a clean line) see only the steps that fit in 24 cycles;
+  for the line, no AW of a clean line) see only the steps that fit in 26 cycles;
 - that a clean line or a line not in the cache already matches memory is an invariant of
   fills and evictions, which no proof states. The memory compare of the simulation tests
   checks it;

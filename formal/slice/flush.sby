@@ -4,7 +4,7 @@ cover
 
 [options]
 data: mode bmc
-data: depth 24
+data: depth 26
 cover: mode cover
 cover: depth 28
 
