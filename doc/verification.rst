@@ -2412,10 +2412,10 @@ that reports done, and its last two properties are not vacuous.
 The times are processor time (user and system) of each task run alone with
 ``/usr/bin/time`` on the 8-core build machine beside other jobs, at a load average of about
 3 to 9, and not from a run of ``make formal``. Together they took 1,325 s, far above the
-budget of 300 s for these tasks, and the two line tasks take 1,228 s of it. About 80 s of
-each line task is the build of the model and the simulation of the warm cycles. The rest
+budget of 300 s for these tasks, and the two line tasks take 1,228 s of it. The build of
+the model and the simulation of the warm cycles take 80 s to 130 s of each line task. The rest
 of ``flush_cover`` goes to the steps that find the W beat (step 19) and the end of the write
-(steps 23 and 24), and the rest of ``flush_data`` to cycles 18 to 23, where the byte passes
+(steps 23 and 24), and the rest of ``flush_data`` to cycles 18 to 25, where the byte passes
 the line buffer. We did not find a cheaper form. The covers took about the same time from
 a start with free tags, offset and byte. Bitwuzla had not finished step 8 of the cover task
 after ten minutes, and ``btor btormc`` had not finished bound 7 after two. Starting the line
