@@ -29,20 +29,23 @@ done
 mkdir -p "$build"
 
 # TASKS
-# Each line names the .sby file, its task and what a pass means for the results table.
+# Each line names the .sby file, its task and what a pass means for the results table. The
+# longest tasks come first, so that none of them starts last on a machine of few cores.
 tasks=(
+  "formal/slice/flush.sby cover covered"
+  "formal/repl/repl.sby least proved"
+  "formal/repl/repl.sby part proved"
+  "formal/slice/flush.sby data bounded"
+  "formal/slice/slice.sby own bounded"
   "formal/secded/secded.sby data proved"
   "formal/secded/secded.sby strobe proved"
   "formal/secded/secded.sby tag_large proved"
   "formal/secded/secded.sby tag_small proved"
   "formal/secded/secded.sby tag_reduced proved"
-  "formal/repl/repl.sby part proved"
   "formal/repl/repl.sby victim proved"
-  "formal/repl/repl.sby least proved"
   "formal/credit/credit.sby owed proved"
   "formal/credit/credit.sby reserve proved"
   "formal/credit/credit.sby bounded bounded"
-  "formal/slice/slice.sby own bounded"
   "formal/slice/slice.sby quota bounded"
   "formal/slice/slice.sby cover covered"
   "formal/slice/slice.sby busy bounded"
@@ -56,8 +59,6 @@ tasks=(
   "formal/maint/maint.sby walk proved"
   "formal/maint/maint.sby walk_full proved"
   "formal/maint/maint.sby walk_cover covered"
-  "formal/slice/flush.sby data bounded"
-  "formal/slice/flush.sby cover covered"
 )
 
 run_task() {

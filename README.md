@@ -68,10 +68,10 @@ trackers. The layout slice has 512 sets, and the slice proofs run at 4 sets, 4 w
 The test command is `.ci/run`. It runs `make test COVERAGE=1` and then `make coverage`,
 with `make lint` and `make elab` beside them once the two top-level benches are built,
 and `make formal` and `make mutants` beside all of these. On four cores or more the
-tests take half the cores and the proofs and the mutant run a quarter each. On fewer
+tests take half the cores, the proofs three eighths and the mutant run a quarter. On fewer
 cores the checks run one after another on all the cores (tests, coverage, proofs, lint,
 elaboration, mutants), so that no proof is slowed past its limit. Within `make test` the
-two top-level benches build first, side by side, and the unit benches after them. The
+two top-level benches build first, one after the other, and the unit benches after them. The
 tests start longest first, by the CPU times in `dv/test_times.txt`, so that the long
 2048-set tests do not finish last on a small machine. Each check's wall and CPU time is
 printed at the end.
