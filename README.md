@@ -55,7 +55,7 @@ trackers. The layout slice has 512 sets, and the slice proofs run at 4 sets, 4 w
 | `make test` | every test in `dv/tests/list.txt`, `dv/tests/perf/list.txt` and `dv/unit/*/list.txt`, ending with `N passed, N failed` |
 | `make test COVERAGE=1` | the same tests on benches built with line, branch and covergroup coverage, in `build/test_cov`, one database a test |
 | `make coverage` | merges the databases of `make test COVERAGE=1` and fails below 90% of lines or branches of the shipped RTL, on a missing database, or on a cover bin that is neither hit nor listed with its reason in `dv/coverage/exclusions.txt` |
-| `make formal` | the SymbiYosys proofs in `formal/`: unit proofs (SECDED pairs, partition bookkeeping, victim choice, credit state) and bounded proofs on one whole slice at 4 sets, 4 ways and 9 trackers (line ownership, occupancy, quota, credits, grants, no phantom or duplicate response); fails on a counterexample, an undecided proof or a time-out. The two slice flush tasks are known issues: their results are printed with a star and count neither way |
+| `make formal` | the SymbiYosys proofs in `formal/`: unit proofs (SECDED pairs, partition bookkeeping, victim choice, credit state) and bounded proofs on one whole slice at 4 sets, 4 ways and 9 trackers (line ownership, occupancy, quota, credits, grants, no phantom or duplicate response), and memory after a clean of every line as the maintenance engine's walk and one line's clean step in the slice; fails on a counterexample, an undecided proof, a cover not reached or a time-out |
 | `make elab` | Yosys (`read_slang`) elaborates the full top and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | applies each row of `dv/mutants.tsv` (deliberate test bugs) to a copy of the design and runs the unit test, top-level test or equivalence proof that the row names; a top-level row rebuilds only the slice block, and two rows that are the same mutant with the same check run once; prints the count of killed, proved, surviving, waived, retired and gone rows, and fails when a row survives, is gone or names no check, or more than two are waived |
 | `make synth-slice`, `make synth-sta-slice` | ASAP7 synthesis of one slice at 2048 sets with the stock OpenROAD flow, then its timing at the slow (setup) and fast (hold) corners twice: on the netlist as synthesized, and after the flow's `repair_design -pre_placement` has buffered the high-fanout nets (outside CI) |
@@ -214,20 +214,33 @@ each was at its quota in 280 to 439 of 500 samples and below it in the rest.
 | Mutants (deliberate test bugs), 40 rows | 34 killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in its row), 3 retired because their lines left the design (M21, M31 and M34), none surviving, waived, gone or without a check; 1,102 s beside the tests and proofs | `make mutants` |
 | Proofs | 22 tasks passed and 2 known tasks ran in 1,185 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4). Bounded: credit totals (10 cycles), slice line ownership and quota (11 cycles from a symbolic idle state), ownership, occupancy and quota (10 cycles from a busy start, with installs, failed fills, a dirty eviction and drain steps reached), slice credits and grant timing (11 cycles from the busy start, grants reached), and no phantom or duplicate response (10 cycles from the busy start, with ERROR, RETRY, ACK and DATA reached); every cover of `slice_cover`, `slice_busy_cover`, `flow_credit_cover`, `flow_grant_cover` and `resp_cover` reached. Known, counting neither way: `flush_data` passed to 12 cycles vacuously for its data checks, and `flush_cover` reached none of its covers | `make formal` |
 | CI | run on a fresh clone with an unwritable HOME and nothing else running: lint, elaboration, proofs, mutants, tests and coverage passed in 1,579 s (26 min 19 s) on this eight-core machine, using 10,653 CPU seconds (10,028 user, 626 system; tests with their coverage builds 5,242, mutants 2,914, proofs 2,055, elaboration 258, lint 181) | `.ci/run` |
-| Protocol models | the tag pipeline model with the quota replay bound: 6 runs, the longest 223 s, no error, and a copy without the two empty slots fails its new assertion. The credit model with grants and admissions reading one view: 10 runs, no error, the longest 614 s on a loaded machine, from the previous version, whose credit block this version does not change (`doc/models.rst`) | `make model` |
+| Protocol models | 16 runs in one `make model`, every one passing (no lost credit, no starvation, no error): the credit model of this version's ingress and credit block, with the ingress deciding from the owed counts and reservations of the start of the cycle and a maintenance step taking a tracker only in a cycle without a request (10 runs, the longest 271 s), and the tag pipeline model with the quota replay bound (6 runs, the longest 211 s); 1,530 s and 1,913 CPU seconds on a loaded machine. No run gave a counterexample, so none became a top-level test (`doc/models.rst`) | `make model` |
 
-The proofs are listed task by task, with their depth and assumptions, in
-`doc/verification.rst`. The unit proofs close by k-induction. The slice proofs are
-bounded and check 10 or 11 cycles of traffic on one slice at 4 sets, 4 ways and 9
+The proofs are listed task by task, with their start state, assumptions, depth and
+result, in `doc/verification.rst`. The unit proofs close by k-induction. The slice proofs
+are bounded and check 10 or 11 cycles of traffic on one slice at 4 sets, 4 ways and 9
 trackers, with the data RAMs cut and the stimulus narrowed to 8 tags, 4 partitions and 2
 ports. `slice_own` and `slice_quota` start from a symbolic idle state of the tag and
 replacement arrays and the occupancy counters, which `rtl/chk/lgn_slice_start_chk.sv`
-asserts at every idle point in simulation, and reach hits, evictions and drain steps.
-`slice_busy`, the flow tasks and the response tasks start from a busy state that Yosys
-reaches by simulating 66 cycles of fixed, legal traffic after the reset sweep, so that
-installs, failed fills, grants and DATA and ACK responses fall within the bound. The same
-properties run as concurrent assertions (`rtl/chk/lgn_slice_chk.sv`,
-`rtl/chk/lgn_slice_flow_chk.sv`) in every simulation at full size.
+asserts at every idle point in simulation, and reach hits, evictions and drain steps,
+with the scrubber running in `slice_own`. `slice_busy`, the flow tasks and the response
+tasks start from a busy state that Yosys reaches by simulating 66 cycles of fixed, legal
+traffic after the reset sweep, so that installs, failed fills, grants and DATA and ACK
+responses fall within the bound. The environment's rules are assertions while the fixed
+traffic drives the slice and assumptions once its inputs are free, so the traffic itself
+is checked against them. The same properties run as concurrent assertions
+(`rtl/chk/lgn_slice_chk.sv`, `rtl/chk/lgn_slice_flow_chk.sv`) in every simulation at full
+size.
+
+Memory after a clean of every line is proved in two parts. `maint_walk` proves by
+k-induction that the maintenance engine's walk steps through every set and way once in
+the specified order and reports done only after the write-back of each dirty way has
+ended (4 sets and 2 ways, and again at 2048 sets, 16 ways and 64 trackers). `flush_data`
+follows one symbolic byte of one dirty line in a whole slice (4 sets, 2 ways) from a
+symbolic start in the middle of a walk and proves to 26 cycles that its clean step
+writes exactly that byte to memory, once, before its tracker reports the write ended,
+and that no line that was clean is written. Their covers (a whole walk, the write-back
+answer, the W beat, the write's end and the clean's done) are reached.
 
 ### Synthesis and timing
 
@@ -484,32 +497,37 @@ their list.
   their values after the reset sweep). `slice_busy`, the flow tasks and `resp_once` check
   10 or 11 cycles from a busy start, one concrete state left by 66 cycles of fixed
   traffic, so installs, failed fills, DATA and ACK responses and grants are proved only
-  near that traffic. The environment's assumptions are not checked on the scripted
-  traffic. Data RAMs and decoders are cut, the scrubber is off, and the stimulus is
+  near that traffic: the covers of `slice_busy_cover` and the ACK and DATA covers of
+  `resp_cover` are reached by the fixed traffic's own requests, and a request sent after
+  it reached neither DATA nor ACK within 12 cycles (PS-5, PS-12). Data RAMs and decoders
+  are cut, the scrubber runs only in `slice_own` and `slice_cover`, and the stimulus is
   narrowed to 8 tags, 4 partitions and 2 ports. `slice_quota` does not reach a drain
   eviction. No invariant set for k-induction of the whole slice exists.
 - The response time bound of the specification is checked in every simulation by
   `lgn_slice_answer_chk` (`a_within_bound`), not proved.
-- Memory after clean-all is not proved. `flush_data` and `flush_cover` (marked known)
-  track one symbolic byte through writes, fills, write-backs and a clean of every line,
-  but a finished clean needs about 100 cycles at the smallest size and `flush_data`
-  reaches 12, so its data checks pass vacuously, and `flush_cover` reaches none of its
-  covers. The busy start cannot carry a symbolic byte, because the simulated start
-  leaves free values unrelated. The property rests on simulation (every random test's
-  memory compare after its clean-all).
+- Memory after clean-all is proved in two parts that meet at the maintenance engine's
+  ports: the walk of `lgn_maint` alone by k-induction, and one dirty line's clean step in
+  the whole slice (4 sets, 2 ways) bounded to 26 cycles. The line task covers a step
+  staged near its start with no other step in flight, and narrows tags, owners, recency,
+  data lanes and the line buffer's stale rows. That clean lines already match memory is
+  not proved, and invalidates, drains and the scrubber are outside the walk proof. The
+  simulation's memory compare after every clean-all checks the whole property at 512
+  sets.
 - A real counterexample in an `abc bmc3` slice task shows as ERROR rather than FAIL,
   because SymbiYosys stops with an internal error while writing the trace. It still
   fails `make formal`.
 - The slice proof environment's reviews left findings open (`doc/design_review.rst`):
-  settled occupancy is taken from the maintenance engine's own drain state, and the
-  scrubber is off in the ownership task.
+  settled occupancy is taken from the maintenance engine's own drain state, `slice_busy`
+  meets an idle point only twice, both in the fixed traffic (PS-4), and four rules of the
+  environment have no assertion in simulation: R and B held until taken, the maintenance
+  command held with legal fields, the counter selection held, and nothing offered during
+  reset (PS-8).
 - At 9 trackers neither class can fill its 4-tracker reserve (each holds at most 3), the
   memory read limit never binds and maintenance never holds two trackers, so the proofs
   reach none of these.
-- The credit model's runs take up to 614 s each on a loaded machine (`make model` with
-  `MODEL_TIMEOUT=900`), past the five minutes a model run should take, because the one
-  tracker view is kept in every state. They were not run again on this version, whose
-  changes do not touch the credit block.
+- The credit model's longest runs (`credit_return_write` 271 s and `credit_fair_read`
+  248 s, `make model` on a loaded machine) come close to the five minutes a model run
+  may take.
 - The quota replay mark is set for every replay whose replacement result is a replay,
   not only for stale quota flags, so a request replayed for a row written one cycle
   ahead also issues behind two empty slots (TR-55, RV-21). Its cost was measured only
