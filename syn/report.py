@@ -23,6 +23,11 @@ UNITS = {
     "lgn_maint": ["lgn_maint"],
 }
 
+# Units that synthesis flattens into their parts, counted as the sum of the parts
+UNIT_PARTS = {
+    "lgn_slice_resp": ["lgn_slice_resp_ctrl", "lgn_slice_resp_queue"],
+}
+
 
 def fail(message):
     sys.exit(f"FAIL {message}")
@@ -182,9 +187,17 @@ def main():
     # UNITS
     print("== units")
     print(f"{'RTL lines':>9} {'cells':>9}  unit")
+    all_modules = {**slice_modules, **top_modules}
     for unit, files in UNITS.items():
-        cells = [cells for module, (cells, _, _) in {**slice_modules, **top_modules}.items()
-                 if base(module) == unit]
+        cells = [cells for module, (cells, _, _) in all_modules.items() if base(module) == unit]
+        if not cells and unit in UNIT_PARTS:
+            for part in UNIT_PARTS[unit]:
+                part_cells = [cells for module, (cells, _, _) in all_modules.items()
+                              if base(module) == part]
+                if not part_cells:
+                    fail(f"part {part} of unit {unit} not found in the module tables")
+                cells += part_cells
+            cells = [sum(cells)]
         if len(cells) != 1:
             fail(f"unit {unit} found {len(cells)} times in the module tables")
         print(f"{rtl_lines(files):9d} {cells[0]:9d}  {unit}")
