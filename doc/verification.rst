@@ -1728,8 +1728,7 @@ Formal proofs
 ``make formal`` runs the SymbiYosys tasks in ``formal`` side by side
 (``formal/run_formal.sh``). A task passes only when SymbiYosys reports PASS, and a
 counterexample, an undecided proof, an error or the limit of 2,700 s per task fails the
-target. The two slice flush tasks are known issues (see Slice flush checks), whose
-results are printed with a star and count neither way. The harnesses instance one unit
+target. The harnesses instance one unit
 with its inputs free and constrain them only by assumptions, each with its reason in the
 harness. Yosys takes immediate assertions only,
 so each property is one expression checked on every clock edge after a reset at the
@@ -2841,34 +2840,16 @@ reports done, compare every byte of every line that the model holds with the mem
 Processor time of the slice tasks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The last run of ``make formal`` was made before the environment changes of the slice
-tasks described above (rules asserted on the fixed traffic, payload rules only with
-valid, the scrubber free in ``slice_own`` and ``slice_cover``), so its figures below are
-those of the previous harness, and the task table above has the figures of this version.
-The run used ``LGN_FORMAL_JOBS=2`` under ``/usr/bin/time`` on the 8-core build machine
-beside other builds, at a load average of about 8 to 11. Every task gave its expected
-result (22 passed, ``flush_data`` passed and
-``flush_cover`` failed as known issues) in 921 s of wall time and 2,146 CPU seconds
-(2,075 user, 71 system), which is above the budget of 2,000 CPU seconds for the run.
-``flush_data`` took 143 s and ``flush_cover`` 156 s, and the unit tasks as before, the
-slowest ``repl_least`` (321 s) and ``repl_part`` (235 s). The previous version took
-1,849 CPU seconds at a load of 12 to 16, with 265 s and 198 s for those two unit tasks.
-They did not change and took 93 s more, so much of the rise comes from the machine. What
-the idle checker and the new covers add was not measured apart, and the run was not
-repeated. An
-earlier run of the same tasks at a load of 14 to 28, with the flow tasks and
-``resp_once`` still at 12 cycles, took 3,313 CPU seconds, 1,457 of them system time, so
-the figures depend on the load. The flow tasks run to 11 cycles and ``resp_once`` to 10, because their covers are all reached by cycle 8.
-
-On this version ``formal/run_formal.sh``, the script of ``make formal``, was run once with
-``LGN_FORMAL_JOBS=1`` under ``/usr/bin/time`` at a load average of about 10 to 12. Every
-task gave its expected result (22 passed, ``flush_data`` passed and ``flush_cover``
-failed as known issues) in 2,683 s of wall time and 2,825 CPU seconds (2,760 user, 65
-system), which is above the budget of 2,000 CPU seconds. The eleven slice tasks of the
-task table took 1,479 s of it one after another, against 1,632 s in their single runs.
-``repl_part`` (287 s) and ``repl_least`` (372 s) did not change and took 52 s and 51 s
-more than in the last run, so part of the rise is the load. With a quarter of the cores, as
-``.ci/run`` gives ``make formal`` on eight cores, the run was not timed.
+The last ``.ci/run`` of this version ran ``make formal`` with three jobs on the 8-core
+build machine beside the tests and the mutant run. Every one of the 27 tasks passed, in
+1,561 s of wall time and 3,973 CPU seconds (3,893 user, 80 system), which is far above
+the budget of 2,000 CPU seconds for the run. The longest tasks were ``flush_cover``
+(1,152 s of wall time), ``flush_data`` (670 s), ``repl_part`` (667 s), ``repl_least``
+(356 s) and ``slice_own`` (338 s); the eleven slice tasks of the task table took 1,565 s
+together. The previous version's run took 2,055 CPU seconds. The rise comes from the two
+new tasks of memory after a clean of every line, the slice environment's changes (the
+scrubber free in ``slice_own`` and ``slice_cover``, the rules checked on the fixed
+traffic) and ``repl_part``, whose removed-line count moved to T5.
 
 Not tested yet
 --------------

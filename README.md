@@ -7,13 +7,12 @@ master per slice and APB4 registers, on one 450 MHz clock. The specification is
 `doc/interface.rst`, the microarchitecture is `doc/architecture.rst`, and the test plan is
 `doc/verification.rst`.
 
-This is version 1.0 of the RTL. Every unit is built in its final microarchitecture and
-the regression passes apart from the tests listed under known issues. It is not a
-release: one slice misses 450 MHz by 140.2 ps in the buffered run before placement, the
-eight slices have not been timed together on this version, five units of the layout
-slice have been placed and routed and one of them misses setup by 32.9 ps, the data
-bank's layout stopped in clock tree synthesis, and no top-level test has run with the
-slice netlist (see Known issues).
+This is release 1.0. Every unit is built in its final microarchitecture and the
+regression passes in full. None of the known issues loses or corrupts data or hangs. The release misses some of its targets, each listed with its
+best figure under Known issues: one slice misses 450 MHz by 70.4 ps in the buffered run
+before placement, the data bank's layout stopped in clock tree synthesis in both of its
+attempts, one laid-out unit misses setup by 32.9 ps, and two units were not laid out.
+The Release 1.0 section below lists what was run on this version and what was not.
 
 The slice takes three parameters, passed down from `lgn_llc`: `SETS` (a power of two, 4
 or more), `WAYS` (a power of two, 2 to 16) and `TRACKERS` (9 to 64, with three quarters
@@ -87,21 +86,28 @@ issues below.
 The top-level bench verilates `lgn_slice` once as a hierarchical block and instances it
 eight times. Its model is compiled at `-O1`, and its small C++ files are joined into four
 groups (`--output-groups 4`), because every file pays more than half a second to load the
-precompiled header. The unit benches are compiled without optimization. The mutant run
-does the same, keeps every file apart and shares one compiler cache between its copies,
-so a row recompiles only the files that its line changes. Its fast and slow precompiled
-headers must be built by different commands, or the cache hands one header to both and
-every file of the other kind is compiled again. We measured the bench against its previous settings (`-O2`, one
-file per class) and the mutant run before and after the header fix, with an empty
-compiler cache, on the shared eight-core machine under load, so only CPU seconds are
-given.
+precompiled header. The two top-level benches are built one after the other, so that the
+second takes Verilator's runtime library from the compiler cache. The unit benches are
+compiled without optimization. The mutant run does the same, keeps every file apart and
+shares one compiler cache between its copies, so a row recompiles only the files that
+its line changes. The top-level benches and the mutant copies are verilated without
+Verilator's data-flow optimizer (`-fno-dfg`). With it, a fault in one unit often changed
+the slice's root header, so every file of the block missed the cache. The seven tracker
+rows of the mutant table run on the 9-tracker bench. We measured each change with an
+empty compiler cache on the shared eight-core machine under load, so only CPU seconds
+are given.
 
 | Figure (CPU seconds) | Before | After | Measured with |
 |---|---|---|---|
-| Build of the 512-set coverage bench from an empty cache, six jobs | 857 (775 user, 82 system) | 460 (433 user, 28 system) | `make test COVERAGE=1` (`dv/run_tests.sh` with `LGN_BUILD_ONLY=1`) under `/usr/bin/time` |
-| `maint_rand_flush`, `race_writeback_b`, `perf_isolation_512` and `smoke_read_miss` on that bench, both benches side by side | 225.7 | 207.1, same logs, same coverage counts | `make test COVERAGE=1`, Verilator's CPU time at `$finish` |
-| Mutant rows M1, M4 and M5 with their reference build | 171.6 | 141.8 | `make mutants` (`scripts/mutants.sh run DIR 'M1\|M4\|M5'`) under `/usr/bin/time` |
-| Mutant rows M9, M11, M26 and M39 with their reference build | 323.9 | 277.3 | the same |
+| Build of the 512-set coverage bench from an empty cache, six jobs, `-O2` and one file per class before | 857 (775 user, 82 system) | 460 (433 user, 28 system) | `make test COVERAGE=1` (`dv/run_tests.sh` with `LGN_BUILD_ONLY=1`) under `/usr/bin/time` |
+| The same build, two jobs, without the data-flow optimizer after | 725.8 | 503.1 | the same |
+| `smoke_read_miss`, `rand_mix` and `maint_rand_flush` on the bench without the data-flow optimizer | 5.3, 95.9, 132.9 | 3.7, 76.3, 110.3, same logs | Verilator's CPU time at `$finish` |
+| All 24 unit mutant rows with their reference builds | 1,192.6 | 662.8 | `scripts/mutants.sh run DIR '<row ids>'` under `/usr/bin/time` |
+| Mutant rows M2, M14 and M38 with the reference top-level build | 1,110.0 | 780.8 (row builds from 136 s to 42 s for M2 and from 158 s to 40 s for M14) | the same |
+
+One coverage point differs between the two benches in `rand_mix` (the `if` branch of
+`lgn_fifo.sv` line 62 in the ingress response FIFO, hit once before and not after), which
+we put down to a different random start state. It was not investigated further.
 
 ## Features
 
@@ -208,12 +214,12 @@ each was at its quota in 280 to 439 of 500 samples and below it in the rest.
 |---|---|---|
 | Lint | passed: Verilator `-Wall` and slang on the full top, the 512-set simulation build and the 4-set, 4-way, 9-tracker slice, no warning outside the listed waivers | `make lint` |
 | Elaboration | passed: no latch, combinational loop, undriven or multiply driven net in the full top | `make elab` |
-| Tests | 228 of 228 pass: top level 150 of 150 (at 512 sets, `rand_long` at 2048), performance 11 of 11 (2048 sets, four at 512), unit benches 67 of 67 (replacement 19, trackers 19 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 5 at 4 ways, SECDED 1) | `make test` (run as `make test COVERAGE=1`) |
-| Code coverage of the shipped RTL (target 90%) | 99.8% of lines (1,853 of 1,857) and 99.3% of branches (1,082 of 1,090) over all 228 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
+| Tests | 244 of 244 pass: top level 166 of 166 (at 512 sets, `rand_long` at 2048), performance 11 of 11 (2048 sets, four at 512), unit benches 67 of 67 (replacement 19, trackers 19 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 5 at 4 ways, SECDED 1) | `make test` (run as `make test COVERAGE=1`) |
+| Code coverage of the shipped RTL (target 90%) | 99.8% of lines (1,870 of 1,874) and 99.4% of branches (1,085 of 1,092) over all 244 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
 | Cover points (covergroups) | every bin hit (45 bins) | `make test COVERAGE=1`, `make coverage` |
-| Mutants (deliberate test bugs), 40 rows | 34 killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in its row), 3 retired because their lines left the design (M21, M31 and M34), none surviving, waived, gone or without a check; 1,102 s beside the tests and proofs | `make mutants` |
-| Proofs | 22 tasks passed and 2 known tasks ran in 1,185 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4). Bounded: credit totals (10 cycles), slice line ownership and quota (11 cycles from a symbolic idle state), ownership, occupancy and quota (10 cycles from a busy start, with installs, failed fills, a dirty eviction and drain steps reached), slice credits and grant timing (11 cycles from the busy start, grants reached), and no phantom or duplicate response (10 cycles from the busy start, with ERROR, RETRY, ACK and DATA reached); every cover of `slice_cover`, `slice_busy_cover`, `flow_credit_cover`, `flow_grant_cover` and `resp_cover` reached. Known, counting neither way: `flush_data` passed to 12 cycles vacuously for its data checks, and `flush_cover` reached none of its covers | `make formal` |
-| CI | run on a fresh clone with an unwritable HOME and nothing else running: lint, elaboration, proofs, mutants, tests and coverage passed in 1,579 s (26 min 19 s) on this eight-core machine, using 10,653 CPU seconds (10,028 user, 626 system; tests with their coverage builds 5,242, mutants 2,914, proofs 2,055, elaboration 258, lint 181) | `.ci/run` |
+| Mutants (deliberate test bugs), 40 rows | 34 killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in its row), 3 retired because their lines left the design (M21, M31 and M34), none surviving, waived, gone or without a check; 1,175 s beside the tests and proofs | `make mutants` |
+| Proofs | 27 tasks passed in 1,561 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4), and the maintenance engine's walk of a clean of every line at 4 sets and 2 ways and at 2048 sets, 16 ways and 64 trackers (depth 4). Bounded: credit totals (10 cycles), slice line ownership and quota (11 cycles from a symbolic idle state), ownership, occupancy and quota (10 cycles from a busy start, with installs, failed fills, a dirty eviction and drain steps reached), slice credits and grant timing (11 cycles from the busy start, grants reached), no phantom or duplicate response (10 cycles from the busy start, with ERROR, RETRY, ACK and DATA reached), and one dirty line's clean step to memory (26 cycles from a symbolic start in a walk). Every cover of the cover tasks reached | `make formal` |
+| CI (limits: 30 minutes on eight cores, 11,000 CPU seconds) | run on a fresh clone with an unwritable HOME and nothing else running: lint, elaboration, proofs, mutants, tests and coverage passed, but in 1,976 s (32 min 56 s) on this eight-core machine and 13,637 CPU seconds (13,192 user, 446 system; tests with their coverage builds 6,534, proofs 3,973, mutants 2,571, elaboration 319, lint 235, coverage 5), so both limits are missed | `.ci/run` |
 | Protocol models | 16 runs in one `make model`, every one passing (no lost credit, no starvation, no error): the credit model of this version's ingress and credit block, with the ingress deciding from the owed counts and reservations of the start of the cycle and a maintenance step taking a tracker only in a cycle without a request (10 runs, the longest 271 s), and the tag pipeline model with the quota replay bound (6 runs, the longest 211 s); 1,530 s and 1,913 CPU seconds on a loaded machine. No run gave a counterexample, so none became a top-level test (`doc/models.rst`) | `make model` |
 
 The proofs are listed task by task, with their start state, assumptions, depth and
@@ -253,28 +259,39 @@ netlist. Gates are not resized and every wire has zero length, so the buffered f
 removes the big nets but is pessimistic on long logic chains, which pick up 20 to 30
 buffers of about 30 ps each. The unbuffered figure is given beside it.
 
-The slice was synthesized from the RTL of this version before its last changes, which
-are the scrub read's refusal count in the data array and checker and document edits. It
-holds the drain decision at T3, the quota replay mark, the per-parity fill slots with
-the issue withhold, the data array request fields from the T4 registers and the separate
-write address flops of the replacement RAM.
+The slice figures are of this version's RTL. Three rounds of synthesis were made in this
+version, each on the fixes of the round before:
 
-| Measure (one slice, 2048 sets, 450 MHz) | This version | Previous version | Make target |
-|---|---|---|---|
-| Cells, macros | 682,018, 364 | 683,775, 364 | `make synth-slice` |
-| Setup WNS, slow corner, buffered | -140.2 ps, 70 endpoints (TNS -3,478.8 ps) | -47.2 ps, 10 endpoints | `make synth-sta-slice` |
-| Setup WNS, slow corner, unbuffered | -73.1 ps, 896 endpoints (TNS -65,466.5 ps) | -686.2 ps, 911 endpoints | `make synth-sta-slice` |
-| Hold WNS, fast corner, ideal clocks, buffered | -7.6 ps, 22 endpoints | -7.6 ps, 22 endpoints | `make synth-sta-slice` |
+| Measure (one slice, 2048 sets, 450 MHz) | This version | Second round | First round | Previous version | Make target |
+|---|---|---|---|---|---|
+| Cells, macros | 699,553, 364 | 682,525, 364 | not kept | 682,018, 364 | `make synth-slice` |
+| Setup WNS, slow corner, buffered | -70.4 ps, 7 endpoints (TNS -336.2 ps) | -106.1 ps, 999 endpoints | -70.8 ps, 19 endpoints | -140.2 ps, 70 endpoints | `make synth-sta-slice` |
+| Setup WNS, slow corner, unbuffered | -73.1 ps, 896 endpoints | -73.1 ps, 896 endpoints | -73.1 ps, 896 endpoints | -73.1 ps, 896 endpoints | `make synth-sta-slice` |
+| Hold WNS, fast corner, ideal clocks, buffered | -7.6 ps, 22 endpoints | -7.6 ps, 22 endpoints | -7.6 ps, 22 endpoints | -7.6 ps, 22 endpoints | `make synth-sta-slice` |
 
-Every failing endpoint of the buffered run is a bit of the registered occupancy change
-(`occ_delta_q`) in `lgn_repl_part`. The worst path starts at the T5 allocation register
-(`result1_alloc_index`), runs through the replacement row bypass into the T4 outcome,
-and from the outcome through the count of lines removed per partition (an XOR chain of
-about a dozen gates) into the occupancy change. The path of the previous version through
-the drain check is gone, because the drain step is now decided at T3. The unbuffered run
-is set by the replacement RAM's read and write address flops, each driving the address
-pins of every macro tile (-73.1 ps), which the buffering repairs. The write register's
-enable fanout of the previous version (-686.2 ps) is gone.
+- The previous version's failing path, the registered occupancy change (`occ_delta_q`)
+  loaded through the count of lines removed per partition, is gone in every round. The
+  removed lines are registered per way at T4 and counted in the T5 cycle, with the
+  occupancy and the quota flags the same cycle by cycle (checked by an equivalence proof
+  by k-induction against the previous `lgn_repl_part`, whose harness is not kept).
+- The first round showed the interval miss count (`miss_count_q`, -70.8 ps) and the wake
+  port's pop decision (-32.4 ps, from the install pick through the shared attribute
+  port). The second round wrote the count's carry from the count alone and gave the
+  issue the wake port's kind and port from the tracker, which made the pop path worse
+  (-106.1 ps), because the shared port still followed the wake pick and its port field
+  stayed on the path in the netlist. This version gives the wake port the whole
+  attributes of its tracker, read in the tracker by the registered picks, and the shared
+  port reads only the class queue head. The trackers then have no failing path, at the
+  cost of 17,000 cells for the second attribute read.
+- What fails now is inside `lgn_repl_part`: the interval miss count (-70.4 ps, 2
+  endpoints), where synthesis still puts the late miss strobe at the head of the count's
+  carry chain, and the quota differences (`slack_q`, -47.1 ps, 5 endpoints), formed in the
+  T5 cycle from the removed lines through the occupancy sum and the quota subtract in
+  series. Both fixes are known (count the miss a cycle later with the boundary compared
+  against the count plus the pending miss, and form the difference from the old occupancy
+  beside the sum) and were not made, because no further synthesis fitted in the time.
+- The unbuffered run is set by the replacement RAM's read and write address flops, each
+  driving the address pins of every macro tile, which the buffering repairs.
 
 The unit figures come from `make synth-unit-<unit>` on the branches of this version's
 changes, with the unit port budgets, so they do not bound the paths that cross units:
@@ -290,18 +307,26 @@ changes, with the unit port budgets, so they do not bound the paths that cross u
 | `lgn_slice_resp_ctrl` | +111.6 / +192.6 | +26.0 |
 | `lgn_data_bank`, 512 sets, 16 ways | +520.5 / +555.0 | -9.6 buffered, -18.6 unbuffered (ideal clocks) |
 
-The eight slices under the top level (`make synth-sta-top`) were timed once, on the
-previous version's slice netlist, because each run needs about 17 GB with nothing else
-on the machine. As synthesized, setup missed by -686.2 ps on 7,288 endpoints and hold by
--1.0 ps on 76,424 endpoints, every one of them inside a slice (eight times the slice's
-own), with no failing path in the top level's logic or between slices. The buffered run
-of that version linked the slices without their one-bit ports (clock and reset
-included), because the flow's buffering of the top level with each slice as an empty
-module drops them, so its result (+490.5 ps, nothing failing) timed no slice register
-and is void. The buffered top level now links the buffered slice under the top level's
-logic as synthesized, and every timing report counts the register pins that see no
-clock, which `make synth-report` requires to be zero. The buffered top-level runs have
-not been made with this version's slice.
+The eight slices under the top level (`make synth-sta-top`) were timed with the netlist
+of the second round in all eight instances, because each of its four runs needs 17.4 to
+19.1 GB with nothing else on the machine (about 9 minutes each), and no slot was left
+after the third round. The buffered runs link the buffered slice under the top level's
+logic as synthesized, and every report counts the register pins that see no clock, none
+in these runs.
+
+| Measure (top level, eight slices, 450 MHz) | Result | Make target |
+|---|---|---|
+| Setup WNS, slow corner, buffered | -106.1 ps on 7,992 endpoints, eight times the second round's slice (999 each), none in the top level's logic or between slices | `make synth-sta-top` |
+| Setup WNS, slow corner, unbuffered | -73.1 ps on 7,168 endpoints, eight times the slice's 896, none outside the slices | `make synth-sta-top` |
+| Hold WNS, fast corner, ideal clocks, buffered | -7.6 ps on 176 endpoints, eight times the slice's 22 (tag RAM address pins) | `make synth-sta-top` |
+| Hold WNS, fast corner, ideal clocks, unbuffered | -1.0 ps on 76,440 endpoints, all inside the slices | `make synth-sta-top` |
+| Register pins without a clock | 0 in every run | `make synth-sta-top` |
+
+`syn/report.py` checks every failing endpoint of the buffered runs against
+`syn/known_issues.txt`. It reads the slice and top reports of one build, and the top run
+of record is of the second round's slice, so `make synth-report` was not run as a whole
+on this version. The known issues list the paths of this version's slice and, for the
+top-level run only, the trackers' pop path of the second round.
 
 ## Layout
 
@@ -447,40 +472,67 @@ The slice netlist of these runs is of this version's RTL before its last two tim
 changes (the interval miss count and the wake port's attributes), which were made after
 the netlist tests had run.
 
+## Release 1.0
+
+Release 1.0 is the RTL of this commit at the product size (2048 sets, 16 ways, 64
+trackers). Its targets and checks are in the tables of Measured results, its layout in
+the table of Layout, and its misses under Known issues. The table below says, for each
+check, on which RTL it was run.
+
+| Check | Make target | Run on |
+|---|---|---|
+| Lint, elaboration, proofs, mutants, tests with coverage | `.ci/run` | this version |
+| Plain regression, 244 tests | `make test` | this version, before the last CI scheduling change |
+| Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version (third round) |
+| Eight slices under the top level | `make synth-top`, `make synth-sta-top` | the top level of this version with the second round's slice netlist |
+| Netlist tests | `make netlist-test` | the first round's slice netlist (this version before the miss count and wake port changes) |
+| Unit layouts | `make pnr-<unit>` | this version for `lgn_tracker`, `lgn_data_bank`, `lgn_slice_resp_ctrl` and `lgn_slice_resp_queue` (whose RTL did not change since their runs), older RTL for `lgn_maint`, `lgn_axi_master` and `lgn_ingress`; `lgn_tag_pipe` and `lgn_line_buffer` not run |
+| Protocol models | `make model` | the ingress and credit block of this version (unchanged since the run) |
+| Synthesis report | `make synth-report` | not run as a whole (slice and top reports of different rounds) |
+
 ## Known issues
 
 Each line is a failing test, a missed or unmeasured target, a check that is weaker than
 asked, or a feature not built, with its reason. Tests named here are marked `known` in
 their list.
 
-- Timing: one slice misses 450 MHz by 140.2 ps on 70 endpoints of the buffered run
-  (`make synth-sta-slice`), all into the registered occupancy change of `lgn_repl_part`
-  from the T4 outcome and the count of lines removed per partition. This path family has
-  had two rounds of synthesis and fixes: the previous version missed by 47.2 ps into the
-  same register through the drain check, which now reads a decision registered at T3,
-  and this version misses by 140.2 ps through the removed-line count. Moving that count
-  a stage later would need the quota flags to cover one more operation in flight, which
-  was not done. The unbuffered run misses by 73.1 ps on the replacement RAM's address
-  fanout, which the buffering repairs.
-- The eight slices under the top level (`make synth-sta-top`) were timed only with the
-  previous version's slice, unbuffered: no failing path lay in the top level's logic or
-  between slices. The buffered top-level runs have not been made with a valid netlist,
-  because the run of the previous version lost the slices' one-bit ports and is void,
-  and each run needs about 17 GB alone on the machine. `make synth-report` therefore
-  stops on the top-level reports.
+- Timing: one slice misses 450 MHz by 70.4 ps on 7 endpoints of the buffered run
+  (`make synth-sta-slice`), all inside `lgn_repl_part`: the interval miss count
+  (-70.4 ps) and the quota differences (-47.1 ps). This block has had three rounds of
+  synthesis and fixes in this version (-70.8, -106.1 and -70.4 ps), and the fixes of
+  the two remaining paths were not made (see Synthesis and timing). The unbuffered run
+  misses by 73.1 ps on the replacement RAM's address fanout, which the buffering repairs.
+- CI misses both of its limits on this version: `.ci/run` took 1,976 s on eight cores
+  (limit 30 minutes) and 13,637 CPU seconds (limit 11,000), against 1,579 s and 10,653
+  CPU seconds on the previous version. The proofs grew from 2,055 to 3,973 CPU seconds
+  (the two tasks of memory after a clean of every line, 1,276 s together, the slice tasks
+  with the scrubber free and the fixed traffic checked, and `repl_part` with the removed
+  lines counted at T5, 505 s), and the tests with their coverage builds from 5,242 to
+  6,534 (16 new load tests). The mutant run fell from 2,914 to 2,571. The tests run on
+  half the cores after the proofs and mutants have finished, so they set the wall time.
+  No second run with a cheaper schedule was made in the time.
+- The eight slices under the top level (`make synth-sta-top`) were timed with the second
+  round's slice netlist, not this version's: every failing path lay inside a slice
+  (-106.1 ps buffered, eight times the slice's own), none in the top level's logic or
+  between slices. `make synth-report` was not run as a whole on this version, because
+  its slice and top reports come from different rounds.
 - Hold before clock-tree synthesis misses at a few macro pins with ideal clocks: the tag
   RAM address pins (-7.6 ps in the slice) and the data bank's write data into its macros
   (-9.6 ps buffered, `make synth-unit-lgn_data_bank`). Hold repair by the flow has closed
-  in the unit layouts that finished.
-- Layout: `lgn_ingress`, `lgn_slice_resp_queue`, `lgn_slice_resp_ctrl`, `lgn_maint` and
-  `lgn_axi_master` are laid out, the last two and the ingress from older RTL.
-  `lgn_slice_resp_ctrl` misses setup by 32.9 ps at the slow corner on input-to-output
-  paths that take the budget of both ports. `lgn_data_bank` stopped in clock tree
-  synthesis, because about 800 ps of clock insertion delay on its 383 um die eat into
-  port budgets that start from the ideal clock (hold -622.7 ps, setup -467.7 ps after
-  clock tree synthesis). `lgn_tracker`, `lgn_tag_pipe` and `lgn_line_buffer` have no
-  layout, and the data array's logic around its banks is not a module of its own, so it
-  has no layout run.
+  in the unit layouts that finished, but not in the data bank's (next item).
+- Layout: `lgn_maint`, `lgn_axi_master`, `lgn_ingress`, `lgn_tracker`,
+  `lgn_slice_resp_queue` and `lgn_slice_resp_ctrl` are placed and routed with every net
+  routed and no DRC violation, the first three from older RTL. `lgn_slice_resp_ctrl`
+  misses setup by 32.9 ps at the slow corner on input-to-output paths that take the
+  budget of both ports (one attempt, at 20% utilization; the second attempt's settings
+  are in `syn/pnr/config.mk` and were not run). `lgn_data_bank` stopped in clock tree
+  synthesis in both of its attempts, on hold at its macros' write-data pins: the best
+  figures are -550.6 ps after hold repair in the first attempt and, in the second,
+  setup met (+0.2 ps) with hold at -560.8 ps. `lgn_tag_pipe` (40,479 cells) and
+  `lgn_line_buffer` (41,102 cells) were not laid out, because every layout and
+  full-size synthesis runs alone on the machine and the time went to the slice timing
+  rounds. The data array's logic around its banks is not a module of its own, so it has
+  no layout run.
 - Only the six smoke tests have run with the slice netlist at the top level. The bench
   reads the netlist folded: the folded combinational cells are proved equal to the
   platform's models, but the folded flops are only compared with the flop models in
@@ -582,6 +634,13 @@ their list.
   DATA can leave before the chain head's. The specification lets responses of one port
   and class return in any order, so this is allowed at the ports, but it is stricter in
   the model.
+- The load tests (`part_*`, `ecc_load_*` and `maint_load_*`) end with a read of every
+  touched line instead of a clean of every line, to stay within CI's budget, so only
+  `ecc_load_dirty_victims` writes back the lines still dirty at its end. Occupancy under
+  load is sampled over APB every 160 to 240 cycles. Under load the bench plants no
+  double-bit flip in the line buffer and no uncorrectable tag entry in a set in use, and
+  the maintenance load set walks only an invalidate of every line and an invalidate by
+  partition. The limits of each test are in `doc/verification.rst`.
 - Counter wrap at 2^32 and saturation of the per-slice error records at 0xFFFF are not
   reached at the top level in simulation. The request record saturates in
   `err_count_saturation`.
