@@ -39,6 +39,5 @@ lgn_budget [get_ports -quiet {mem_*}] input 0.25 0.05
 lgn_budget [get_ports -quiet {*_mem_*}] output 0.25 0.05
 
 # RESET
-# Recovery and removal at the asynchronous reset pins are left out because the flow builds no
-# reset tree along with the clock, so only the reset's paths to data pins are timed.
-set_false_path -to [get_pins -hierarchical {*/RESETN */SETN}]
+# A unit's rst_ni is the slice's synchronized reset and takes the input budget of every port,
+# so its release is timed at every flop as recovery and removal. No exception is set.

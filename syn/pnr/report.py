@@ -7,6 +7,7 @@ CORNERS = ("WC", "BC")
 LAYOUT = ("cells", "macros", "cell area", "macro area", "die area", "core area", "utilization",
           "nets", "routed nets")
 TIMING = ("worst slack max", "tns max", "worst slack min", "tns min")
+RESET = ("worst slack recovery", "failing recovery", "worst slack removal", "failing removal")
 
 
 def fail(message):
@@ -82,6 +83,7 @@ def main():
             layout = figures(path, lines, f"layout {unit}", LAYOUT)
             size = parameters(path, lines)
             timing[corner] = figures(path, lines, f"timing {corner}", TIMING)
+            timing[corner].update(figures(path, lines, f"reset {corner}", RESET))
             if "== end" not in lines:
                 fail(f"{path}: no section 'end'")
             for line in lines[lines.index("== end") + 1:]:
@@ -96,11 +98,17 @@ def main():
         print(f"  parameters: {size}")
         for corner in CORNERS:
             print(f"  {corner}: setup TNS {timing[corner]['tns max']:.1f} ps, "
-                  f"hold TNS {timing[corner]['tns min']:.1f} ps")
+                  f"hold TNS {timing[corner]['tns min']:.1f} ps, "
+                  f"recovery {timing[corner]['worst slack recovery']:.1f} ps "
+                  f"({timing[corner]['failing recovery']:.0f} failing), "
+                  f"removal {timing[corner]['worst slack removal']:.1f} ps "
+                  f"({timing[corner]['failing removal']:.0f} failing)")
         if unrouted or drc:
             failures.append(f"{unit}: {unrouted:.0f} unrouted nets, {drc} DRC violations")
         for corner in CORNERS:
-            for check, name in (("setup", "worst slack max"), ("hold", "worst slack min")):
+            for check, name in (("setup", "worst slack max"), ("hold", "worst slack min"),
+                                ("recovery", "worst slack recovery"),
+                                ("removal", "worst slack removal")):
                 if timing[corner][name] < 0:
                     failures.append(f"{unit}: {check} {timing[corner][name]:.1f} ps at {corner}")
     for failure in failures:

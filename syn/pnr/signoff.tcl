@@ -88,7 +88,21 @@ report_tns -max -digits 1 >> $report
 report_worst_slack -min -digits 1 >> $report
 report_tns -min -digits 1 >> $report
 
+# Recovery and removal at the asynchronous reset and set pins, which the worst slacks above
+# include, reported apart so that the reset release has a figure of its own
 set file [open $report a]
+puts $file "== reset $corner"
+foreach {delay check} {max recovery min removal} {
+  set ends [find_timing_paths -path_delay $delay -path_group asynchronous -group_path_count 1]
+  if { [llength $ends] == 1 } {
+    puts $file [format "worst slack %s %.1f" $check [expr 1e12 * [[lindex $ends 0] slack]]]
+  } else {
+    puts $file "worst slack $check none"
+  }
+  set failing [find_timing_paths -path_delay $delay -path_group asynchronous -slack_max 0 \
+                 -group_path_count 100000000 -endpoint_path_count 1]
+  puts $file "failing $check [llength $failing]"
+}
 puts $file "== end"
 close $file
 
