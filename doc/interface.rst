@@ -163,7 +163,8 @@ a beat transfer is byte 32b+i of the line.
      - illegal
    * - ``CLS_READ``, ``CLS_WRITE``
      - 0, 1
-     - request class (``class_of_opcode``)
+     - request class (``class_of_opcode``). Opcodes other than 0, illegal ones
+       included, are of the WRITE class.
    * - ``RSP_DATA``
      - 0
      - one beat of read data
@@ -616,9 +617,11 @@ Monitor sets
 
 Set s of a slice is a monitor set of partition ``monitor_part(s[8:0])`` when
 ``is_monitor_set(s, log2(SETS))`` is true, both functions of ``lgn_pkg``. The low nine set
-bits pick the partition (bits 3 to 0 XOR bits 7 to 4 XOR bit 8), and a slice with more
+bits pick the partition (bits 3 to 0 XOR bits 7 to 4, with bit 8 XORed into bit 0), and a slice with more
 than 512 sets keeps a set as a monitor set only when its upper bits equal a fold of its
-low nine bits. With 512 sets or more, each partition therefore has exactly 32 monitor
+low nine bits. Bit j of the fold is the XOR of the set bits i, 0 <= i <= 8, with
+i mod (log2(SETS) - 9) = j, and the set is a monitor set when its bits log2(SETS) - 1
+to 9 equal the fold. With 512 sets or more, each partition therefore has exactly 32 monitor
 sets per slice and no set monitors two partitions. Every set bit takes part, so the
 monitor sets spread over the slice and do not line up with power-of-two strides. At 512
 sets every set is a monitor set of one partition.
@@ -802,8 +805,8 @@ reached its set.
 - A reset during a command ends it. ``MAINT_STATUS`` reads zero afterwards and no
   interrupt is raised, and the cache contents are lost as with any reset.
 - A slice runs one walk at a time. A command that arrives during a drain waits for the
-  drain to end, and a drain that becomes due during a command waits until the command
-  is done. When both wait, the command goes first. Neither is lost.
+  drain to end, and a drain that becomes due during a command waits until its slice
+  has finished its part of the command. When both wait, the command goes first. Neither is lost.
 
 Patrol scrub
 ~~~~~~~~~~~~
@@ -926,8 +929,9 @@ Reads beside corrected words
 A read of a data array beat that finds a correctable or uncorrectable word writes the
 beat back into its bank, corrected or with the sticky pattern, as one atomic read,
 correct and write. The bank port is single, so the write takes one cycle of that bank
-from the reads queued behind it. Reads of the other banks are not held by it. A partial
-write writes its beat anyway, and the correction goes out with the merged beat at no
+from the reads queued behind it. Reads of the other banks are not held by it. Every
+write hit reads the beats it writes, a whole one too, and logs what that read finds. A
+partial write writes its beat anyway, and the correction goes out with the merged beat at no
 extra cost.
 
 The cost is bounded as follows:
@@ -952,8 +956,9 @@ that time in which any port of the block held its response ready low while a res
 was offered to it. With 64 trackers, L = 160 and no response backpressure, T is 28,672
 cycles. The bound covers the worst case in which all N trackers of a slice queue on
 one line or one set and each in turn waits for a write-back and a fill. It is a design
-bound that the testbench watchdog checks, not a proved one. RETRY and ERROR responses
-to illegal requests need no tracker and come back within 64 + S cycles.
+bound that the testbench watchdog checks, not a proved one. RETRY responses, and ERROR
+responses to illegal requests and to requests that break the framing, need no tracker
+and come back within 64 + S cycles.
 
 Performance targets
 -------------------
