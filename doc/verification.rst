@@ -75,6 +75,10 @@ Every test runs these checks on every transfer:
   catches a line held in two ways and any read that overtakes a write-back.
 - During reset no port accepts a request. After reset every port is ready within
   SETS + 18 cycles, and no AR or AW comes before that.
+- While the logic is in reset, which ends at the second rising edge after ``rst_ni``
+  rises, request ready, response valid, the grants, every AXI valid and ready output,
+  ``PREADY`` and both interrupts are low. ``lgn_tb_top`` checks them at every rising
+  edge and names the first output found high in each reset.
 - In exact mode a fill of a line that the replacement model holds is an error, a
   predicted miss must have its AR and a predicted hit must have none, and every
   predicted dirty victim must be written back exactly once.
@@ -506,8 +510,52 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``ecc_lbuf_*`` tests plant them without traffic. For the same reason no
        uncorrectable tag entry is planted in a set that takes random traffic, since the
        bench cannot tell which line, and so which dirty data, would be lost.
+   * - Lookups beside a rebuilding install
+     - ``ecc_tag_busy_install_lookup``: 32 rounds, four in each slice, each in a set of
+       sixteen clean lines of partition 0 with some of its first ways hit again, so that
+       the replacement model's victim is a different way in each round. A miss in another
+       set takes the slice's first tracker, a read miss of a new line of the set
+       allocates the predicted way with its fill held, and the first miss then ends. A
+       second read of the line takes the freed tracker and waits behind the miss, a
+       double-bit flip (one tag bit, one check bit) lands in the busy way's tag entry, and
+       no other lookup of the set follows, so the install rewrites the unreadable entry.
+       A third read of the line is sent 4 cycles before to 27 cycles after the release of
+       the fill, one offset a round. All four requests must get the model's data within
+       6,000 cycles, and no bound assertion may fire. Afterwards every installed line
+       must hit, each slice must hold 17 lines a round, the correctable records must be
+       empty and the uncorrectable record may hold only ``ERR_TAG_UE``, at most one a
+       round. The bench cannot see which tracker a request takes, only the AXI ID of a
+       miss, so the rounds rely on a freed tracker going to the next request.
+   * - Clean behind a slow B
+     - ``maint_clean_slow_b``: partition 3 holds eight clean lines in slice 3, and
+       partition 0 one dirty line in its last set, which the walk reaches last. A clean
+       of every line starts, and memory holds the B of that line's write-back for 40,000
+       cycles after its last W beat, so the slice waits on memory for the whole delay
+       after its walk. Once the write-back has left, ``QUOTA[3]`` = 0 and
+       ``CMD.END_INTERVAL`` are written. ``MAINT_STATUS`` is read every 1,000 cycles and
+       the occupancy of partition 3 in slice 3 once, 2,000 cycles before the B. The clean
+       may not report done before the B, the occupancy may not have fallen before the B,
+       the clean must be done within 4,000 cycles of the B, and memory must equal the
+       model's image at done. The drain must then take the occupancy to 0 with no write
+       and no ``ERR_DRAIN_OVER_QUOTA``, and every drained line must miss. Its list line
+       sets a budget of 90,000 cycles, and the run takes about 59,000. At 64 trackers
+       the one held write-back cannot keep the walk from a tracker, because the
+       maintenance reserve leaves it another, so the test meets the wait after the walk
+       and the waiting drain but not a walk held between its steps.
    * - Reset
-     - ``rand_reset``, ``reset_first_cycle``.
+     - ``rand_reset``, ``reset_first_cycle``. ``reset_outputs``: six resets of 1, 2, 3,
+       6, 17 and 40 cycles under traffic on every port, with backpressure on the
+       response ports and every AXI channel. Before each reset an illegal request and a
+       clean by address raise both interrupts, and rst_ni falls one cycle after a cycle
+       with a response, an AR, an AW or a W on offer. Requests and an APB read of ``ID``
+       are queued during the reset, so the read's access phase falls in the second
+       synchronizer cycle. It must take one to three wait states (the second
+       synchronizer cycle, then at most a setup cycle and one wait state) and return the
+       ID, and ``IRQ_STATUS``, ``IRQ_ENABLE``, ``MAINT_STATUS`` and both interrupts must
+       read zero after it. The requests queued in reset must get their data. The test
+       fails when request ready, response valid, an AXI valid or ready output or an
+       interrupt was never high in the cycle before a reset, so that the bench's reset
+       check has something to catch.
    * - Performance (``dv/tests/perf``)
      - ``perf_hit_latency``, ``perf_hit_bandwidth_uniform``,
        ``perf_hit_bandwidth_one_slice``, ``perf_miss_throughput_clean``,

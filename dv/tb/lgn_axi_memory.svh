@@ -69,6 +69,8 @@ class lgn_axi_memory;
   int unsigned error_next_reads;  // answer this many next ARs with an error
   int unsigned error_next_writes;  // answer this many next write bursts with an error
   int unsigned release_reads;  // bursts still let through while reads are held
+  bit held_fills[line_addr_t];  // R of these lines waits until the test removes the line
+  longint response_delays[line_addr_t];  // B of the next write of a line, cycles after its W
 
   // COUNTERS
   int unsigned reads;
@@ -87,6 +89,7 @@ class lgn_axi_memory;
   line_addr_t last_aw_line;
   int unsigned aw_count[line_addr_t];  // write bursts per line
   longint w_done_cycle[line_addr_t];  // last W beat of the latest write burst, per line
+  longint b_done_cycle[line_addr_t];  // B handshake of the latest write burst, per line
   int unsigned ar_count[line_addr_t];  // read bursts per line
   int unsigned stray_r_beats;  // stray R beats taken by the design
   int unsigned stray_b_taken;  // stray B taken by the design
@@ -157,6 +160,9 @@ class lgn_axi_memory;
     aw_count.delete();
     ar_count.delete();
     w_done_cycle.delete();
+    b_done_cycle.delete();
+    held_fills.delete();
+    response_delays.delete();
     error_events.delete();
   endfunction
 
@@ -382,6 +388,7 @@ class lgn_axi_memory;
       if (id_seen[burst.id]) continue;
       id_seen[burst.id] = 1'b1;
       if (held && burst.beat == 0 && !burst.stray) continue;
+      if (burst.beat == 0 && !burst.stray && held_fills.exists(burst.line)) continue;
       if (!interleave && burst.beat != 0) begin
         candidates.delete();
         candidates.push_back(index);
@@ -607,6 +614,10 @@ class lgn_axi_memory;
     response.valid_cycle = burst.valid_cycle;
     w_done_cycle[burst.line] = cycle;
     response.ready_cycle = cycle + lgn_random::range(write_latency_min, write_latency_max);
+    if (response_delays.exists(burst.line)) begin
+      response.ready_cycle = cycle + response_delays[burst.line];
+      response_delays.delete(burst.line);
+    end
     response.resp = lgn_random::percent(bresp_error_percent) ? error_response() :
         lgn_pkg::AXI_RESP_OKAY;
     if (error_next_writes != 0) begin
@@ -639,6 +650,7 @@ class lgn_axi_memory;
       return;
     end
     writes_open[response.line]--;
+    b_done_cycle[response.line] = cycle;
     lgn_report::trace(response.line, $sformatf("B id %0d taken, resp %0d", response.id, response.resp));
     if (response.resp[1]) begin
       log_event(lgn_pkg::ERR_AXI_BRESP, line_info(response.line));

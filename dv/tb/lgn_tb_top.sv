@@ -114,6 +114,77 @@ module lgn_tb_top;
       .llc_irq_maint_o     (apb_if.irq_maint)
   );
 
+  // OUTPUTS IN RESET
+  // rst_ni is released through two flops, so the logic stays in reset until the second
+  // rising edge after rst_ni rises. Until then every valid and ready output, the grants,
+  // PREADY and both interrupts must be low. The check at a rising edge judges the cycle
+  // that the edge ends. The cycle before the first rising edge is not judged, because a
+  // flop reset from a synchronizer whose random initial value is already low sees no
+  // reset edge before that clock in simulation.
+  localparam int unsigned RESET_OUTPUTS = 11;
+
+  logic [1:0] reset_stages;
+  bit [RESET_OUTPUTS-1:0] reset_reported;
+  bit clock_seen;
+
+  always_ff @(posedge clk or negedge clock_if.rst_n) begin
+    if (!clock_if.rst_n) reset_stages <= '0;
+    else reset_stages <= {reset_stages[0], 1'b1};
+  end
+
+  function automatic string reset_output_name(int unsigned index);
+    case (index)
+      0: return "llc_port_req_ready_o";
+      1: return "llc_port_rsp_valid_o";
+      2: return "llc_port_grant_o";
+      3: return "llc_mem_ar_valid_o";
+      4: return "llc_mem_aw_valid_o";
+      5: return "llc_mem_w_valid_o";
+      6: return "llc_mem_r_ready_o";
+      7: return "llc_mem_b_ready_o";
+      8: return "llc_apb_pready_o";
+      9: return "llc_irq_error_o";
+      default: return "llc_irq_maint_o";
+    endcase
+  endfunction
+
+  function automatic logic [NUM_PORTS*GRANT_W-1:0] reset_output_value(int unsigned index);
+    case (index)
+      0: return (NUM_PORTS * GRANT_W)'(llc_port_req_ready);
+      1: return (NUM_PORTS * GRANT_W)'(llc_port_rsp_valid);
+      2: return llc_port_grant;
+      3: return (NUM_PORTS * GRANT_W)'(llc_mem_ar_valid);
+      4: return (NUM_PORTS * GRANT_W)'(llc_mem_aw_valid);
+      5: return (NUM_PORTS * GRANT_W)'(llc_mem_w_valid);
+      6: return (NUM_PORTS * GRANT_W)'(llc_mem_r_ready);
+      7: return (NUM_PORTS * GRANT_W)'(llc_mem_b_ready);
+      8: return (NUM_PORTS * GRANT_W)'(apb_if.pready);
+      9: return (NUM_PORTS * GRANT_W)'(apb_if.irq_error);
+      default: return (NUM_PORTS * GRANT_W)'(apb_if.irq_maint);
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    logic [NUM_PORTS*GRANT_W-1:0] value;
+    if (!clock_seen) begin
+      clock_seen = 1'b1;
+    end else if (!reset_stages[1]) begin
+      for (int unsigned index = 0; index < RESET_OUTPUTS; index++) begin
+        value = reset_output_value(index);
+        if (value != 0 && !reset_reported[index]) begin
+          reset_reported[index] = 1'b1;
+          lgn_report::fail($sformatf(
+                           "%s is %0h %s, expected 0", reset_output_name(index), value,
+                           clock_if.rst_n ? $sformatf(
+                               "in synchronizer cycle %0d after rst_ni rose", reset_stages[0] ? 2 : 1
+                           ) : "while rst_ni is low"));
+        end
+      end
+    end else begin
+      reset_reported = '0;
+    end
+  end
+
   // CYCLE WATCHDOG
   // A fixed budget is given by +CYCLES. Otherwise the budget follows the test's traffic:
   // it ends twice the specification's response bound after the last accepted response or

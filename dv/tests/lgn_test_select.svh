@@ -23,6 +23,9 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_part_load part_load;
   lgn_test_maint_load maint_load;
   lgn_test_ecc_load ecc_load;
+  lgn_test_reset_outputs reset_outputs;
+  lgn_test_tag_install_lookup tag_install_lookup;
+  lgn_test_maint_slow_b maint_slow_b;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -158,6 +161,18 @@ function automatic lgn_test lgn_select_test(string name);
         "ecc_load_clean_flips", "ecc_load_buffer_flips": begin
       ecc_load = new(name, name);
       test = ecc_load;
+    end
+    "reset_outputs": begin
+      reset_outputs = new(name);
+      test = reset_outputs;
+    end
+    "ecc_tag_busy_install_lookup": begin
+      tag_install_lookup = new(name);
+      test = tag_install_lookup;
+    end
+    "maint_clean_slow_b": begin
+      maint_slow_b = new(name);
+      test = maint_slow_b;
     end
     default: test = null;
   endcase

@@ -26,6 +26,9 @@ package lgn_tests_pkg;
   `include "lgn_test_part_load.svh"
   `include "lgn_test_maint_load.svh"
   `include "lgn_test_ecc_load.svh"
+  `include "lgn_test_reset_outputs.svh"
+  `include "lgn_test_tag_busy_link.svh"
+  `include "lgn_test_maint_slow_b.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
