@@ -24,7 +24,7 @@ proc lgn_budget { inputs outputs max_fraction min_fraction } {
 }
 
 # Requester ports cross from the cores' interconnect, which registers them at its edge
-# but spends a third of the cycle on the wire to the LLC.
+# and spends 30% of the period on the wire to the LLC.
 lgn_budget [get_ports {port_llc_*}] [get_ports {llc_port_*}] 0.30 0.05
 
 # The AXI4 masters meet a registered memory-side interconnect next to each slice.
