@@ -27,7 +27,11 @@ set_dont_use $::env(DONT_USE_CELLS)
 # REPAIR
 # The flow's repair_design fixes slew, capacitance and fanout with buffer trees before
 # placement. Gates are not resized for timing, so the netlist keeps its logic depth.
+# It leaves a net driven straight from an input port alone, so the inputs are buffered
+# first, as the layout flow does before its own repair. Without that the slice's rst_ni
+# stays one net to every reset pin, and the reset release is not timed through a tree.
 puts "cells before repair [sta::network_leaf_instance_count]"
+buffer_ports -inputs
 repair_design -pre_placement
 puts "cells after repair [sta::network_leaf_instance_count]"
 

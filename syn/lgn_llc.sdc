@@ -37,7 +37,11 @@ lgn_budget [get_ports {apb_llc_*}] [get_ports {llc_apb_*}] 0.40 0.05
 lgn_budget {} [get_ports {llc_irq_*}] 0.20 0.05
 
 # RESET
-# The reset input is asynchronous and only reaches the synchronizer, so it has no input
-# delay. Recovery and removal at the asynchronous reset pins are left out until CTS builds
-# the reset tree along with the clock, so only the reset's paths to data pins are timed.
-set_false_path -to [get_pins -hierarchical {*/RESETN */SETN}]
+# The reset input is asynchronous and reaches only the synchronizer u_rst_sync, so its
+# assertion is a false path. The release from the synchronizer's output flop is timed as
+# recovery and removal at the reset pin of every flop of the slices and the top logic.
+# It is judged on the buffered runs, because before placement every reset pin of a slice
+# hangs on one net. The top level's own nets have no buffer trees in the buffered run, so
+# the synchronizer's net to the top logic and the slices stays one net and its figure is
+# pessimistic until layout.
+set_false_path -from [get_ports rst_ni]

@@ -34,7 +34,7 @@ lgn_budget [get_ports {regs_slice_*}] [get_ports {slice_regs_*}] 0.30 0.05
 
 # RESET
 # The slice reset is the synchronized reset from the top level, which is as far away as the
-# distributor. Recovery and removal at the asynchronous reset pins are left out until CTS
-# builds the reset tree along with the clock, so only the reset's paths to data pins are timed.
+# distributor. Its release is timed at every flop as recovery and removal, with no exception.
+# It is judged on the buffered run, because before placement rst_ni is one net to every
+# reset pin of the slice.
 lgn_budget [get_ports rst_ni] {} 0.30 0.05
-set_false_path -to [get_pins -hierarchical {*/RESETN */SETN}]

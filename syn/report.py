@@ -114,49 +114,75 @@ def rtl_lines(patterns):
 
 
 # TIMING
-def timing(path):
-    lines = read(path)
-    head = section(lines, lines[0].strip("= ") if lines else "", path)
-    figures = {}
-    for line in head:
-        match = re.match(r"^(slice instances|worst slack (?:max|min)|tns (?:max|min)|"
-                         r"failing endpoints|unclocked register pins) (-?[\d.]+)$", line)
+# Checks of a run by its delay, the data check and the reset check
+RUN_CHECKS = {"max": ("setup", "recovery"), "min": ("hold", "removal")}
+RUNS = ("slice", "top")
+
+
+def paths_of(lines, title, path):
+    """Failing or worst paths of a summary section, as (slack, startpoint, endpoint)."""
+    paths = []
+    for line in section(lines, title, path):
+        if not line.strip() or line.startswith(("Startpoint", "---", "No paths found")):
+            continue
+        match = re.match(r"^(\S+) \(\S+\)\s+(\S+) \(\S+\)\s+(-?[\d.]+)$", line)
         if not match:
             fail(f"{path}: cannot parse '{line}'")
-        figures[match[1].split(" m")[0]] = float(match[2])
-    paths = {}
-    for name in ("worst", "failing"):
-        paths[name] = []
-        for line in section(lines, name, path):
-            if not line.strip() or line.startswith(("Startpoint", "---", "No paths found")):
-                continue
-            match = re.match(r"^(\S+) \(\S+\)\s+(\S+) \(\S+\)\s+(-?[\d.]+)$", line)
-            if not match:
-                fail(f"{path}: cannot parse '{line}'")
-            paths[name].append((float(match[3]), match[1], match[2]))
+        paths.append((float(match[3]), match[1], match[2]))
+    return paths
+
+
+def timing(path):
+    """Figures and paths of one run, the data checks and the reset checks apart."""
+    lines = read(path)
+    title = lines[0].strip("= ") if lines else ""
+    match = re.match(r"^\S+ (max|min)$", title)
+    if not match:
+        fail(f"{path}: cannot parse '{lines[0] if lines else ''}'")
+    data, reset = RUN_CHECKS[match[1]]
+    names = {"slice instances": "slice instances",
+             "unclocked register pins": "unclocked register pins",
+             f"worst slack {match[1]}": "worst slack", f"tns {match[1]}": "tns",
+             "failing endpoints": "failing endpoints",
+             f"worst slack {reset}": "reset worst slack", f"tns {reset}": "reset tns",
+             f"failing {reset}": "reset failing endpoints"}
+    figures = {}
+    for line in section(lines, title, path):
+        if line == f"worst slack {reset} none":
+            fail(f"{path}: no {reset} check, so the reset release is not timed")
+        found = re.match(r"^([a-z ]+) (-?[\d.]+)$", line)
+        if not found or found[1] not in names or names[found[1]] in figures:
+            fail(f"{path}: cannot parse '{line}'")
+        figures[names[found[1]]] = float(found[2])
+    if len(figures) != len(names):
+        fail(f"{path}: lacks {sorted(set(names.values()) - set(figures))}")
+    paths = {name: paths_of(lines, name, path)
+             for name in ("worst", "failing", "reset worst", "reset failing")}
     section(lines, "end", path)
-    if len(figures) != 5 or not paths["worst"]:
-        fail(f"{path}: missing figures or paths")
+    if not paths["worst"] or not paths["reset worst"]:
+        fail(f"{path}: missing worst paths")
     if figures["unclocked register pins"]:
         fail(f"{path}: {figures['unclocked register pins']:.0f} register pins see no clock")
-    if figures["failing endpoints"] != len(paths["failing"]):
-        fail(f"{path}: {len(paths['failing'])} failing paths listed, "
-             f"{figures['failing endpoints']:.0f} counted")
-    return figures, paths
+    for prefix, listed in (("", "failing"), ("reset ", "reset failing")):
+        if figures[f"{prefix}failing endpoints"] != len(paths[listed]):
+            fail(f"{path}: {len(paths[listed])} {listed} paths listed, "
+                 f"{figures[f'{prefix}failing endpoints']:.0f} counted")
+    return (data, reset), figures, paths
 
 
 def known_issues():
-    """One 'setup|hold ENDPOINT_GLOB WORST_SLACK_PS reason' a line."""
+    """One 'slice|top CHECK ENDPOINT_GLOB WORST_SLACK_PS reason' a line."""
     path = ROOT / "syn" / "known_issues.txt"
+    checks = [check for pair in RUN_CHECKS.values() for check in pair]
     issues = []
     for line in read(path):
-        fields = line.split(None, 3)
         if not line.strip() or line.startswith("#"):
             continue
-        if len(fields) < 4 or fields[0] not in ("setup", "hold") or \
-                not re.match(r"^-?[\d.]+$", fields[2]):
+        fields = line.split(None, 4)
+        if len(fields) < 5 or fields[0] not in RUNS or fields[1] not in checks or \
+                not re.match(r"^-?[\d.]+$", fields[3]):
             fail(f"{path}: cannot parse '{line}'")
-        issues.append((fields[0], fields[1], float(fields[2])))
+        issues.append((fields[0], fields[1], fields[2], float(fields[3])))
     return issues
 
 
@@ -203,31 +229,48 @@ def main():
         print(f"{rtl_lines(files):9d} {cells[0]:9d}  {unit}")
 
     # TIMING
-    # Both runs are printed, and the known issues are checked against the buffered one.
+    # Both runs are printed, and the known issues of each part are checked against its
+    # buffered run, for the data checks and the reset release alike.
     failures = []
-    for part, check, corner in (("slice", "setup", "wc"), ("slice", "hold", "bc"),
-                                ("top", "setup", "wc"), ("top", "hold", "bc")):
-        name = f"{part}_{check}_{corner}"
+    used = set()
+    for part, delay, corner in (("slice", "max", "wc"), ("slice", "min", "bc"),
+                                ("top", "max", "wc"), ("top", "min", "bc")):
+        name = f"{part}_{'setup' if delay == 'max' else 'hold'}_{corner}"
         runs = {run: timing(build / "sta" / f"{name}{suffix}.rpt")
                 for run, suffix in (("unbuffered", ""), ("buffered", "_buffered"))}
         expected = 0 if part == "slice" else NUM_SLICES
-        for run, (figures, _) in runs.items():
+        for run, (checks, figures, _) in runs.items():
+            if checks != RUN_CHECKS[delay]:
+                fail(f"{name} {run}: a run of {checks[0]}, not {RUN_CHECKS[delay][0]}")
             if figures["slice instances"] != expected:
                 fail(f"{name} {run}: {figures['slice instances']:.0f} slice instances, "
                      f"not {expected}")
         print(f"== {name}")
-        for run, (figures, _) in runs.items():
+        data, reset = RUN_CHECKS[delay]
+        for run, (_, figures, _) in runs.items():
             print(f"{run:>10}: worst slack {figures['worst slack']:.1f} ps, "
                   f"TNS {figures['tns']:.1f} ps, "
-                  f"{figures['failing endpoints']:.0f} failing endpoints")
-        for slack, start, end in sorted(runs["buffered"][1]["worst"])[:10]:
-            print(f"{slack:9.1f}  {start} -> {end}")
-        for slack, start, end in runs["buffered"][1]["failing"]:
-            endpoint = re.sub(SLICE_PREFIX, "", end)
-            if not any(kind == check and fnmatch.fnmatchcase(endpoint, glob) and slack >= listed
-                       for kind, glob, listed in issues):
-                failures.append(f"{name}: {slack:.1f} ps from {start} to {end}")
+                  f"{figures['failing endpoints']:.0f} failing endpoints; "
+                  f"{reset} {figures['reset worst slack']:.1f} ps, "
+                  f"TNS {figures['reset tns']:.1f} ps, "
+                  f"{figures['reset failing endpoints']:.0f} failing endpoints")
+        _, _, paths = runs["buffered"]
+        for listed in ("worst", "reset worst"):
+            for slack, start, end in sorted(paths[listed])[:10]:
+                print(f"{slack:9.1f}  {start} -> {end}")
+        for check, listed in ((data, "failing"), (reset, "reset failing")):
+            for slack, start, end in paths[listed]:
+                endpoint = re.sub(SLICE_PREFIX, "", end)
+                covering = [index for index, (run, kind, glob, worst) in enumerate(issues)
+                            if run == part and kind == check and slack >= worst and
+                            fnmatch.fnmatchcase(endpoint, glob)]
+                used.update(covering)
+                if not covering:
+                    failures.append(f"{name} {check}: {slack:.1f} ps from {start} to {end}")
 
+    for index, (run, kind, glob, worst) in enumerate(issues):
+        if index not in used:
+            print(f"note: known issue '{run} {kind} {glob} {worst}' covers no failing endpoint")
     for failure in failures:
         print(f"FAIL not a known issue, or worse than listed: {failure}")
     return 1 if failures else 0

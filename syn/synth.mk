@@ -34,11 +34,12 @@ endef
 # hold in the fast one. One slice takes OpenSTA about 2.6 GB, and the top level with eight
 # took 16.7 GB, so synth-sta-top needs a machine of that size with nothing else running.
 # Timing before placement leaves high-fanout nets unbuffered. Each part is therefore also
-# timed after the flow's buffering, and the clock target is judged on that figure. The
-# buffered top level links the buffered slice under the top level's own logic as
-# synthesized, because the flow's buffering of the top level with each slice as an empty
-# module drops the slices' one-bit port connections. The top level's own nets are then
-# timed without their buffer trees, which leaves their long nets slower than after buffering.
+# timed after the flow's buffering, and the clock target and the reset release are judged
+# on that figure. The buffered top level links the buffered slice under the top level's
+# own logic as synthesized, because the flow's buffering of the top level with each slice
+# as an empty module drops the slices' one-bit port connections. The top level's own nets
+# are then timed without their buffer trees, which leaves their long nets slower than after
+# buffering.
 .PHONY: synth synth-slice synth-top synth-sta synth-sta-slice synth-sta-top synth-report \
 	synth-buffer-slice
 
