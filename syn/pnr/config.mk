@@ -67,6 +67,9 @@ export PLACE_PINS_ARGS = $(LGN_PIN_ARGS_$(LGN_UNIT))
 # The data bank's 16 macros make its die 383 um wide, and its clock tree reaches the flops
 # about 750 ps after the clock port (first layout, after clock tree synthesis).
 LGN_CLOCK_INSERTION_lgn_data_bank ?= 750
+# The line buffer's tree reaches its flops about 450 ps after the clock port (first layout,
+# at clock tree synthesis), which its read data outputs lost against ideal port budgets.
+LGN_CLOCK_INSERTION_lgn_line_buffer ?= 450
 export LGN_CLOCK_INSERTION = $(LGN_CLOCK_INSERTION_$(LGN_UNIT))
 export CORE_UTILIZATION ?= $(or $(LGN_UTILIZATION_$(LGN_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
