@@ -384,15 +384,27 @@ with the allocations of the two outcomes since then added as masks, so the choic
 reads registered ways only. Per-partition state (PHG, sPHG, flags, thrash state,
 occupancy, active configuration) is in flops, 16 entries per slice.
 
+The interval miss count adds a miss in the cycle after its strobe, because the strobe
+settles late in T4 and would otherwise sit at the head of the count's carry chain. A
+pending-miss flop holds the miss for that cycle. The boundary compares the count with the
+limit, or with the limit minus one when a miss is pending (both registered at the
+configuration load), so it falls in the cycle of the miss that ends the interval.
+
 The occupancy changes of a lookup settle only after its outcome at T4. To keep the count
 of removed lines out of T4, the changes are registered as they arrive: the allocation
 and its victim's decrement, netted per partition, and for each way whether its line was
 removed and its owner. Each partition's count of removed lines and its net change are
 formed from these registers in the T5 cycle and applied to the occupancy at the end of
 that cycle. The quota flags are
-registered beside the occupancy. Each is computed from the new occupancy against both
-the active and the pending quota, and an interval boundary only selects between the two,
-so the flags always agree with the occupancy and the quota of their cycle. In cycle k
+registered beside the occupancy. Each is computed against both the active and the
+pending quota, and an interval boundary only selects between the two, so the flags
+always agree with the occupancy and the quota of their cycle. The difference of the
+registered occupancy and each quota is formed from flops beside the count of removed
+lines and takes the same change as the occupancy. A change (-17 to +1) moves the bits of
+the difference above its low five by at most one, so only 7-bit sums of the low bits wait
+for the count, and their carry selects between flags of the upper bits. Where the
+occupancy saturates at zero or at its maximum, the flags are taken from the saturated
+occupancy, as in the occupancy register. In cycle k
 the occupancy and the registered flags hold the lookups decided at T4 up to k-2, one
 cycle behind the rest of the partition state. A saturated slack (occupancy minus quota,
 6 bits) is registered with the flags and is computed in the same way, against both

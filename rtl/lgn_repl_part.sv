@@ -56,6 +56,8 @@ module lgn_repl_part
   localparam int unsigned DELTA_W = WAY_W + 2;  // one cycle's change, -NUM_WAYS-1 to +1
   localparam int unsigned SLACK_W = WAY_W + 2;
   localparam int SLACK_MAX = 2 ** (SLACK_W - 1) - 1;
+  localparam int unsigned DIFF_UPPER_W = OCC_W + 2 - SLACK_W;  // difference above the slack
+  localparam int unsigned LOW_SUM_W = SLACK_W + 1;  // low bits of a difference with the change
 
   // ACTIVE CONFIGURATION
   logic                                aging_miss_q;
@@ -64,6 +66,7 @@ module lgn_repl_part
   logic [ NUM_PARTS-1:0]               stash_en_q;
   logic                                cfg_init_q;
   logic [MISS_CNT_W-1:0]               interval_limit_q;
+  logic [MISS_CNT_W-1:0]               interval_limit_minus_one_q;
   logic [MISS_CNT_W-1:0]               interval_limit_next;
   logic                                boundary;
   logic                                cfg_load;
@@ -81,19 +84,21 @@ module lgn_repl_part
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aging_miss_q     <= 1'b0;
-      way_mask_q       <= '0;
-      quota_q          <= '0;
-      stash_en_q       <= '0;
-      interval_limit_q <= '0;
-      cfg_init_q       <= 1'b1;
+      aging_miss_q               <= 1'b0;
+      way_mask_q                 <= '0;
+      quota_q                    <= '0;
+      stash_en_q                 <= '0;
+      interval_limit_q           <= '0;
+      interval_limit_minus_one_q <= '1;
+      cfg_init_q                 <= 1'b1;
     end else begin
       if (cfg_load) begin
-        aging_miss_q     <= regs_repl_cfg_i.aging_miss;
-        way_mask_q       <= regs_repl_cfg_i.way_mask;
-        quota_q          <= regs_repl_cfg_i.quota;
-        stash_en_q       <= regs_repl_cfg_i.stash_en;
-        interval_limit_q <= interval_limit_next;
+        aging_miss_q               <= regs_repl_cfg_i.aging_miss;
+        way_mask_q                 <= regs_repl_cfg_i.way_mask;
+        quota_q                    <= regs_repl_cfg_i.quota;
+        stash_en_q                 <= regs_repl_cfg_i.stash_en;
+        interval_limit_q           <= interval_limit_next;
+        interval_limit_minus_one_q <= interval_limit_next - MISS_CNT_W'(1);
       end
       if (cfg_init_q) begin
         cfg_init_q <= 1'b0;
@@ -106,29 +111,26 @@ module lgn_repl_part
   assign part_stash_en_o   = stash_en_q;
 
   // INTERVAL COUNTER
+  // A miss is added to the count in the cycle after its strobe, because the strobe comes
+  // late from the T4 outcome and must not reach the count's carry chain. The boundary
+  // compares against the count with the pending miss, so it falls in the cycle of the miss.
   logic [MISS_CNT_W-1:0] miss_count_q;
-  logic [MISS_CNT_W-1:0] miss_count_carry;
+  logic                  miss_pending_q;
   logic                  miss_count_last;
 
-  // The increment is written as a carry of the count alone, because Yosys otherwise folds
-  // the late miss strobe into the adder's carry-in and puts it at the head of the chain.
-  always_comb begin
-    logic ones_below;
-    ones_below = 1'b1;
-    for (int unsigned bit_idx = 0; bit_idx < MISS_CNT_W; bit_idx++) begin
-      miss_count_carry[bit_idx] = ones_below;
-      ones_below = ones_below && miss_count_q[bit_idx];
-    end
-  end
-
-  assign miss_count_last = miss_count_q == interval_limit_q;
+  assign miss_count_last = miss_pending_q ? miss_count_q == interval_limit_minus_one_q
+                                          : miss_count_q == interval_limit_q;
   assign boundary = regs_repl_end_interval_i || (miss_valid_i && miss_count_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      miss_count_q <= '0;
-    end else if (boundary || miss_valid_i) begin
-      miss_count_q <= boundary ? '0 : miss_count_q ^ miss_count_carry;
+      miss_count_q   <= '0;
+      miss_pending_q <= 1'b0;
+    end else begin
+      if (boundary || miss_pending_q) begin
+        miss_count_q <= boundary ? '0 : miss_count_q + MISS_CNT_W'(1);
+      end
+      miss_pending_q <= miss_valid_i && !boundary;
     end
   end
 
@@ -238,6 +240,7 @@ module lgn_repl_part
   logic [NUM_PARTS-1:0][        1:0] occ_delta_q;
   logic [ NUM_WAYS-1:0]              removed_q;
   logic [ NUM_WAYS-1:0][ PART_W-1:0] removed_part_q;
+  logic [NUM_PARTS-1:0][    WAY_W:0] removed_count;
   logic [NUM_PARTS-1:0][DELTA_W-1:0] occ_change;
 
   function automatic logic [WAY_W:0] count_lines(input logic [NUM_WAYS-1:0] lines);
@@ -281,7 +284,8 @@ module lgn_repl_part
       for (int unsigned way = 0; way < NUM_WAYS; way++) begin
         lines[way] = removed_q[way] && removed_part_q[way] == PART_W'(part);
       end
-      occ_change[part] = DELTA_W'($signed(occ_delta_q[part])) - DELTA_W'(count_lines(lines));
+      removed_count[part] = count_lines(lines);
+      occ_change[part] = DELTA_W'($signed(occ_delta_q[part])) - DELTA_W'(removed_count[part]);
     end
   end
 
@@ -317,8 +321,23 @@ module lgn_repl_part
 
   // QUOTA STATUS
   // The flags and the slack (occupancy minus quota, saturated) are registered beside occ_q
-  // and always agree with occ_q and quota_q. The new occupancy is compared with both the
-  // active and the pending quota, so the boundary only selects.
+  // and always agree with occ_q and quota_q. They are formed against both the active and
+  // the pending quota, so the boundary only selects.
+  typedef struct packed {
+    logic [SLACK_W-1:0] slack;
+    logic               at_quota;
+    logic               over_quota;
+  } quota_status_t;
+
+  // Upper part of a difference, above the bits that the slack keeps
+  typedef struct packed {
+    logic above_one;
+    logic one;
+    logic zero;
+    logic minus_one;
+    logic minus_two;
+  } diff_upper_t;
+
   logic [NUM_PARTS-1:0][SLACK_W-1:0] slack_q;
   logic [NUM_PARTS-1:0][SLACK_W-1:0] slack_next;
   logic [NUM_PARTS-1:0]              at_quota_q;
@@ -335,20 +354,115 @@ module lgn_repl_part
     return SLACK_W'(diff);
   endfunction
 
+  function automatic quota_status_t status_of(input logic signed [OCC_W:0] diff);
+    quota_status_t status;
+    status.slack      = saturate_slack(diff);
+    status.at_quota   = diff >= 0;
+    status.over_quota = diff > 0;
+    return status;
+  endfunction
+
+  function automatic diff_upper_t upper_of(input logic signed [DIFF_UPPER_W-1:0] upper);
+    diff_upper_t flags;
+    flags.above_one = upper > $signed(DIFF_UPPER_W'(1));
+    flags.one       = upper == DIFF_UPPER_W'(1);
+    flags.zero      = upper == '0;
+    flags.minus_one = upper == '1;
+    flags.minus_two = upper == -$signed(DIFF_UPPER_W'(2));
+    return flags;
+  endfunction
+
+  // Status of a difference whose low bits have taken the change. The change moves the upper
+  // part by one at most, so the carry out of the low sum only selects between flags of the
+  // upper part formed from flops.
+  function automatic quota_status_t status_after(input diff_upper_t upper,
+                                                 input logic signed [LOW_SUM_W-1:0] low_sum);
+    logic          borrow;
+    logic          carry;
+    logic          top;
+    logic          zero;
+    logic          minus_one;
+    quota_status_t status;
+    borrow = low_sum[LOW_SUM_W-1];
+    carry  = !low_sum[LOW_SUM_W-1] && low_sum[LOW_SUM_W-2];
+    if (borrow) begin
+      top       = upper.above_one;
+      zero      = upper.one;
+      minus_one = upper.zero;
+    end else if (carry) begin
+      top       = upper.above_one || upper.one || upper.zero;
+      zero      = upper.minus_one;
+      minus_one = upper.minus_two;
+    end else begin
+      top       = upper.above_one || upper.one;
+      zero      = upper.zero;
+      minus_one = upper.minus_one;
+    end
+    if (top) begin
+      status.slack = SLACK_W'(SLACK_MAX);
+    end else if (zero) begin
+      status.slack = {1'b0, low_sum[SLACK_W-2:0]};
+    end else if (minus_one) begin
+      status.slack = {1'b1, low_sum[SLACK_W-2:0]};
+    end else begin
+      status.slack = SLACK_W'(-(SLACK_MAX + 1));
+    end
+    status.at_quota   = top || zero;
+    status.over_quota = top || (zero && low_sum[SLACK_W-2:0] != '0);
+    return status;
+  endfunction
+
+  // The difference is formed from occ_q beside the count of removed lines and takes the
+  // same change as the occupancy. Only small sums of the low bits wait for the count.
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-      logic signed [OCC_W:0] diff_active;
-      logic signed [OCC_W:0] diff_pending;
-      diff_active = $signed({1'b0, occ_next[part]}) - $signed({1'b0, quota_q[part]});
-      diff_pending = $signed({1'b0, occ_next[part]}) - $signed({1'b0, regs_repl_cfg_i.quota[part]});
-      if (cfg_load) begin
-        slack_next[part]      = saturate_slack(diff_pending);
-        at_quota_next[part]   = diff_pending >= 0;
-        over_quota_next[part] = diff_pending > 0;
+      logic signed   [      OCC_W:0] diff_active;
+      logic signed   [      OCC_W:0] diff_pending;
+      logic signed   [LOW_SUM_W-1:0] delta;
+      logic signed   [LOW_SUM_W-1:0] low_active;
+      logic signed   [LOW_SUM_W-1:0] low_pending;
+      logic signed   [LOW_SUM_W-1:0] low_occ;
+      logic                          occ_floor;
+      logic                          occ_full;
+      quota_status_t                 status_active;
+      quota_status_t                 status_pending;
+
+      // Terms from flops
+      diff_active = $signed({1'b0, occ_q[part]}) - $signed({1'b0, quota_q[part]});
+      diff_pending = $signed({1'b0, occ_q[part]}) - $signed({1'b0, regs_repl_cfg_i.quota[part]});
+      delta = LOW_SUM_W'($signed(occ_delta_q[part]));
+      low_active = LOW_SUM_W'(diff_active[SLACK_W-2:0]) + delta;
+      low_pending = LOW_SUM_W'(diff_pending[SLACK_W-2:0]) + delta;
+      low_occ = LOW_SUM_W'(occ_q[part][SLACK_W-2:0]) + delta;
+
+      // Low sums with the removed lines
+      low_active = low_active - LOW_SUM_W'(removed_count[part]);
+      low_pending = low_pending - LOW_SUM_W'(removed_count[part]);
+      low_occ = low_occ - LOW_SUM_W'(removed_count[part]);
+
+      // The occupancy saturates at zero and at its maximum as occ_next does
+      occ_floor = occ_q[part][OCC_W-1:SLACK_W-1] == '0 && low_occ[LOW_SUM_W-1];
+      occ_full = occ_q[part] == '1 && occ_delta_q[part] == 2'd1 && removed_count[part] == '0;
+
+      if (occ_floor) begin
+        status_active  = status_of(-$signed({1'b0, quota_q[part]}));
+        status_pending = status_of(-$signed({1'b0, regs_repl_cfg_i.quota[part]}));
+      end else if (occ_full) begin
+        status_active  = status_of(diff_active);
+        status_pending = status_of(diff_pending);
       end else begin
-        slack_next[part]      = saturate_slack(diff_active);
-        at_quota_next[part]   = diff_active >= 0;
-        over_quota_next[part] = diff_active > 0;
+        status_active  = status_after(upper_of(diff_active[OCC_W:SLACK_W-1]), low_active);
+        status_pending = status_after(upper_of(diff_pending[OCC_W:SLACK_W-1]), low_pending);
+      end
+
+      if (cfg_load) begin
+        slack_next[part]      = status_pending.slack;
+        at_quota_next[part]   = status_pending.at_quota;
+        over_quota_next[part] = status_pending.over_quota;
+      end else begin
+        slack_next[part]      = status_active.slack;
+        at_quota_next[part]   = status_active.at_quota;
+        over_quota_next[part] = status_active.over_quota;
       end
     end
   end

@@ -301,10 +301,12 @@ module lgn_repl_part_fv
       assert (!drain_evict_q
               || occ_now[choice_part_q] > (OCC_W + 2)'(u_part.quota_q[choice_part_q]));
       assert (!(drain_evict_q && drain_retry_q));
-      // The interval counter stays within the active interval. The first configuration
-      // load finds it at zero, which the induction is told.
-      assert (u_part.miss_count_q <= u_part.interval_limit_q);
-      assert (!u_part.cfg_init_q || u_part.miss_count_q == '0);
+      // The interval counter, with the miss still pending in it, stays within the active
+      // interval. The first configuration load finds it at zero, which the induction is told.
+      assert ((INTERVAL_LOG2_MAX + 1)'(u_part.miss_count_q) + (INTERVAL_LOG2_MAX + 1)'(
+          u_part.miss_pending_q) <= (INTERVAL_LOG2_MAX + 1)'(u_part.interval_limit_q));
+      assert (!u_part.cfg_init_q || (u_part.miss_count_q == '0 && !u_part.miss_pending_q));
+      assert (u_part.interval_limit_minus_one_q == u_part.interval_limit_q - 1'b1);
     end
   end
 

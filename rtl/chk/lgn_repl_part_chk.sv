@@ -18,7 +18,9 @@ module lgn_repl_part_chk
     input logic [        NUM_PARTS-1:0][  OCC_W-1:0] occ_q,
     input logic [        NUM_PARTS-1:0][QUOTA_W-1:0] quota_q,
     input logic [INTERVAL_LOG2_MAX-1:0]              miss_count_q,
+    input logic                                      miss_pending_q,
     input logic [INTERVAL_LOG2_MAX-1:0]              interval_limit_q,
+    input logic [INTERVAL_LOG2_MAX-1:0]              interval_limit_minus_one_q,
     input logic                                      boundary,
     input logic [        NUM_PARTS-1:0][   HG_W-1:0] phg_q,
     input logic [        NUM_PARTS-1:0]              thrashing_q,
@@ -184,20 +186,37 @@ module lgn_repl_part_chk
       !(part_drain_evict_q_o && part_drain_retry_q_o));
 
   // INTERVAL
+  // The miss of the previous cycle is still pending in the count
+  logic [INTERVAL_LOG2_MAX:0] interval_count;
+
+  assign interval_count = (INTERVAL_LOG2_MAX + 1)'(miss_count_q) + (INTERVAL_LOG2_MAX + 1)'(
+      miss_pending_q);
+
   a_one_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(hit_valid_i && miss_valid_i));
 
   a_count_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) miss_count_q <= interval_limit_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      interval_count <= (INTERVAL_LOG2_MAX + 1)'(interval_limit_q));
 
   a_count_restarts :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) boundary |=> miss_count_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) boundary |=> interval_count == '0);
 
   a_count_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      miss_valid_i && !boundary |=> miss_count_q == $past(
-      miss_count_q
+      miss_valid_i && !boundary |=> interval_count == $past(
+      interval_count
   ) + 1'b1);
+
+  a_count_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !miss_valid_i && !boundary |=> interval_count == $past(
+      interval_count
+  ));
+
+  a_limit_minus_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      interval_limit_minus_one_q == interval_limit_q - 1'b1);
 
   for (genvar part = 0; part < NUM_PARTS; part++) begin : g_part
     a_thrashing_alternates :
@@ -208,31 +227,33 @@ module lgn_repl_part_chk
 endmodule
 
 bind lgn_repl_part lgn_repl_part_chk u_lgn_repl_part_chk (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .hit_valid_i         (hit_valid_i),
-    .miss_valid_i        (miss_valid_i),
-    .occ_inc_valid_i     (occ_inc_valid_i),
-    .occ_inc_part_i      (occ_inc_part_i),
-    .occ_dec_valid_i     (occ_dec_valid_i),
-    .occ_dec_part_i      (occ_dec_part_i),
-    .occ_removed_i       (occ_removed_i),
-    .occ_removed_part_i  (occ_removed_part_i),
-    .occ_q               (occ_q),
-    .quota_q             (quota_q),
-    .miss_count_q        (miss_count_q),
-    .interval_limit_q    (interval_limit_q),
-    .boundary            (boundary),
-    .phg_q               (phg_q),
-    .thrashing_q         (thrashing_q),
-    .at_quota_q          (at_quota_q),
-    .over_quota_q        (over_quota_q),
-    .slack_q             (slack_q),
-    .at_quota_now        (at_quota_now),
-    .over_quota_now      (over_quota_now),
-    .choice_part_t3_i    (choice_part_t3_i),
-    .part_quota_stale_q_o(part_quota_stale_q_o),
-    .part_drain_evict_q_o(part_drain_evict_q_o),
-    .part_drain_retry_q_o(part_drain_retry_q_o),
-    .cfg_load            (cfg_load)
+    .clk_i                     (clk_i),
+    .rst_ni                    (rst_ni),
+    .hit_valid_i               (hit_valid_i),
+    .miss_valid_i              (miss_valid_i),
+    .occ_inc_valid_i           (occ_inc_valid_i),
+    .occ_inc_part_i            (occ_inc_part_i),
+    .occ_dec_valid_i           (occ_dec_valid_i),
+    .occ_dec_part_i            (occ_dec_part_i),
+    .occ_removed_i             (occ_removed_i),
+    .occ_removed_part_i        (occ_removed_part_i),
+    .occ_q                     (occ_q),
+    .quota_q                   (quota_q),
+    .miss_count_q              (miss_count_q),
+    .miss_pending_q            (miss_pending_q),
+    .interval_limit_q          (interval_limit_q),
+    .interval_limit_minus_one_q(interval_limit_minus_one_q),
+    .boundary                  (boundary),
+    .phg_q                     (phg_q),
+    .thrashing_q               (thrashing_q),
+    .at_quota_q                (at_quota_q),
+    .over_quota_q              (over_quota_q),
+    .slack_q                   (slack_q),
+    .at_quota_now              (at_quota_now),
+    .over_quota_now            (over_quota_now),
+    .choice_part_t3_i          (choice_part_t3_i),
+    .part_quota_stale_q_o      (part_quota_stale_q_o),
+    .part_drain_evict_q_o      (part_drain_evict_q_o),
+    .part_drain_retry_q_o      (part_drain_retry_q_o),
+    .cfg_load                  (cfg_load)
 );
