@@ -111,8 +111,55 @@ two bits pick the compare that each pool reads. The grant reads it first, and a 
 and a maintenance step read it one step further when the grant fires, so the late
 request only selects. Grant, requests and maintenance thus see the same trackers, and a
 released tracker reaches them all in the same cycle, where the grant takes it for a
-class with credits owed. A reservation that times out is picked from flops as well, and
-it waits a cycle when its port and class use a reservation in the same cycle.
+class with credits owed.
+
+A reservation is claimed at the port, because a credited request can wait in the
+distributor for any time behind other ports or while the slice is not ready. At the
+handshake of a credited header the distributor takes the slice from the hash that it
+already computes for the port queue and the class from the opcode, and registers one
+claim bit per slice, port and class. The slice sees the claim one cycle after the
+handshake, and the request comes one cycle later at the earliest. All the times below
+are counted on the one clock from the grant decision in the credit block (cycle F).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycle
+   * - grant decision, the reservation counts in the pool
+     - F
+   * - grant pulse at the port (interface cycle 0)
+     - F + 2
+   * - reservation can be claimed
+     - F + 3
+   * - claim of a handshake in interface cycle k
+     - F + 3 + k
+   * - last claim that keeps the reservation (k = 4095)
+     - F + 4098
+   * - time-out, the reservation returns to the pool and is logged
+     - F + 4099
+
+The credit block keeps every unclaimed reservation in a slot with its pair, its place
+in the pair's grant order and the cycle of its grant decision. The grant vector is
+registered once more to give the pulse cycle, and a pair's count of claimable
+reservations rises there, so a handshake before the pulse finds none. A claim takes
+the oldest claimable slot of its pair and frees it. Its result, one bit, joins a queue
+per port and class, and the credited request takes the head of its queue when it
+arrives, which is then all that its outcome reads. A claimed reservation is used (also
+by a request that gets ERROR for another reason), and a failed claim gives
+``ERR_REQ_CREDIT``. The reservation stays in the pool counts from the grant decision
+until the request arrives or the reservation times out. The queue has four entries,
+because one port holds at most four credited headers between its handshake and the
+ingress: three in its distributor queue and one in the slice register or the ingress
+header register.
+
+A slot falls due at F + 4099. The match against the cycle counter is made a cycle
+ahead from flops and registered with the slot's pair, and the registered slot is
+returned without a condition. Grants come at most one a cycle, so at most one slot is
+due in a cycle and time-outs never wait. A due slot is the oldest unclaimed one of its
+pair, so a claim of that pair in the same cycle takes the pair's second slot. The
+cycle counter has 13 bits, which covers the 4099 cycles of a slot's life.
 
 The tag pipeline issues one operation per cycle. Its sources, from the highest
 priority: tag row writes, woken trackers, the two class queue heads in round-robin,

@@ -397,10 +397,19 @@ after its R or B, and its tracker is held for that cycle.
 - The port resends a retried request with ``credited`` set. It uses one reservation
   of its port, slice and class and is admitted. A port may use a reservation for any
   request of that class to that slice.
-- A credited request without a reservation is illegal (see above).
-- A reservation unused 4096 cycles after its grant (``RSV_TIMEOUT``) is returned to the
-  pool and logged as ``ERR_REQ_RSV_TIMEOUT``. A credited request uses the oldest
-  reservation of its port, slice and class.
+- A credited request claims its reservation at the handshake of its first transfer on
+  the port, and it takes the oldest unclaimed reservation of its port, slice and class.
+  Counting the cycle of the grant pulse on ``llc_port_grant_o`` as cycle 0, a handshake
+  in cycles 0 to 4095 (``RSV_TIMEOUT`` - 1) claims the reservation. A claimed
+  reservation is used when the request reaches the slice, however long the request
+  waits in the distributor or behind other ports, and it no longer times out. A
+  handshake before cycle 0 does not claim it.
+- Every credited request claims a reservation of its own, in the order of the
+  handshakes, so several credited requests of one port, slice and class can be in
+  flight together. A credited request whose handshake finds no reservation to claim has
+  no reservation and is illegal (see above).
+- A reservation that no handshake has claimed by cycle 4095 is returned to the pool in
+  cycle 4097 and logged as ``ERR_REQ_RSV_TIMEOUT``.
 - The owed count of a port, slice and class saturates at 256 (``OWED_MAX``). A RETRY
   when it is already 256 is still sent, is logged as ``ERR_REQ_OWED_SAT`` and adds no
   credit.
