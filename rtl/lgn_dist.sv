@@ -24,12 +24,13 @@ module lgn_dist
     input  lgn_rsp_t       [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rsp_i,
     output logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  dist_slice_rsp_pop_o,
     input  logic           [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_i,
+    output logic           [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_o,
     input  logic           [NUM_SLICES-1:0]                                 slice_dist_sweep_done_i
 );
 
   // Three entries let a two-beat request sit complete behind the head while the next
   // request streams in, so the registered ready never costs a bubble.
-  localparam int unsigned PORT_DEPTH = 3;
+  localparam int unsigned PORT_DEPTH = DIST_PORT_DEPTH;
   localparam int unsigned PORT_COUNT_W = $clog2(PORT_DEPTH + 1);
 
   typedef enum logic [1:0] {
@@ -270,6 +271,32 @@ module lgn_dist
       .port_dist_rsp_ready_i (port_dist_rsp_ready_i),
       .dist_port_rsp_o       (dist_port_rsp_o)
   );
+
+  // CLAIMS
+  // A credited header claims its reservation at its handshake, and the slice takes the
+  // claim in the next cycle, ahead of the request itself.
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] claim_next;
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_q;
+
+  always_comb begin
+    claim_next = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port_push[port] && port_push_entry[port].first && port_dist_req_i[port].credited) begin
+        claim_next[port_push_entry[port].slice][port][
+            class_of_opcode(port_dist_req_i[port].opcode)] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dist_slice_claim_q <= '0;
+    end else begin
+      dist_slice_claim_q <= claim_next;
+    end
+  end
+
+  assign dist_slice_claim_o = dist_slice_claim_q;
 
   // GRANTS
   always_ff @(posedge clk_i or negedge rst_ni) begin

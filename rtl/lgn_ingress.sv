@@ -14,6 +14,7 @@ module lgn_ingress
     output logic                                            ing_dist_req_ready_o,
     input  lgn_slice_req_t                                  dist_ing_req_i,
     output logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] ing_dist_grant_o,
+    input  logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_ing_claim_i,
     input  logic                                            mt_ing_sweep_done_i,
 
     // TRACKERS
@@ -119,7 +120,7 @@ module lgn_ingress
 
   // CREDIT INTERFACE
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] owed_sat;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] rsv_avail;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] rsv_avail;  // the next credited request has claimed one
   logic [NUM_CLASSES-1:0] owed_any;
   logic [NUM_CLASSES-1:0] admit_ok;
   logic [NUM_CLASSES-1:0] admit_pool;
@@ -371,10 +372,10 @@ module lgn_ingress
       .req_cls_i           (cls),
       .req_credited_i      (credited),
       .req_legal_i         (opcode_ok && !crosses && part_ok && count_ok),
-      .req_err_i           (1'b0),
       .free_any_i          (free_any),
+      .claim_i             (dist_ing_claim_i),
       .owed_sat_o          (owed_sat),
-      .rsv_avail_o         (rsv_avail),
+      .rsv_claimed_o       (rsv_avail),
       .owed_any_o          (owed_any),
       .admit_ok_o          (admit_ok),
       .maint_ok_o          (maint_ok),

@@ -22,12 +22,14 @@ module lgn_ingress_credit
     input logic              req_cls_i,
     input logic              req_credited_i,
     input logic              req_legal_i,     // opcode, range, partition and count are fine
-    input logic              req_err_i,       // the request path logs an event this cycle
     input logic              free_any_i,
+
+    // CLAIMS FROM THE PORT HANDSHAKES
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] claim_i,
 
     // STATE SEEN BY THE REQUEST PATH
     output logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] owed_sat_o,
-    output logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] rsv_avail_o,
+    output logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] rsv_claimed_o,
     output logic [NUM_CLASSES-1:0]                  owed_any_o,
     output logic [NUM_CLASSES-1:0]                  admit_ok_o,
     output logic                                    maint_ok_o,
@@ -42,7 +44,14 @@ module lgn_ingress_credit
   localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
   localparam int unsigned PAIR_W = $clog2(NUM_PAIRS);
   localparam int unsigned RSV_W = TRK_W + 1;
-  localparam int unsigned TIMER_W = $clog2(RSV_TIMEOUT);
+  localparam int unsigned PULSE_DELAY = 2;  // grant decision to the pulse at the port
+  localparam int unsigned CLAIM_DELAY = 1;  // handshake at the port to its claim here
+  localparam int unsigned DUE_AGE = RSV_TIMEOUT + PULSE_DELAY + CLAIM_DELAY;
+  localparam int unsigned TIMER_W = $clog2(DUE_AGE + 1);
+  // Credited headers of one port between its handshake and the ingress: the distributor's
+  // port queue and the slice register or the ingress header register.
+  localparam int unsigned CLAIM_DEPTH = DIST_PORT_DEPTH + 1;
+  localparam int unsigned CLAIM_COUNT_W = $clog2(CLAIM_DEPTH + 1);
   localparam int unsigned SPARE_W = TRK_W + 4;  // signed
   localparam int unsigned MAX_STEP = 4;  // largest threshold the request path asks for
   localparam logic [OWED_W-1:0] OWED_LIMIT = OWED_W'(OWED_MAX);
@@ -83,6 +92,8 @@ module lgn_ingress_credit
   logic [NUM_PAIRS-1:0] cancel;
   logic [NUM_PAIRS-1:0] expire;
   logic [NUM_PAIRS-1:0] consume;
+  logic [NUM_PAIRS-1:0] claim;
+  logic [NUM_PAIRS-1:0] take;
   logic [NUM_POOLS-1:0] step_ok;
   logic [NUM_POOLS-1:0] step_ok_after_fire;
   logic [NUM_POOLS-1:0][2:0] step_base;
@@ -245,36 +256,79 @@ module lgn_ingress_credit
     end
   end
 
+  // CLAIMS
+  // A credited header claims the oldest unclaimed reservation of its pair one cycle after
+  // its handshake. A reservation can be claimed from the cycle after its pulse, so the
+  // grant vector is registered once more for the count of claimable ones. The result of
+  // every claim waits in its pair's queue for the request, which arrives later.
+  logic [NUM_PAIRS-1:0]                    pulse_q;  // the port sees the grant this cycle
+  logic [NUM_PAIRS-1:0][        RSV_W-1:0] open_q;  // claimable and unclaimed
+  logic [NUM_PAIRS-1:0][        RSV_W-1:0] issued_q;  // grant order, modulo 2^RSV_W
+  logic [NUM_PAIRS-1:0][        RSV_W-1:0] taken_q;  // claimed or timed out
+  logic [NUM_PAIRS-1:0][  CLAIM_DEPTH-1:0] claim_result_q;  // entry 0 is the head
+  logic [NUM_PAIRS-1:0][CLAIM_COUNT_W-1:0] claim_count_q;
+  logic [NUM_PAIRS-1:0]                    claim_pop;
+  logic [NUM_PAIRS-1:0]                    take_ok;
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      claim[pair] = claim_i[pair/NUM_CLASSES][pair%NUM_CLASSES];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulse_q <= '0;
+    end else begin
+      pulse_q <= ing_dist_grant_o;
+    end
+  end
+
   // TIMEOUTS
   // Every reservation has a slot with its pair, its place in the pair's grant order and the
-  // cycle of its grant. A use takes the oldest reservation of its pair, so the oldest one
-  // of a pair is always the first to run out. A slot is due 4096 cycles after its grant and
-  // stays due until it is returned, one per cycle, each with its own event.
-  // The slot to return is picked from flops alone, because the request arrives late in the
-  // cycle. The pick waits a cycle when its pair uses a reservation in this cycle.
+  // cycle of its grant decision, until it is claimed or times out. A slot falls due
+  // DUE_AGE cycles after the grant, the first cycle whose claim comes from a handshake
+  // RSV_TIMEOUT cycles or more after the pulse. Grants come one a cycle, so at most one slot
+  // falls due in a cycle, and it is found a cycle ahead and returned without a condition.
+  // The due slot is the oldest unclaimed one of its pair, and a claim of that pair in the
+  // same cycle takes the next one.
   logic [NUM_SLOTS-1:0]              slot_valid_q;
-  logic [NUM_SLOTS-1:0]              slot_due_q;
   logic [NUM_SLOTS-1:0][ PAIR_W-1:0] slot_pair_q;
   logic [NUM_SLOTS-1:0][  RSV_W-1:0] slot_order_q;
   logic [NUM_SLOTS-1:0][TIMER_W-1:0] slot_stamp_q;
-  logic [NUM_PAIRS-1:0][  RSV_W-1:0] granted_q;  // grants made, per pair, modulo 2^RSV_W
-  logic [NUM_PAIRS-1:0][  RSV_W-1:0] ended_q;  // reservations used or returned
   logic [  TIMER_W-1:0]              now_q;
+  logic                              due_valid_q;
+  logic [NUM_SLOTS-1:0]              due_slot_q;
+  logic [   PAIR_W-1:0]              due_pair_q;
 
-  logic [NUM_SLOTS-1:0]              slot_oldest;
-  logic [NUM_SLOTS-1:0]              slot_due;
+  logic [NUM_PAIRS-1:0][  RSV_W-1:0] target_order;  // the slot that a claim takes
+  logic [NUM_SLOTS-1:0]              slot_target;
   logic [NUM_SLOTS-1:0]              slot_use;
-  logic [NUM_SLOTS-1:0]              slot_pick;
-  logic [   PAIR_W-1:0]              pick_pair;
-  logic                              pick_held;
   logic [NUM_SLOTS-1:0]              slot_expire;
+  logic [NUM_SLOTS-1:0]              slot_match;
   logic [NUM_SLOTS-1:0]              slot_new;
   logic [   SLOT_W-1:0]              new_slot;
+  logic [  TIMER_W-1:0]              due_stamp;
+  logic [   PAIR_W-1:0]              match_pair;
+  logic                              match_any;
   logic [   PAIR_W-1:0]              fire_pair;
   logic [   PAIR_W-1:0]              use_pair;
 
   assign fire_pair = {port_gnt_idx[fire_cls], fire_cls};
   assign use_pair  = {req_port_i, req_cls_i};
+
+  always_comb begin
+    expire = '0;
+    expire[due_pair_q] = due_valid_q;
+  end
+
+  // The open counts are flops, so only the late claim bit selects here.
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      take_ok[pair] = expire[pair] ? (open_q[pair] >= RSV_W'(2)) : (open_q[pair] != '0);
+      take[pair] = claim[pair] && take_ok[pair];
+    end
+  end
 
   // REQUEST OUTCOME PER PAIR
   // The ingress decides the same outcome for its responses. Here each pair works out from
@@ -282,13 +336,66 @@ module lgn_ingress_credit
   // A credited request uses a reservation whenever it has one, also when it gets ERROR.
   always_comb begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      rsv_any[pair] = rsv_q[pair] != '0;
+      rsv_any[pair] = (claim_count_q[pair] != '0) && claim_result_q[pair][0];
       retry_when[pair] = req_credited_i ? (rsv_any[pair] && !free_any_i) :
           (!free_any_i || owed_any_o[pair%NUM_CLASSES] || !admit_ok_o[pair%NUM_CLASSES]);
       req_hit[pair] = req_valid_i && (PAIR_W'(pair) == use_pair);
       consume[pair] = req_hit[pair] && req_credited_i && rsv_any[pair];
       cancel[pair] = req_hit[pair] && req_credited_i && !rsv_any[pair];
       retry[pair] = req_hit[pair] && req_legal_i && retry_when[pair];
+      claim_pop[pair] = req_hit[pair] && req_credited_i && (claim_count_q[pair] != '0);
+    end
+  end
+
+  // Claim queues
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_claim
+    logic [CLAIM_COUNT_W-1:0] kept;
+    logic [  CLAIM_DEPTH-1:0] result_next;
+
+    assign kept = claim_count_q[pair] - CLAIM_COUNT_W'(claim_pop[pair]);
+
+    always_comb begin
+      result_next = claim_pop[pair] ? (claim_result_q[pair] >> 1) : claim_result_q[pair];
+      for (int entry = 0; entry < CLAIM_DEPTH; entry++) begin
+        if (claim[pair] && (kept == CLAIM_COUNT_W'(entry))) begin
+          result_next[entry] = take_ok[pair];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        claim_count_q[pair]  <= '0;
+        claim_result_q[pair] <= '0;
+      end else if (claim[pair] || claim_pop[pair]) begin
+        claim_count_q[pair]  <= kept + CLAIM_COUNT_W'(claim[pair]);
+        claim_result_q[pair] <= result_next;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        open_q[pair] <= '0;
+      end else if (pulse_q[pair] || take[pair] || expire[pair]) begin
+        open_q[pair] <= open_q[pair] + RSV_W'(pulse_q[pair]) - RSV_W'(take[pair]) -
+            RSV_W'(expire[pair]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        taken_q[pair] <= '0;
+      end else if (take[pair] || expire[pair]) begin
+        taken_q[pair] <= taken_q[pair] + RSV_W'(take[pair]) + RSV_W'(expire[pair]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        issued_q[pair] <= '0;
+      end else if (fire_gnt[pair]) begin
+        issued_q[pair] <= issued_q[pair] + 1'b1;
+      end
     end
   end
 
@@ -321,49 +428,60 @@ module lgn_ingress_credit
     end
   end
 
+  assign due_stamp = now_q - TIMER_W'(DUE_AGE - 1);
+
   always_comb begin
-    slot_oldest = '0;
-    slot_due = '0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      target_order[pair] = taken_q[pair] + RSV_W'(expire[pair]);
+    end
+  end
+
+  always_comb begin
+    slot_target = '0;
     slot_use = '0;
-    slot_pick = '0;
-    pick_pair = '0;
+    slot_match = '0;
+    match_pair = '0;
     if (slot_valid_q != '0) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        slot_oldest[slot] = slot_valid_q[slot] &&
-            (slot_order_q[slot] == ended_q[slot_pair_q[slot]]);
-        slot_due[slot] = slot_valid_q[slot] && (slot_due_q[slot] || (slot_stamp_q[slot] == now_q));
-        slot_use[slot] = slot_oldest[slot] && consume[slot_pair_q[slot]];
-      end
-      for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
-        if (slot_due[slot] && slot_oldest[slot]) begin
-          slot_pick = '0;
-          slot_pick[slot] = 1'b1;
-        end
+        slot_target[slot] = slot_valid_q[slot] &&
+            (slot_order_q[slot] == target_order[slot_pair_q[slot]]);
+        slot_use[slot] = slot_target[slot] && take[slot_pair_q[slot]];
+        slot_match[slot] = slot_valid_q[slot] && (slot_stamp_q[slot] == due_stamp);
       end
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (slot_pick[slot]) pick_pair |= slot_pair_q[slot];
+        if (slot_match[slot]) match_pair |= slot_pair_q[slot];
       end
     end
   end
 
-  assign pick_held   = req_err_i || consume[pick_pair];
-  assign slot_expire = pick_held ? '0 : slot_pick;
+  assign match_any   = slot_match != '0;
+  assign slot_expire = due_valid_q ? due_slot_q : '0;
 
-  always_comb begin
-    expire = '0;
-    expire[pick_pair] = (slot_pick != '0) && !pick_held;
+  // A slot claimed in the cycle before it falls due is not due.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_valid_q <= 1'b0;
+    end else begin
+      due_valid_q <= match_any && !take[match_pair];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_slot_q <= '0;
+      due_pair_q <= '0;
+    end else if (match_any) begin
+      due_slot_q <= slot_match;
+      due_pair_q <= match_pair;
+    end
   end
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         slot_valid_q[slot] <= 1'b0;
-        slot_due_q[slot]   <= 1'b0;
-      end else if (slot_new[slot] || slot_use[slot] || slot_expire[slot] || slot_valid_q[slot]) begin
-        slot_valid_q[slot] <= slot_new[slot] ||
-            (slot_valid_q[slot] && !slot_use[slot] && !slot_expire[slot]);
-        slot_due_q[slot] <= !slot_new[slot] && slot_due[slot] && !slot_use[slot] &&
-            !slot_expire[slot];
+      end else if (slot_new[slot] || slot_use[slot] || slot_expire[slot]) begin
+        slot_valid_q[slot] <= slot_new[slot];
       end
     end
 
@@ -374,33 +492,15 @@ module lgn_ingress_credit
         slot_stamp_q[slot] <= '0;
       end else if (slot_new[slot]) begin
         slot_pair_q[slot]  <= fire_pair;
-        slot_order_q[slot] <= granted_q[fire_pair];
+        slot_order_q[slot] <= issued_q[fire_pair];
         slot_stamp_q[slot] <= now_q;
       end
     end
   end
 
-  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_order
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        granted_q[pair] <= '0;
-      end else if (fire_gnt[pair]) begin
-        granted_q[pair] <= granted_q[pair] + 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ended_q[pair] <= '0;
-      end else if (consume[pair] || expire[pair]) begin
-        ended_q[pair] <= ended_q[pair] + 1'b1;
-      end
-    end
-  end
-
-  assign timeout_valid_o = (slot_pick != '0) && !pick_held;
-  assign timeout_port_o  = pick_pair[PAIR_W-1:1];
-  assign timeout_cls_o   = pick_pair[0];
+  assign timeout_valid_o = due_valid_q;
+  assign timeout_port_o  = due_pair_q[PAIR_W-1:1];
+  assign timeout_cls_o   = due_pair_q[0];
 
   // COUNTS
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
@@ -434,8 +534,8 @@ module lgn_ingress_credit
       end
     end
 
-    assign owed_sat_o[pair/NUM_CLASSES][pair%NUM_CLASSES]  = owed_q[pair] == OWED_LIMIT;
-    assign rsv_avail_o[pair/NUM_CLASSES][pair%NUM_CLASSES] = rsv_any[pair];
+    assign owed_sat_o[pair/NUM_CLASSES][pair%NUM_CLASSES] = owed_q[pair] == OWED_LIMIT;
+    assign rsv_claimed_o[pair/NUM_CLASSES][pair%NUM_CLASSES] = rsv_any[pair];
   end
 
   // The use and the timeout of a reservation depend on the request of this cycle, which

@@ -68,6 +68,7 @@ module lgn_llc
   lgn_rsp_t       [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  slice_rsp_unstamped;
   logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  dist_slice_rsp_pop;
   logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant;
+  logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim;
 
   // REGISTERS TO SLICES
   lgn_part_cfg_t                                                     regs_slice_cfg;
@@ -108,6 +109,7 @@ module lgn_llc
       .slice_dist_rsp_i       (slice_dist_rsp),
       .dist_slice_rsp_pop_o   (dist_slice_rsp_pop),
       .slice_dist_grant_i     (slice_dist_grant),
+      .dist_slice_claim_o     (dist_slice_claim),
       .slice_dist_sweep_done_i(slice_regs_sweep_done)
   );
 
@@ -169,6 +171,7 @@ module lgn_llc
         .slice_dist_rsp_o         (slice_rsp_unstamped[slice]),
         .dist_slice_rsp_pop_i     (dist_slice_rsp_pop[slice]),
         .slice_dist_grant_o       (slice_dist_grant[slice]),
+        .dist_slice_claim_i       (dist_slice_claim[slice]),
         .slice_mem_ar_valid_o     (llc_mem_ar_valid_o[slice]),
         .mem_slice_ar_ready_i     (mem_llc_ar_ready_i[slice]),
         .slice_mem_ar_o           (llc_mem_ar_o[slice]),

@@ -42,6 +42,7 @@ package lgn_pkg;
   localparam int unsigned OWED_W = 9;  // owed credits per port and class, saturates at 256
   localparam int unsigned OWED_MAX = 256;
   localparam int unsigned RSV_TIMEOUT = 4096;
+  localparam int unsigned DIST_PORT_DEPTH = 3;  // transfers queued per port in the distributor
 
   // ECC
   localparam int unsigned DATA_CHECK_W = 8;

@@ -17,6 +17,7 @@ module lgn_slice
     output lgn_rsp_t       [NUM_PORTS-1:0]                  slice_dist_rsp_o,
     input  logic           [NUM_PORTS-1:0]                  dist_slice_rsp_pop_i,
     output logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_o,
+    input  logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_i,
 
     // AXI4 MASTER
     output logic        slice_mem_ar_valid_o,
@@ -194,6 +195,7 @@ module lgn_slice
       .ing_dist_req_ready_o  (slice_dist_req_ready_o),
       .dist_ing_req_i        (dist_slice_req_i),
       .ing_dist_grant_o      (slice_dist_grant_o),
+      .dist_ing_claim_i      (dist_slice_claim_i),
       .mt_ing_sweep_done_i   (mt_sweep_done),
       .trk_ing_free_i        (trk_ing_free),
       .trk_ing_busy_read_i   (trk_ing_busy_read),

@@ -16,14 +16,17 @@ module lgn_ingress_credit_fv
     input logic              req_cls_i,
     input logic              req_credited_i,
     input logic              req_legal_i,
-    input logic              req_err_i,
-    input logic              free_any_i
+    input logic              free_any_i,
+
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] claim_i
 );
 
   localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
   localparam int unsigned PAIR_W = $clog2(NUM_PAIRS);
   localparam int unsigned SUM_W = TRK_W + 5;
   localparam int unsigned POOL_MAINT = 2;
+  localparam int unsigned RSV_W = TRK_W + 1;
+  localparam int unsigned CLAIM_DEPTH = DIST_PORT_DEPTH + 1;
 
   // RESET
   // One cycle of reset at the start, then none.
@@ -59,10 +62,10 @@ module lgn_ingress_credit_fv
       .req_cls_i           (req_cls_i),
       .req_credited_i      (req_credited_i),
       .req_legal_i         (req_legal_i),
-      .req_err_i           (req_err_i),
       .free_any_i          (free_any_i),
+      .claim_i             (claim_i),
       .owed_sat_o          (owed_sat),
-      .rsv_avail_o         (rsv_avail),
+      .rsv_claimed_o       (rsv_avail),
       .owed_any_o          (owed_any),
       .admit_ok_o          (admit_ok),
       .maint_ok_o          (maint_ok),
@@ -85,6 +88,39 @@ module lgn_ingress_credit_fv
       past_grant_q[pair] <= u_credit.fire_gnt[pair];
       past_cancel_q[pair] <= req_valid_i && req_credited_i && !rsv_avail[req_port_i][req_cls_i]
                              && {req_port_i, req_cls_i} == PAIR_W'(pair);
+    end
+  end
+
+  // CLAIMS
+  // The distributor holds at most CLAIM_DEPTH credited headers of a port between their
+  // claims and the ingress, so no claim finds its queue full.
+  always_comb begin
+    if (rst_ni) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        assume (!u_credit.claim[pair] ||
+                u_credit.claim_count_q[pair] - u_credit.claim_pop[pair] < CLAIM_DEPTH);
+      end
+    end
+  end
+
+  // Reservations whose claims succeeded and whose requests have not arrived
+  logic [NUM_PAIRS-1:0][RSV_W-1:0] claimed_waiting;
+  logic [NUM_PAIRS-1:0][RSV_W-1:0] slots_held;
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      claimed_waiting[pair] = '0;
+      for (int entry = 0; entry < CLAIM_DEPTH; entry++) begin
+        if (entry < u_credit.claim_count_q[pair]) begin
+          claimed_waiting[pair] += RSV_W'(u_credit.claim_result_q[pair][entry]);
+        end
+      end
+      slots_held[pair] = '0;
+      for (int slot = 0; slot < NUM_TRK; slot++) begin
+        if (u_credit.slot_valid_q[slot] && u_credit.slot_pair_q[slot] == PAIR_W'(pair)) begin
+          slots_held[pair] += RSV_W'(1);
+        end
+      end
     end
   end
 
@@ -114,15 +150,21 @@ module lgn_ingress_credit_fv
         end
 `endif
 `ifdef LGN_FV_RESERVE
-        // A reservation is used only when one is held
-        assert (!u_credit.consume[pair] || u_credit.rsv_q[pair] != '0);
-        // Reservations held are the grants made less those used or timed out
-        assert (u_credit.rsv_q[pair] == u_credit.granted_q[pair] - u_credit.ended_q[pair]);
+        // Reservations held are those on their way to the port, the claimable ones and
+        // the claimed ones whose requests have not arrived
+        assert (u_credit.rsv_q[pair] == u_credit.ing_dist_grant_o[pair/NUM_CLASSES][pair%NUM_CLASSES]
+                + u_credit.pulse_q[pair] + u_credit.open_q[pair] + claimed_waiting[pair]);
+        assert (u_credit.claim_count_q[pair] <= CLAIM_DEPTH);
 `endif
 `ifdef LGN_FV_BOUNDED
-        // A grant holds a reservation. This needs the slots' agreement with the counts,
-        // which no induction here states, so it is checked to a bounded depth.
+        // A grant holds a reservation, a reservation is used only when one is held, and
+        // every slot is a reservation on its way or claimable. These need the slots'
+        // agreement with the counts, which no induction here states, so they are checked
+        // to a bounded depth.
         assert (!grant[pair/NUM_CLASSES][pair%NUM_CLASSES] || u_credit.rsv_q[pair] != '0);
+        assert (!u_credit.consume[pair] || u_credit.rsv_q[pair] != '0);
+        assert (slots_held[pair] == u_credit.ing_dist_grant_o[pair/NUM_CLASSES][pair%NUM_CLASSES]
+                + u_credit.pulse_q[pair] + u_credit.open_q[pair]);
 `endif
       end
 `ifdef LGN_FV_OWED
@@ -135,6 +177,9 @@ module lgn_ingress_credit_fv
       assert (!maint_ok || u_credit.step_ok[POOL_MAINT]);
 `endif
 `ifdef LGN_FV_BOUNDED
+      // At most one slot falls due in a cycle, and the due slot is held
+      assert ((u_credit.slot_match & (u_credit.slot_match - 1'b1)) == '0);
+      assert (!u_credit.due_valid_q || (u_credit.due_slot_q & ~u_credit.slot_valid_q) == '0);
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         // Each class total is the sum of its ports' reservations. The induction did not
         // close within the time limit, so this too is checked to a bounded depth.

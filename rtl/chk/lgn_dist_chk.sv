@@ -24,6 +24,7 @@ module lgn_dist_chk
     input lgn_rsp_t       [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rsp_i,
     input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  dist_slice_rsp_pop_o,
     input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_i,
+    input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_o,
     input logic           [NUM_SLICES-1:0]                                 slice_dist_sweep_done_i
 );
 
@@ -39,6 +40,44 @@ module lgn_dist_chk
   logic [NUM_PORTS-1:0][SLICE_W-1:0] port_pop_slice_q;
 
   assign slice_fire = dist_slice_req_valid_o & slice_dist_req_ready_i;
+
+  // A port's next transfer is a header after reset and after every transfer with last.
+  logic [NUM_PORTS-1:0] port_header_q;
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] claim_expected;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_header_q <= '1;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_dist_req_valid_i[port] && dist_port_req_ready_o[port]) begin
+          port_header_q[port] <= port_dist_req_i[port].last;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          claim_expected[slice][port][cls] = port_dist_req_valid_i[port] &&
+              dist_port_req_ready_o[port] && port_header_q[port] &&
+              port_dist_req_i[port].credited &&
+              (slice_of_addr(port_dist_req_i[port].addr) == SLICE_W'(slice)) &&
+              ((port_dist_req_i[port].opcode == OPC_READ) == (cls == int'(CLS_READ)));
+        end
+      end
+    end
+  end
+
+  // A credited header claims at its slice in the cycle after its handshake
+  a_claim_handshake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> dist_slice_claim_o == $past(
+      claim_expected
+  ));
   assign port_rsp_fire = dist_port_rsp_valid_o & port_dist_rsp_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -185,5 +224,6 @@ bind lgn_dist lgn_dist_chk u_lgn_dist_chk (
     .slice_dist_rsp_i       (slice_dist_rsp_i),
     .dist_slice_rsp_pop_o   (dist_slice_rsp_pop_o),
     .slice_dist_grant_i     (slice_dist_grant_i),
+    .dist_slice_claim_o     (dist_slice_claim_o),
     .slice_dist_sweep_done_i(slice_dist_sweep_done_i)
 );
