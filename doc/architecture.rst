@@ -30,7 +30,7 @@ Units
    * - Distributor
      - ``lgn_dist``, ``lgn_dist_rsp``
      - port registers, slice hash, per-slice round-robin over port heads, per-port
-       round-robin over the slices for responses, grant fan-out
+       round-robin over the slices for responses, grant fan-out, reservation claims
    * - Ingress
      - ``lgn_ingress``, ``lgn_ingress_credit``
      - legality checks, tracker admission, retry and credit, class queues, write beats
@@ -154,12 +154,19 @@ because one port holds at most four credited headers between its handshake and t
 ingress: three in its distributor queue and one in the slice register or the ingress
 header register.
 
-A slot falls due at F + 4099. The match against the cycle counter is made a cycle
-ahead from flops and registered with the slot's pair, and the registered slot is
-returned without a condition. Grants come at most one a cycle, so at most one slot is
-due in a cycle and time-outs never wait. A due slot is the oldest unclaimed one of its
-pair, so a claim of that pair in the same cycle takes the pair's second slot. The
-cycle counter has 13 bits, which covers the 4099 cycles of a slot's life.
+A slot falls due at F + 4099. The match against the cycle counter is made in
+F + 4098 from flops and registered with the slot's pair, and the registered slot is
+returned in F + 4099 without a condition. Grants come at most one a cycle, so at most
+one slot is due in a cycle and time-outs never wait. A due slot is the oldest unclaimed
+one of its pair, which gives the two cycles at the edge of the window:
+
+- A claim of the pair in F + 4098 (interface cycle 4095) takes the matched slot, and
+  the match is then not registered, so the reservation is used and not returned.
+- A claim of the pair in F + 4099 (interface cycle 4096) sees the pair's claimable
+  count less the due slot. It takes the pair's second slot when there is one, and it
+  fails when the due slot was the only one.
+
+The cycle counter has 13 bits, which covers the 4099 cycles of a slot's life.
 
 The tag pipeline issues one operation per cycle. Its sources, from the highest
 priority: tag row writes, woken trackers, the two class queue heads in round-robin,
