@@ -80,8 +80,9 @@ into the slice. Grants have no queue, so they can overtake the RETRY they
 answer.
 
 The slice keeps per (port, class) an owed count and a reservation count, and
-per tracker a state (free, reserved for a port and class, busy with a
-request, or held by a maintenance step). It follows the rules of the
+per tracker a state (free, reserved for a port and class, claimed by a
+credited request on its way, busy with a request, or held by a maintenance
+step). It follows the rules of the
 interface (admission under the class and maintenance reserves, retry while
 any credit of the class is owed, ERROR and one cancelled owed credit for a
 credited request without a reservation, time-out of an unused reservation,
@@ -120,7 +121,8 @@ Each run checks the invariants and deadlock, and one of three further
 properties. The bad port sends requests of one class only, READ in one run
 and WRITE in the other. The checks are:
 
-- reservations per (port, class) equal the trackers reserved for it;
+- reservations per (port, class) equal the trackers reserved for it, and
+  its claimed reservations equal its claimed credited requests in flight;
 - for the good port, owed plus reserved equals its retried requests not yet
   readmitted, and reserved equals grants in flight plus grants it holds plus
   credited resends in flight, so no credit or reservation is lost;
@@ -157,17 +159,19 @@ follows:
 - A maintenance step takes a tracker only in a cycle without a request, as
   the ingress does, so at most one tracker is allocated a cycle besides the
   grant.
-- Ingress decides from the owed counts and reservations of the start of the
-  cycle. An uncredited request of a class whose last owed credit is granted
-  in that cycle is still retried. A credited request that arrives in the
-  cycle of its pair's first grant gets ERROR, and the new reservation stays
-  until it is used or times out. A RETRY adds no credit when the count was
+- A credited request claims one unclaimed reservation of its port and class
+  when it enters its port's request queue, which stands for its handshake,
+  and carries the result to ingress. Ingress uses the claimed reservation,
+  or answers ERROR when the claim found none.
+- Ingress decides from the owed counts of the start of the cycle. An
+  uncredited request of a class whose last owed credit is granted in that
+  cycle is still retried. A RETRY adds no credit when the count was
   saturated at the start of the cycle, even if that cycle's grant lowers it.
 - A maintenance step is admitted under the maintenance formula of the
   interface whenever fewer than two steps are in flight, and it ends at any
   time.
-- Only the bad port's reservations time out, at any time after their grant,
-  which stands for the 4096 cycles.
+- Only the bad port's reservations time out, at any time after their grant
+  while no handshake has claimed them, which stands for the 4096 cycles.
 - A tracker can end in any cycle after its allocation, also the next one.
   The slice holds a tracker for several cycles, so the model covers shorter
   lifetimes than the slice has.
@@ -252,8 +256,10 @@ Retry and credit:
   pointers reset to port 0 and the READ class.
 - A port counts grants per slice and class even before the RETRY they answer
   arrives, and spends one on any retried request of that slice and class.
-- A well-behaved port spends a grant within the 4096-cycle time-out. The
-  model lets only the misbehaving port's reservations expire.
+- A well-behaved port spends a grant within the 4096-cycle time-out, and a
+  reservation is claimed at the handshake of the credited request, so the
+  time the request then waits does not count. The model lets only the
+  misbehaving port's unclaimed reservations expire.
 - The grant and the admission of uncredited requests and maintenance steps
   read one view, so a freed tracker reaches them in the same cycle and the
   grant takes it first (CR-5 and CR-6).
@@ -405,21 +411,22 @@ the slice still makes progress.
 Results
 -------
 
-The table gives the last run of each model. All sixteen runs were made in one
-``make model`` with its defaults (four threads, five-minute limit), one after
-the other, on a shared machine with a layout run and bench builds beside them
-(load average 15 to 26 on 8 cores). The retry runs were made after the model
-was brought in line with the ingress of this version: ingress decides from
-the owed counts and reservations of the start of the cycle, and a
-maintenance step takes a tracker only in a cycle without a request. The tag
-pipeline model did not change. The times are wall-clock times under load and
-vary by a factor of two from run to run. On a loaded machine
-``credit_return_write`` (271 s) and ``credit_fair_read`` (248 s) come close to
-the limit. The whole target took 1,530 s and 1,913 CPU seconds. In copies
-of ``credit_fair_no_maint`` with an assertion against each of the two
-ingress cases above (a request retried on a credit granted in its own cycle,
-and a credited request refused in the cycle of its grant), each assertion
-fails within 500 states, so the model reaches both cases.
+The table gives the last run of each model, on a shared machine with a layout
+run and bench builds beside it (load average 15 to 30 on 8 cores), with
+``make model``'s four threads. The times are wall-clock times under load and
+vary by a factor of two or more from run to run. The tag pipeline runs were
+made in one ``make model`` with its defaults. The retry runs were made again,
+at most two at a time, after the model took the claim of a reservation at the
+handshake. ``credit_drain_read`` and ``credit_drain_write`` gave no result
+within the five-minute limit on the first try, so all six drain, return and
+fair runs were repeated one at a time with ``MODEL_TIMEOUT=1500``. The two
+drain runs took longer than five minutes there too, so under this load they
+miss the target's limit, and the other runs kept within it. In copies of
+``credit_fair_no_maint`` with an assertion against each of two ingress cases
+(a request retried on a credit granted in its own cycle, and a credited
+request of the bad port whose claim found nothing and that meets a
+reservation granted after its handshake), each assertion fails within 1,200
+states, so the model reaches both cases.
 
 .. list-table::
    :header-rows: 1
@@ -429,45 +436,45 @@ fails within 500 states, so the model reaches both cases.
      - Result
      - Time
    * - credit_drain_read
-     - 1,367,786
+     - 1,419,850
      - pass
-     - 120 s
+     - 417 s
    * - credit_drain_write
-     - 1,317,528
+     - 1,369,376
      - pass
-     - 110 s
+     - 351 s
    * - credit_return_read
-     - 1,367,786
+     - 1,419,850
      - pass
-     - 102 s
+     - 273 s
    * - credit_return_write
-     - 1,317,528
+     - 1,369,376
      - pass
-     - 271 s
+     - 202 s
    * - credit_fair_read
-     - 1,938,834
+     - 2,015,830
      - pass
-     - 248 s
+     - 191 s
    * - credit_fair_write
-     - 1,870,896
+     - 1,947,028
      - pass
-     - 120 s
+     - 208 s
    * - credit_exact_read
-     - 344,668
+     - 362,760
      - pass
-     - 17 s
+     - 62 s
    * - credit_exact_write
-     - 337,632
+     - 355,724
      - pass
-     - 14 s
+     - 68 s
    * - credit_fair_no_maint
-     - 393,728
+     - 412,738
      - pass
-     - 10 s
+     - 72 s
    * - credit_wait_no_maint
-     - 490,604
+     - 513,014
      - pass
-     - 11 s
+     - 127 s
    * - tag_empty_read_full
      - 2,320,384
      - pass

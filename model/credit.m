@@ -40,6 +40,7 @@ type
     id: id_t;
     cls: class_t;
     credited: boolean;
+    claimed: boolean;  -- a credited request that claimed a reservation at its handshake
   end;
 
   response_kind_t: enum {RSP_RETRY, RSP_ERROR, RSP_DONE};
@@ -49,7 +50,9 @@ type
     id: id_t;
   end;
 
-  tracker_state_t: enum {TRK_FREE, TRK_RESERVED, TRK_BUSY, TRK_MAINT};
+  -- A reservation is RESERVED from its grant and CLAIMED from the handshake of the
+  -- credited request that takes it until that request reaches ingress.
+  tracker_state_t: enum {TRK_FREE, TRK_RESERVED, TRK_CLAIMED, TRK_BUSY, TRK_MAINT};
 
   tracker_entry_t: record
     state: tracker_state_t;
@@ -102,12 +105,26 @@ var
 
 -- QUEUES
 
+-- A credited request claims one unclaimed reservation of its port and class as it
+-- enters the queue, which is its handshake at the port.
 procedure push_request(p: port_t; i: id_t; c: class_t; credited: boolean);
+var found: boolean;
 begin
   assert req_count[p] < NUM_IDS "request queue overflow";
+  found := false;
+  if credited then
+    for t: tracker_t do
+      if !found & trackers[t].state = TRK_RESERVED & trackers[t].port = p
+         & trackers[t].cls = c then
+        trackers[t].state := TRK_CLAIMED;
+        found := true;
+      end;
+    end;
+  end;
   req_queue[p][req_count[p]].id := i;
   req_queue[p][req_count[p]].cls := c;
   req_queue[p][req_count[p]].credited := credited;
+  req_queue[p][req_count[p]].claimed := found;
   req_count[p] := req_count[p] + 1;
 end;
 
@@ -148,7 +165,8 @@ var n: count_t;
 begin
   n := 0;
   for t: tracker_t do
-    if (trackers[t].state = TRK_RESERVED | trackers[t].state = TRK_BUSY)
+    if (trackers[t].state = TRK_RESERVED | trackers[t].state = TRK_CLAIMED
+        | trackers[t].state = TRK_BUSY)
        & trackers[t].cls = c then
       n := n + 1;
     end;
@@ -490,10 +508,9 @@ begin
   rr_port[c] := 1 - p;
 end;
 
--- Ingress reads the owed and reservation counts of the start of the cycle, so it misses
--- the grant made before it in the same cycle.
-procedure ingress(p: port_t; used: count_t; class_owed: boolean; had_reservation: boolean;
-                  saturated: boolean);
+-- Ingress reads the owed counts of the start of the cycle, so it misses the grant made
+-- before it in the same cycle. A credited request carries its claim from the port.
+procedure ingress(p: port_t; used: count_t; class_owed: boolean; saturated: boolean);
 var head: request_t;
     found: boolean;
 begin
@@ -501,17 +518,17 @@ begin
   pop_request(p);
 
   if head.credited then
-    if had_reservation then
+    if head.claimed then
       found := false;
       for t: tracker_t do
-        if !found & trackers[t].state = TRK_RESERVED & trackers[t].port = p
+        if !found & trackers[t].state = TRK_CLAIMED & trackers[t].port = p
            & trackers[t].cls = head.cls then
           trackers[t].state := TRK_BUSY;
           trackers[t].id := head.id;
           found := true;
         end;
       end;
-      assert found "no reserved tracker";
+      assert found "no claimed tracker";
       reserved[p][head.cls] := reserved[p][head.cls] - 1;
       if p = GOOD then
         assert good[head.id].state = G_RESENT "credited request not expected";
@@ -557,7 +574,6 @@ ruleset source: source_t; step: boolean do
       start_flight: array [class_t] of count_t;
       due: array [class_t] of boolean;
       class_owed: boolean;
-      had_reservation: boolean;
       saturated: boolean;
   begin
     for c: class_t do
@@ -567,7 +583,6 @@ ruleset source: source_t; step: boolean do
     start_free := free_count();
     if source != NO_PORT then
       class_owed := owed_in_class(req_queue[source][0].cls);
-      had_reservation := reserved[source][req_queue[source][0].cls] > 0;
       saturated := owed[source][req_queue[source][0].cls] = OWED_MAX;
     end;
 
@@ -576,7 +591,7 @@ ruleset source: source_t; step: boolean do
     end;
 
     if source != NO_PORT then
-      ingress(source, start_free - free_count(), class_owed, had_reservation, saturated);
+      ingress(source, start_free - free_count(), class_owed, saturated);
     end;
 
     if step & step_admissible(start_free - free_count()) then
@@ -637,7 +652,7 @@ ruleset t: tracker_t do
   end;
 
   -- The good port is assumed to spend a grant well within the time-out, so only the
-  -- bad port's reservations expire.
+  -- bad port's reservations expire, and only while no handshake has claimed them.
   rule "reservation times out"
     trackers[t].state = TRK_RESERVED & trackers[t].port = BAD
   ==>
@@ -663,12 +678,25 @@ begin
   return n;
 end;
 
+function in_class_state(s: tracker_state_t; p: port_t; c: class_t): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for t: tracker_t do
+    if trackers[t].state = s & trackers[t].port = p & trackers[t].cls = c then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
 function reserved_trackers(p: port_t; c: class_t): count_t;
 var n: count_t;
 begin
   n := 0;
   for t: tracker_t do
-    if trackers[t].state = TRK_RESERVED & trackers[t].port = p & trackers[t].cls = c then
+    if (trackers[t].state = TRK_RESERVED | trackers[t].state = TRK_CLAIMED)
+       & trackers[t].port = p & trackers[t].cls = c then
       n := n + 1;
     end;
   end;
@@ -691,6 +719,25 @@ invariant "good port reservations are in flight, banked or being spent"
   forall c: class_t do
     reserved[GOOD][c] = grant_flight[c] + banked[c] + good_pending(c, G_RESENT)
   end;
+
+function claimed_requests(p: port_t; c: class_t): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for k: slot_t do
+    if k < req_count[p] then
+      if req_queue[p][k].credited & req_queue[p][k].claimed & req_queue[p][k].cls = c then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+invariant "claimed reservations match the claimed requests in flight"
+  forall p: port_t do forall c: class_t do
+    in_class_state(TRK_CLAIMED, p, c) = claimed_requests(p, c)
+  end end;
 
 invariant "reserves hold"
   free_count() >= shortfall(taken(0), CLASS_RESERVE) + shortfall(taken(1), CLASS_RESERVE)
