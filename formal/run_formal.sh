@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
 # Runs every SymbiYosys task in formal/ side by side and prints one line a task.
 #
-# usage: formal/run_formal.sh BUILD_DIR
+# usage: formal/run_formal.sh BUILD_DIR [TASK_PATTERN]
+#
+# TASK_PATTERN, an extended regular expression, keeps the tasks whose name (file and
+# task, as in flush_cover) it matches.
 #
 # A task passes only when SymbiYosys reports PASS. A counterexample, an unknown or
 # undecided result, an error or the time limit fails the run. A task whose claim is
@@ -9,18 +12,19 @@
 # and neither passes nor fails the run.
 set -u
 
-if [ $# -ne 1 ]; then
-  echo "usage: $0 BUILD_DIR" >&2
+if [ $# -lt 1 ] || [ $# -gt 2 ]; then
+  echo "usage: $0 BUILD_DIR [TASK_PATTERN]" >&2
   exit 2
 fi
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$(realpath -m "$1")
+pattern=${2:-.}
 jobs=${LGN_FORMAL_JOBS:-$(nproc)}
 limit=${LGN_FORMAL_TIMEOUT:-2700}
 cd "$root" || exit 2
 
-for tool in sby yosys z3 bitwuzla; do
+for tool in sby yosys z3 bitwuzla yices-smt2 /usr/bin/time; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "FORMAL FAILED: missing tool $tool"
     exit 1
@@ -31,7 +35,7 @@ mkdir -p "$build"
 # TASKS
 # Each line names the .sby file, its task and what a pass means for the results table. The
 # longest tasks come first, so that none of them starts last on a machine of few cores.
-tasks=(
+all_tasks=(
   "formal/slice/flush.sby cover covered"
   "formal/repl/repl.sby least proved"
   "formal/repl/repl.sby part proved"
@@ -60,6 +64,16 @@ tasks=(
   "formal/maint/maint.sby walk_full proved"
   "formal/maint/maint.sby walk_cover covered"
 )
+selected=()
+for line in "${all_tasks[@]}"; do
+  read -r file task _ <<<"$line"
+  grep -Eq -- "$pattern" <<<"$(basename "$file" .sby)_$task" && selected+=("$line")
+done
+if [ ${#selected[@]} -eq 0 ]; then
+  echo "FORMAL FAILED: no task matches $pattern"
+  exit 1
+fi
+tasks=("${selected[@]}")
 
 run_task() {
   local file=$1 task=$2 build=$3 limit=$4
@@ -67,25 +81,27 @@ run_task() {
   name=$(basename "$file" .sby)_$task
   local start
   start=$(date +%s)
-  timeout "$limit" sby -f -d "$build/$name" "$file" "$task" >"$build/$name.log" 2>&1
+  /usr/bin/time -f "%U %S" -o "$build/$name.time" \
+    timeout "$limit" sby -f -d "$build/$name" "$file" "$task" >"$build/$name.log" 2>&1
   echo "$? $(($(date +%s) - start))" >"$build/$name.result"
 }
 export -f run_task
 
 for line in "${tasks[@]}"; do
   read -r file task _ <<<"$line"
-  rm -f "$build/$(basename "$file" .sby)_$task.result"
+  rm -f "$build/$(basename "$file" .sby)_$task".{result,time}
   echo "$file $task $build $limit"
 done | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _
 
 # RESULTS
 failed=0
 known=0
-printf '%-22s %-8s %-34s %s\n' task result "depth" seconds
+printf '%-22s %-8s %-34s %8s %8s\n' task result "depth" seconds "cpu s"
 for line in "${tasks[@]}"; do
   read -r file task claim <<<"$line"
   name=$(basename "$file" .sby)_$task
   read -r code seconds <"$build/$name.result" 2>/dev/null || { code=missing; seconds=-; }
+  cpu=$(awk 'NF == 2 && $1 ~ /^[0-9.]+$/ { printf "%.0f", $1 + $2 }' "$build/$name.time" 2>/dev/null)
   status=$(cat "$build/$name/status" 2>/dev/null | awk '{print $1}')
   mode=$(sed -n "s/^\(${task}: \)\{0,1\}mode \(.*\)/\2/p" "$file" | head -n1)
   depth=$(sed -n "s/^\(${task}: \)\{0,1\}depth \(.*\)/\2/p" "$file" | head -n1)
@@ -106,7 +122,7 @@ for line in "${tasks[@]}"; do
     result="$result*"
     known=$((known + 1))
   fi
-  printf '%-22s %-8s %-34s %s\n' "$name" "$result" "$scope" "$seconds"
+  printf '%-22s %-8s %-34s %8s %8s\n' "$name" "$result" "$scope" "$seconds" "${cpu:--}"
   [ "$result" = PASS ] || [ "$claim" = known ] || failed=$((failed + 1))
 done
 
