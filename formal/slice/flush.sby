@@ -10,7 +10,7 @@ cover: depth 28
 
 [engines]
 data: abc bmc3
-cover: smtbmc yices
+cover: smtbmc --stbv yices
 
 [script]
 data: read_slang -D SYNTHESIS -f flush_fv.f --top lgn_slice_flush_fv

@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-once: abc bmc3
+once: smtbmc yices
 cover: smtbmc yices
 
 [script]

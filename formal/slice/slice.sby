@@ -18,8 +18,8 @@ busy_cover: mode cover
 busy_cover: depth 10
 
 [engines]
-own: abc bmc3
-quota: abc bmc3
+own: smtbmc yices
+quota: smtbmc yices
 cover: smtbmc yices
 busy: abc bmc3
 busy_cover: smtbmc yices
