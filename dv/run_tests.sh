@@ -14,7 +14,9 @@
 # LGN_UNIT_JOBS and LGN_UNIT_OPT set their compiler jobs and optimization. LGN_TOP_FLAGS
 # adds Verilator options to the top-level bench builds, and LGN_OPT_FAST sets their
 # optimization. LGN_TEST_TIMES names another file of expected test times in place of
-# dv/test_times.txt.
+# dv/test_times.txt. LGN_JOBS_FILE names a file that holds the number of tests to run at
+# once, read again before each test starts, so that a caller can hand the runner more
+# cores once its other work has ended.
 set -u
 
 if [ $# -lt 1 ]; then
@@ -310,6 +312,21 @@ order=$(
   done | sort -k1,1gr -k2,2n | awk '{ print $2 }'
 )
 
+# Tests at once: LGN_JOBS, or the number in LGN_JOBS_FILE while that file holds one
+max_slots=$jobs
+if [ -n "${LGN_JOBS_FILE:-}" ]; then
+  max_slots=$(($(nproc) > jobs ? $(nproc) : jobs))
+fi
+test_slots() {
+  local slots=""
+  [ -z "${LGN_JOBS_FILE:-}" ] || slots=$(cat "$LGN_JOBS_FILE" 2>/dev/null)
+  if [[ "$slots" =~ ^[1-9][0-9]*$ ]]; then
+    echo $((slots < max_slots ? slots : max_slots))
+  else
+    echo "$jobs"
+  fi
+}
+
 declare -A ready
 emitted=0
 for index in $order; do
@@ -322,13 +339,13 @@ for index in $order; do
     fi
   done
   [ "${ready[$key]}" = ok ] || continue
-  while [ $((emitted - $(find "$finished" -type f | wc -l))) -ge "$jobs" ]; do
+  while [ $((emitted - $(find "$finished" -type f | wc -l))) -ge "$(test_slots)" ]; do
     sleep 1
   done
   printf '%s %s %s %s %s\n' "$index" "${names[index]}" "${seeds[index]}" \
     "${binaries[index]}" "${budgets[index]:--}"
   emitted=$((emitted + 1))
-done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+done | xargs -P "$max_slots" -L 1 bash -c 'run_one "$@"' _
 wait "$builder"
 rm -rf "$finished"
 
