@@ -1071,6 +1071,153 @@ simulation build. Turning off more of Verilator's optimizations than the data-fl
 made ``lgn_llc`` report false combinational loops in the tracker, and ``-fno-inline``
 made the simulation build slower (156 s), so neither is used.
 
+CI schedule and processor time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` runs lint, the elaboration check, the proofs, the mutant run and the tests
+with coverage. On a machine of four cores or more they run side by side. The tests start
+on half the cores, the proofs on three eighths and the mutant run on a quarter. The test
+runner reads how many tests may run at once from a file (``LGN_JOBS_FILE``) before it
+starts each test, and ``.ci/run`` rewrites that file every 10 s with the cores that the
+other checks leave free. The shares of the proofs and of the mutant run pass to the tests
+as those checks end, and one core stays with lint and the elaboration check while they
+run. The tests, which finish last, then use the whole machine for their tail instead of
+half of it. On two or three cores the checks run one after another, each on every core,
+so the run takes about its CPU time divided by the cores, plus lint and the elaboration
+check, which are mostly serial. ``dv/test_times.txt`` has no time yet for 32 of the 177
+top-level tests (among them the load, quota, flood and credit-lag tests), and the runner
+starts a test without a time first, so these start ahead of ``rand_long`` and the long
+performance tests.
+
+We timed the largest items of the run as single tasks and rows, a few at a time, on the
+shared 8-core machine while a layout and other builds kept it at a load average of about
+20 to 30, so the figures are upper bounds. The proof times come from
+``formal/run_formal.sh BUILD PATTERN``, which runs the tasks whose name matches the
+pattern and gives each task's CPU time (user and system) in its results table. The mutant
+figures are ``scripts/mutants.sh run DIR ROWS`` under ``/usr/bin/time`` with an empty
+compiler cache. The test figures are the coverage bench times in ``dv/test_times.txt``
+from an earlier ``make test COVERAGE=1`` and were not measured again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Item
+     - CPU seconds
+     - Measured with
+   * - The ten top-level mutant rows with the reference bench build
+     - 1,184
+     - ``scripts/mutants.sh run DIR 'M2|M6|M7|M13|M14|M16|M17|M28|M38|M40'``
+   * - ``flush_cover`` with ``smtbmc`` and yices
+     - 842
+     - ``formal/run_formal.sh BUILD '^flush_cover$'``
+   * - The three equivalence rows (M3, M23, M36)
+     - 788
+     - ``scripts/mutants.sh run DIR 'M3|M23|M36'``
+   * - ``rand_long``
+     - 467
+     - ``dv/test_times.txt``
+   * - ``perf_isolation_pause``
+     - 466
+     - ``dv/test_times.txt``
+   * - ``repl_part``
+     - 430
+     - ``formal/run_formal.sh``
+   * - ``flush_data``
+     - 401
+     - ``formal/run_formal.sh``
+   * - ``repl_least``
+     - 373
+     - ``formal/run_formal.sh``
+   * - ``slice_own`` with ``abc bmc3``
+     - 225
+     - ``formal/run_formal.sh``
+   * - ``perf_isolation``
+     - 196
+     - ``dv/test_times.txt``
+
+The 27 proof tasks took 3,783 CPU seconds in these runs. After the ten items above come
+``slice_busy`` (179), ``slice_quota`` (177), ``slice_cover`` (176) and the other slice
+tasks at about 90 to 140 each. About 80 s of every slice task goes to Yosys before the
+solver starts, and the AIG that ``abc bmc3`` needs costs another 60 to 90 s. The builds of
+the two coverage benches and of the mutant reference bench were not timed alone in this
+round.
+
+We changed the engine of four slice tasks. The properties, assumptions and depths are the
+same, and every new run passed with the same results (the covers of ``flush_cover`` at
+steps 7, 19, 24 and 24). The first figure of each pair was taken at a load average of
+about 20 to 30 with the old and the new engine run one after the other, and the second at
+about 8 to 15, for the three bounded tasks with both engines side by side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Task
+     - Before
+     - After
+     - Measured with
+   * - ``flush_cover``
+     - ``smtbmc`` with yices, 842 and 721
+     - ``smtbmc --stbv`` with yices, 515 and 362
+     - ``formal/run_formal.sh``, and the task with its engine line changed
+   * - ``slice_own``
+     - ``abc bmc3``, 225 and 176
+     - ``smtbmc`` with yices, 168 and 154
+     - the same
+   * - ``slice_quota``
+     - ``abc bmc3``, 177 and 145
+     - ``smtbmc`` with yices, 76 and 90
+     - the same
+   * - ``resp_once``
+     - ``abc bmc3``, 127 and 127
+     - ``smtbmc`` with yices, 99 and 110
+     - the same
+
+With ``--stbv`` the state of each step is one bit vector instead of an uninterpreted sort,
+and yices solved the steps of ``flush_cover`` that find the W beat and the end of the
+write in seconds where it had taken minutes. Much of the rest is ``smtbmc`` writing the
+three traces. With ``vcd_sim on`` in the task's options, SymbiYosys writes the traces by
+simulation instead, and the task took 228 s in place of 362 s with the same covers.
+``smtbmc`` with yices also saves the AIG of the three bounded tasks.
+
+These engines were tried and were slower than the ones in use, so none was taken:
+
+- ``repl_part``: ``smtbmc`` with yices, boolector and bitwuzla without its abstraction
+  module, each stopped after 433 s to 441 s of solver time on the induction step, and
+  bitwuzla with ``--stbv`` (491 s), against 430 s for the whole task with bitwuzla. The
+  bitwuzla build here has no SAT back end other than CaDiCaL.
+- ``flush_data``: ``abc bmc3`` with CaDiCaL (``-c``), which reached frame 16 after 130 s,
+  and with Glucose (``-g``), frame 18 after 70 s, against frame 18 after 55 s with the
+  default solver at a somewhat lower load, so both were stopped. ``smtbmc`` with yices
+  was stopped at step 22 after 620 s of solver time, and with ``--stbv`` at step 24
+  after 16 minutes.
+- ``flush_cover``: ``smtbmc`` with boolector (over a minute on step 7, which yices
+  solves in seconds) and ``smtbmc --stdt`` (yices does not take the datatype encoding and
+  closed its input).
+- ``slice_cover`` with ``--stbv`` (261 s against 176 s), and ``slice_busy`` with yices,
+  stopped after 326 s of solver time against 179 s for the whole task with ``abc bmc3``.
+
+We profiled two load tests (``maint_load_mix`` and ``part_exact_pressure``) on the mutant
+reference bench (``-O0``) with ``perf record``. The functions of the bench's classes took
+1.6% and 1.3% of the samples and the slice model nearly all the rest, so no bench code
+was changed for speed.
+
+Two top-level mutant rows could take shorter killing tests: ``req_credit`` kills M14 by
+its verdict on the mutant's bench (10.8 s against 11.6 s for ``req_owed_saturation``), and
+``ecc_tag_busy_join_alone`` kills M28 by ``a_alloc_lines_unique`` (11.6 s against 13.4 s
+for ``ecc_tag_busy_rebuilt_join``).
+With the reference runs the saving is about 13 s and 7 s, so the rows were left as they
+are.
+
+The engine changes save about 450 to 500 CPU seconds of the proofs, which come to about
+3,270 in the runs above. The other checks are unchanged, so ``.ci/run`` is expected at
+about 13,100 CPU seconds before the tests that are still to come, above the limit of
+11,000 and the aim of 10,000. On eight cores that is at least 1,640 s of wall time with
+every core busy, which leaves little margin under 30 minutes. On two cores it is about
+6,600 s plus the mostly serial lint and elaboration check, close to the limit of two
+hours. ``.ci/run`` was not run with these changes.
+
 Mutants
 -------
 
@@ -2543,13 +2690,13 @@ of each is the build of the model and the simulation of the warm cycles.
      - E1 to E10, narrowed with the scrubber free, S1 to S7
      - 11
      - in ``slice_cover``
-     - passed, 216 s
+     - passed, 216 s with ``abc bmc3``
    * - ``slice_quota``
      - symbolic idle
      - E1 to E10, narrowed with the scrubber off, S1 to S7
      - 11
      - in ``slice_cover``
-     - passed, 172 s
+     - passed, 172 s with ``abc bmc3``
    * - ``slice_cover``
      - symbolic idle
      - as ``slice_own``
@@ -2607,7 +2754,7 @@ of each is the build of the model and the simulation of the warm cycles.
      - E1 to E10, also asserted on the fixed traffic, narrowed with the scrubber off, R1
      - 10
      - in ``resp_cover``
-     - passed, 136 s
+     - passed, 136 s with ``abc bmc3``
    * - ``resp_cover``
      - busy
      - as ``resp_once``
@@ -2624,7 +2771,9 @@ and ``flow_credit`` 152 s) took between 23 s less and 42 s more in this version.
 were made at different loads and the payload rules changed in the same step, so the
 share of the load, of the payload rules and of the scrubber was not measured apart.
 ``make formal`` was not run on this version, so its total is not given here (see
-Processor time of the slice tasks for the last run).
+Processor time of the slice tasks for the last run). ``slice_own``, ``slice_quota`` and
+``resp_once`` were run with ``abc bmc3`` for this table and now run on ``smtbmc`` with
+yices, which was cheaper for all three (see CI schedule and processor time).
 
 Slice flush checks
 ~~~~~~~~~~~~~~~~~~
@@ -2781,9 +2930,10 @@ that reports done, and its last two properties are not vacuous.
      - passed, 412 s. Earlier runs to 24 cycles took 446 s, and 310 s without the check
        that every AW is of a dirty line
    * - ``flush_cover``
-     - the same with the cover narrowing, covers to 28 cycles (``smtbmc`` with yices)
+     - the same with the cover narrowing, covers to 28 cycles (``smtbmc --stbv`` with
+       yices)
      - every cover reached (the answer at step 7, the W beat of the byte at step 19, the
-       end of the write and the clean done at step 24), 816 s
+       end of the write and the clean done at step 24), 816 s with ``smtbmc`` and yices
 
 The times are processor time (user and system) of each task run alone with
 ``/usr/bin/time`` on the 8-core build machine beside other jobs, at a load average of about
@@ -2800,7 +2950,9 @@ walk, the induction took 160 s with yices and 9 s with bitwuzla, and the cover t
 with yices and 278 s with bitwuzla, so each task uses the faster solver. The walk proof
 at 4 sets and 4 ways, the size of the other slice tasks, took 5 s with bitwuzla and 187 s
 with yices, and is not a task of its own, because ``maint_walk_full`` covers a larger
-size.
+size. ``flush_cover`` now runs on ``smtbmc --stbv``, with which yices solves its steps 19
+to 24 in seconds, and the task takes half to 60% of the time it took on plain ``smtbmc``
+(see CI schedule and processor time).
 
 Memory after a clean of every line
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
