@@ -14,7 +14,7 @@ walk_cover: depth 36
 [engines]
 walk: smtbmc bitwuzla
 walk_full: smtbmc bitwuzla
-walk_cover: smtbmc yices
+walk_cover: smtbmc --stbv yices
 
 [script]
 walk: read_slang -D SYNTHESIS lgn_pkg.sv lgn_fifo.sv lgn_maint.sv lgn_maint_walk_fv.sv --top lgn_maint_walk_fv
