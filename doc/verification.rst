@@ -1143,11 +1143,12 @@ solver starts, and the AIG that ``abc bmc3`` needs costs another 60 to 90 s. The
 the two coverage benches and of the mutant reference bench were not timed alone in this
 round.
 
-We changed the engine of four slice tasks. The properties, assumptions and depths are the
-same, and every new run passed with the same results (the covers of ``flush_cover`` at
-steps 7, 19, 24 and 24). The first figure of each pair was taken at a load average of
-about 20 to 30 with the old and the new engine run one after the other, and the second at
-about 8 to 15, for the three bounded tasks with both engines side by side.
+We changed the engine of four slice tasks and of ``maint_walk_cover``. The properties,
+assumptions and depths are the same, and every new run passed with the same results (the
+covers of ``flush_cover`` at steps 7, 19, 24 and 24). The first figure of each pair was
+taken at a load average of about 20 to 30 with the old and the new engine run one after
+the other, and the second at about 8 to 15, for the three bounded tasks with both engines
+side by side.
 
 .. list-table::
    :header-rows: 1
@@ -1173,6 +1174,10 @@ about 8 to 15, for the three bounded tasks with both engines side by side.
      - ``abc bmc3``, 127 and 127
      - ``smtbmc`` with yices, 99 and 110
      - the same
+   * - ``maint_walk_cover``
+     - ``smtbmc`` with yices, 87
+     - ``smtbmc --stbv`` with yices, 15, the same covers at steps 33, 33 and 35
+     - the same, side by side at a load average of about 5
 
 With ``--stbv`` the state of each step is one bit vector instead of an uninterpreted sort,
 and yices solved the steps of ``flush_cover`` that find the W beat and the end of the
@@ -1197,6 +1202,10 @@ These engines were tried and were slower than the ones in use, so none was taken
   closed its input).
 - ``slice_cover`` with ``--stbv`` (261 s against 176 s), and ``slice_busy`` with yices,
   stopped after 326 s of solver time against 179 s for the whole task with ``abc bmc3``.
+- ``--stbv`` on the flow tasks and ``resp_cover``, run side by side with plain ``smtbmc``
+  at a load average of about 17 to 27: ``flow_credit`` 186 s against 126 s,
+  ``flow_credit_cover`` 203 s against 116 s, ``flow_grant`` 233 s against 132 s,
+  ``flow_grant_cover`` 169 s against 101 s and ``resp_cover`` 191 s against 111 s.
 
 We profiled two load tests (``maint_load_mix`` and ``part_exact_pressure``) on the mutant
 reference bench (``-O0``) with ``perf record``. The functions of the bench's classes took
@@ -1210,8 +1219,8 @@ for ``ecc_tag_busy_rebuilt_join``).
 With the reference runs the saving is about 13 s and 7 s, so the rows were left as they
 are.
 
-The engine changes save about 450 to 500 CPU seconds of the proofs, which come to about
-3,270 in the runs above. The other checks are unchanged, so ``.ci/run`` is expected at
+The engine changes save about 520 to 590 CPU seconds of the proofs, which come to about
+3,200 in the runs above. The other checks are unchanged, so ``.ci/run`` is expected at
 about 13,100 CPU seconds before the tests that are still to come, above the limit of
 11,000 and the aim of 10,000. On eight cores that is at least 1,640 s of wall time with
 every core busy, which leaves little margin under 30 minutes. On two cores it is about
@@ -2921,9 +2930,9 @@ that reports done, and its last two properties are not vacuous.
      - the same at 2048 sets, 16 ways and 64 trackers, the product size
      - proved, 24 s
    * - ``maint_walk_cover``
-     - 4 sets, 2 ways, 9 trackers, covers to 36 steps (``smtbmc`` with yices)
+     - 4 sets, 2 ways, 9 trackers, covers to 36 steps (``smtbmc --stbv`` with yices)
      - every cover reached (both write-back covers at step 33, the revisit at step 35),
-       68 s
+       68 s with ``smtbmc`` and yices
    * - ``flush_data``
      - ``lgn_slice`` at 4 sets, 2 ways, 9 trackers, from the symbolic mid-walk start,
        bounded to 26 cycles (``abc bmc3``)
@@ -2950,9 +2959,10 @@ walk, the induction took 160 s with yices and 9 s with bitwuzla, and the cover t
 with yices and 278 s with bitwuzla, so each task uses the faster solver. The walk proof
 at 4 sets and 4 ways, the size of the other slice tasks, took 5 s with bitwuzla and 187 s
 with yices, and is not a task of its own, because ``maint_walk_full`` covers a larger
-size. ``flush_cover`` now runs on ``smtbmc --stbv``, with which yices solves its steps 19
-to 24 in seconds, and the task takes half to 60% of the time it took on plain ``smtbmc``
-(see CI schedule and processor time).
+size. ``flush_cover`` and ``maint_walk_cover`` now run on ``smtbmc --stbv``, with which
+yices solves the steps 19 to 24 of ``flush_cover`` in seconds, and the two tasks take
+half to 60% and a sixth of the time they took on plain ``smtbmc`` (see CI schedule and
+processor time).
 
 Memory after a clean of every line
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
