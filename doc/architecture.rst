@@ -841,4 +841,6 @@ One reset domain covers the block, its requesters and its memory fabric, because
 response to a request from before a reset could otherwise be matched to a new request
 with the same ID. After reset each slice's maintenance engine sweeps the tag and
 replacement rows through the tag pipeline, one set a cycle, and the distributor keeps
-every port's ready low until all slices have finished.
+every port's ready low until all slices have finished. The FIFOs show ready while they
+are held in reset, so the AXI master gates every ready it drives with a flag that rises
+in the first cycle after reset.

@@ -85,6 +85,9 @@ module lgn_axi_master
   localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
 
+  // RESET RELEASE
+  logic                              run_q;
+
   // PER ID STATE
   // IDs are tracker indices. An R or B with an ID at or above TRACKERS matches no entry.
   logic           [    TRACKERS-1:0] rd_live_q;  // AR handshaken, beats to come
@@ -97,6 +100,8 @@ module lgn_axi_master
 
   // READ ADDRESS
   lgn_axi_ax_t                       ar_in;
+  logic                              ar_in_ready;
+  logic                              rd_accept;
   logic                              ar_fire;
   // verilator lint_off UNUSEDSIGNAL
   logic           [FIFO_COUNT_W-1:0] ar_count;  // flow control uses the ready outputs only
@@ -163,6 +168,17 @@ module lgn_axi_master
   logic           [    AXI_ID_W-1:0] r_stray_id_q;
   logic           [    AXI_ID_W-1:0] b_stray_id_q;
 
+  // RESET RELEASE
+  // A FIFO shows ready while it is held in reset, so every ready of the block is gated
+  // with this flag, which rises in the first cycle after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else if (!run_q) begin
+      run_q <= 1'b1;
+    end
+  end
+
   // READ ADDRESS
   always_comb begin
     ar_in = '0;
@@ -173,14 +189,17 @@ module lgn_axi_master
     ar_in.burst = AXI_BURST_INCR;
   end
 
+  assign axi_trk_rd_ready_o = run_q && ar_in_ready;
+  assign rd_accept = trk_axi_rd_valid_i && axi_trk_rd_ready_o;
+
   lgn_fifo #(
       .WIDTH(AX_W),
       .DEPTH(FIFO_DEPTH)
   ) u_ar_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (trk_axi_rd_valid_i),
-      .in_ready_o (axi_trk_rd_ready_o),
+      .in_valid_i (rd_accept),
+      .in_ready_o (ar_in_ready),
       .in_data_i  (ar_in),
       .out_valid_o(axi_mem_ar_valid_o),
       .out_ready_i(mem_axi_ar_ready_i),
@@ -202,7 +221,7 @@ module lgn_axi_master
     job_in.src = trk_axi_wr_i.src;
   end
 
-  assign axi_trk_wr_ready_o = aw_in_ready && job_in_ready;
+  assign axi_trk_wr_ready_o = run_q && aw_in_ready && job_in_ready;
   assign wr_accept = trk_axi_wr_valid_i && axi_trk_wr_ready_o;
 
   lgn_fifo #(
@@ -274,8 +293,8 @@ module lgn_axi_master
   );
 
   // W BEATS
-  assign axi_lbuf_rd_ready_o = wbeat_in_ready;
-  assign lbuf_data_fire = lbuf_axi_rd_valid_i && wbeat_in_ready;
+  assign axi_lbuf_rd_ready_o = run_q && wbeat_in_ready;
+  assign lbuf_data_fire = lbuf_axi_rd_valid_i && axi_lbuf_rd_ready_o;
 
   always_comb begin
     wbeat_in.trk = desc_head.trk;
@@ -305,7 +324,7 @@ module lgn_axi_master
 
   // READ DATA
   // A beat matches only after its AR handshake and within the burst length.
-  assign axi_mem_r_ready_o = r_in_ready;
+  assign axi_mem_r_ready_o = run_q && r_in_ready;
   assign r_fire = mem_axi_r_valid_i && axi_mem_r_ready_o;
   assign r_match = (rd_live_q & r_id_hit) != '0;
   assign r_stray = r_fire && !r_match;
@@ -339,7 +358,7 @@ module lgn_axi_master
 
   // WRITE RESPONSE
   // A B matches only after the AW handshake and the last W beat of its ID.
-  assign axi_mem_b_ready_o = 1'b1;
+  assign axi_mem_b_ready_o = run_q;
   assign b_fire = mem_axi_b_valid_i && axi_mem_b_ready_o;
   assign b_match = (wr_live_q & wr_aw_q & wr_w_q & b_id_hit) != '0;
   assign b_stray = b_fire && !b_match;

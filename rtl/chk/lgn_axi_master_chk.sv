@@ -10,6 +10,11 @@ module lgn_axi_master_chk
     input logic rst_ni,
 
     // PORTS
+    input logic           axi_trk_rd_ready_o,
+    input logic           axi_trk_bdone_valid_o,
+    input logic           axi_lbuf_rd_ready_o,
+    input logic           axi_mem_r_ready_o,
+    input logic           axi_mem_b_ready_o,
     input logic           axi_mem_ar_valid_o,
     input logic           mem_axi_ar_ready_i,
     input lgn_axi_ax_t    axi_mem_ar_o,
@@ -93,6 +98,14 @@ module lgn_axi_master_chk
       end
     end
   end
+
+  // RESET
+  // Sampled without disable iff, so that the outputs are checked while the reset is held
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !(axi_trk_rd_ready_o || axi_trk_wr_ready_o ||
+      axi_trk_bdone_valid_o || axi_lbuf_rd_valid_o || axi_lbuf_rd_ready_o ||
+      axi_lbuf_fill_valid_o || axi_mem_ar_valid_o || axi_mem_aw_valid_o || axi_mem_w_valid_o ||
+      axi_mem_r_ready_o || axi_mem_b_ready_o));
 
   // AXI4 CHANNELS
   a_ar_stable :
@@ -188,6 +201,11 @@ bind lgn_axi_master lgn_axi_master_chk #(
 ) u_lgn_axi_master_chk (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
+    .axi_trk_rd_ready_o   (axi_trk_rd_ready_o),
+    .axi_trk_bdone_valid_o(axi_trk_bdone_valid_o),
+    .axi_lbuf_rd_ready_o  (axi_lbuf_rd_ready_o),
+    .axi_mem_r_ready_o    (axi_mem_r_ready_o),
+    .axi_mem_b_ready_o    (axi_mem_b_ready_o),
     .axi_mem_ar_valid_o   (axi_mem_ar_valid_o),
     .mem_axi_ar_ready_i   (mem_axi_ar_ready_i),
     .axi_mem_ar_o         (axi_mem_ar_o),
