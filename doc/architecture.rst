@@ -275,8 +275,8 @@ which are the outcomes decided at T4 up to cycle k-2.
   and its tracker did not already hold the entry. A reissued chain head that already
   holds the entry leaves the tail where it is. An install that rewrote its entry is
   forwarded as a block on its line, not as a tail, because it holds no line entry. A
-  lookup behind it is answered parked and reissues, or joins the real tail when one
-  exists.
+  lookup behind it is replayed, or parks behind the real tail when one exists, so a
+  parked outcome always names another tracker to wait on.
 - A tracker that holds the line entry when it issues is always the head of its chain,
   because a member issues only after its link's entry has gone. Its lookup therefore
   ignores the tail answer and every forwarded join, and only a forwarded install block

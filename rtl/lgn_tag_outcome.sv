@@ -159,9 +159,13 @@ module lgn_tag_outcome
         if (hit_i && stale_i) begin
           outcome  = TP_OUT_REPLAY;
           out_link = chain_link_i;
-        end else if (chain_i || block_i) begin
+        end else if (chain_i) begin
           outcome  = TP_OUT_PARKED;
           out_link = chain_link_i;
+        end else if (block_i) begin
+          // An install that rewrote the line's entry holds no line entry to park behind, and
+          // the row this lookup read may predate its row write
+          outcome = TP_OUT_REPLAY;
         end else if (hit_i && hit_busy) begin
           // A busy way that ended after the busy-way query would give no wake
           outcome = set_end_i ? TP_OUT_REPLAY : TP_OUT_SET_WAIT;

@@ -56,7 +56,8 @@ module lgn_tag_pipe_chk
     input logic                   repl_miss,
     input logic                   quota_stale,
     input logic                   s4_lookup_hit,
-    input logic                   s4_plain_hit
+    input logic                   s4_plain_hit,
+    input logic                   s4_blocked      // behind an install block, no chain to join
 );
 
   localparam int unsigned WAIT_W = 8;
@@ -191,6 +192,16 @@ module lgn_tag_pipe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tp_out_valid_o && tp_out_o.kind inside {TP_OUT_PARKED, TP_OUT_VIC_HIT, TP_OUT_VIC_WAIT} |->
       tp_out_o.link != tp_out_o.trk);
+
+  // A parked lookup always joins a chain, and a lookup behind an install block with no chain
+  // to join is replayed
+  a_parked_joins :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o && tp_out_o.kind == TP_OUT_PARKED |-> tp_out_o.joins);
+
+  a_blocked_replayed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tp_out_valid_o && s4_blocked |-> tp_out_o.kind == TP_OUT_REPLAY && !tp_out_o.joins);
 
   // A walk step that meets a busy way waits for the allocation holding it
   a_busy_link_holder :
@@ -366,5 +377,6 @@ bind lgn_tag_pipe lgn_tag_pipe_chk #(
     .s4_plain_hit(
         s4_q.valid && s4_q.op == TP_OP_REQ && s4_hit_q && !t4_stale && !t4_chain &&
         !t4_hazard.block && !busy[t4_way]
-    )
+    ),
+    .s4_blocked(s4_q.op == TP_OP_REQ && t4_hazard.block && !t4_chain)
 );
