@@ -100,9 +100,12 @@ module lgn_axi_master_chk
   end
 
   // RESET
-  // Sampled without disable iff, so that the outputs are checked while the reset is held
+  // Sampled without disable iff, so that the outputs are checked while the reset is held.
+  // The check starts at the second clock of a reset, because a reset that is low from the
+  // start of a simulation gives the flops no edge before the first clock.
   a_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !(axi_trk_rd_ready_o || axi_trk_wr_ready_o ||
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !(axi_trk_rd_ready_o ||
+      axi_trk_wr_ready_o ||
       axi_trk_bdone_valid_o || axi_lbuf_rd_valid_o || axi_lbuf_rd_ready_o ||
       axi_lbuf_fill_valid_o || axi_mem_ar_valid_o || axi_mem_aw_valid_o || axi_mem_w_valid_o ||
       axi_mem_r_ready_o || axi_mem_b_ready_o));
