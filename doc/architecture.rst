@@ -329,8 +329,8 @@ which are the outcomes decided at T4 up to cycle k-2.
   and its tracker did not already hold the entry. A reissued chain head that already
   holds the entry leaves the tail where it is. An install that rewrote its entry is
   forwarded as a block on its line, not as a tail, because it holds no line entry. A
-  lookup behind it is answered parked and reissues, or joins the real tail when one
-  exists.
+  lookup behind it is replayed, or parks behind the real tail when one exists, so a
+  parked outcome always names another tracker to wait on.
 - A tracker that holds the line entry when it issues is always the head of its chain,
   because a member issues only after its link's entry has gone. Its lookup therefore
   ignores the tail answer and every forwarded join, and only a forwarded install block
@@ -907,4 +907,6 @@ One reset domain covers the block, its requesters and its memory fabric, because
 response to a request from before a reset could otherwise be matched to a new request
 with the same ID. After reset each slice's maintenance engine sweeps the tag and
 replacement rows through the tag pipeline, one set a cycle, and the distributor keeps
-every port's ready low until all slices have finished.
+every port's ready low until all slices have finished. The FIFOs show ready while they
+are held in reset, so the AXI master gates every ready it drives with a flag that rises
+in the first cycle after reset.
