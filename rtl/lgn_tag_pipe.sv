@@ -864,8 +864,8 @@ module lgn_tag_pipe
         (outcome inside {TP_OUT_PARKED, TP_OUT_SET_WAIT, TP_OUT_NO_ALLOC, TP_OUT_VIC_WAIT,
                          TP_OUT_MISS, TP_OUT_REPLAY});
     // A lookup of the line behind an install that rewrote its entry may have read the
-    // unreadable entry as a miss. It is answered PARKED and reissues, because the install
-    // holds no line entry to join.
+    // unreadable entry as a miss. It is replayed, because the install holds no line entry
+    // to join.
     result.block = s4_q.valid && s4_q.op == TP_OP_INSTALL && changed != '0;
     result.alloc_end = s4_q.valid && (s4_q.op inside {TP_OP_INSTALL, TP_OP_FILL_FAIL});
     result.victim_enter = s4_q.valid && victim_wb;
