@@ -61,8 +61,9 @@ Units
      - ``lgn_maint``
      - reset sweep, clean and invalidate walks, quota drain, patrol scrub
    * - Slice response
-     - ``lgn_slice_resp``
-     - one response queue per port, reservation of hit response space
+     - ``lgn_slice_resp``, ``lgn_slice_resp_ctrl``, ``lgn_slice_resp_queue``
+     - one response queue per port, reservation of hit response space, source turns
+       and the withhold of reservations for a waiting source
    * - Registers
      - ``lgn_regs``, ``lgn_regs_err``
      - APB4, pending configuration, error records, interrupts, counter access
@@ -646,6 +647,103 @@ one-read-one-write RAMs, banked by line kind and beat. Fills, victim reads, writ
 and responses need about one write and one and a half reads a cycle under dirty
 misses, which a single macro could not give, and flops would cost about 70,000 cells
 that do not shrink with the set count. Data and strobes carry SECDED.
+
+Slice response
+--------------
+
+Each slice keeps one response queue of ten entries per port (``lgn_slice_resp_queue``,
+in flops), and ``lgn_slice_resp_ctrl`` writes the queues from four sources:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Source
+     - Responses
+   * - data array
+     - DATA beats of read hits, into entries reserved at T0
+   * - line buffer
+     - DATA of misses and of reads served from a victim line, one or two beats
+   * - trackers
+     - ACK, and ERROR of a request whose memory access failed
+   * - ingress
+     - RETRY, and ERROR of illegal and badly framed requests, from one FIFO of four
+       entries for all ports
+
+The data array never waits, because its hit beats leave in order and have nowhere to
+stop. A read therefore reserves two entries of its port's queue when it issues at T0,
+and the tag issue holds a read back while its port cannot take the reservation. The
+outcome gives back what the read does not use (both entries unless it hits, one for a
+one-beat hit), and the release is applied one cycle after T5 to keep the replacement
+write-back off the reservation path. A data array beat turns one reserved entry into a
+stored one.
+
+The answer to the tag issue is a flop per port, computed a cycle ahead from the count,
+the reservations and every case of the cycle's change. It allows a reservation while the
+stored and reserved entries after the cycle's changes leave two free. The other three
+sources write n entries when the stored and reserved entries plus n leave two free, the
+slack for a reservation granted from the previous cycle's view. A two-beat line buffer
+response is held until both beats are in hand and then written in one cycle (n = 2). A
+port takes one write a cycle, and a data array beat of the port, or the cycle between
+the two beats of its data array response, keeps the other sources out.
+
+A reservation may take a queue up to its last entry, while the other sources need two
+free entries beyond their own. A stream of read hits to one port would then keep them
+out for as long as it lasts, and the ingress FIFO would hold the ERROR and RETRY of
+every other port behind its head. Two rules per port bound the wait of every source:
+
+- The line buffer, the trackers and the ingress take turns at each port, round-robin
+  among those that offer a response for it, whether or not the response fits. Only the
+  chosen source may write, so one-entry writes cannot keep a two-beat response out, and
+  a source waits for at most one response of each of the other two.
+- When one of them offers a response for the port that is not written, the port
+  withholds reservations from the next cycle until one of the three has written. The
+  reads of the port then have a turn: the port does not withhold again until they have
+  taken one reservation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 56
+
+   * - State of a port
+     - Reservations
+     - Next state
+   * - open
+     - allowed when they fit
+     - withheld when a source waits
+   * - withheld
+     - none
+     - hit turn after a write of the line buffer, the trackers or the ingress
+   * - hit turn
+     - allowed when they fit
+     - open after a reservation, or withheld when a source waits in that cycle
+
+The withhold is registered into the same answer flop, so it adds one gate to the
+reservation decision and nothing to the tag issue. Without a waiting source the port
+stays open, so a stream of hits alone keeps its latency and bandwidth.
+
+For the bounds we count the cycles of a port in which its queue can make progress.
+Cycles in which the queue offers a head that the distributor does not pop (ready low at
+the port, or another slice's turn) and cycles in which the queue is empty while entries
+are still reserved (beats still in the data array) are not counted. In every counted
+cycle the queue pops, or it is empty with nothing reserved, and then the chosen source
+writes.
+
+- A withhold ends within 10 counted cycles before the write that ends it. No entry is
+  added while it lasts, so at most the ten entries in use when it began can pop.
+- A waiting source is written within 22 counted cycles. At most 20 entries can pop
+  before it: the ten in use when it began to wait, one reservation before the first
+  withhold and one in each hit turn after a write of another source (three of two
+  entries), and the two responses of the other sources (two entries each). Each of the
+  other sources' writes can take one more counted cycle with the queue empty.
+- A read of the port waits for at most one withhold, because the hit turn that follows
+  it allows the reservation whenever it fits. The other sources leave at most eight
+  entries in use, so in that turn only the port's own earlier reads can make it wait.
+
+The queue checker asserts both counted bounds and the order of the states. The time that
+the counted bounds leave out is the port's own backpressure (the S term of the response
+bound), the distributor's round-robin over the slices and the data array's delay of the
+beats already reserved.
 
 Error events
 ------------
