@@ -36,16 +36,19 @@ module lgn_slice_resp
     input  logic     [NUM_PORTS-1:0] dist_rsp_pop_i
 );
 
-  logic     [NUM_PORTS-1:0] queue_write_one;
-  logic     [NUM_PORTS-1:0] queue_write_two;
-  logic     [NUM_PORTS-1:0] queue_write_da;
-  lgn_rsp_t [NUM_PORTS-1:0] queue_write_first;
-  lgn_rsp_t                 queue_write_second;
-  logic     [NUM_PORTS-1:0] queue_room_one;
-  logic     [NUM_PORTS-1:0] queue_room_two;
-  logic     [NUM_PORTS-1:0] queue_rsv;
-  logic     [NUM_PORTS-1:0] queue_rel;
-  logic     [          1:0] queue_rel_count;
+  localparam int unsigned NUM_SOURCES = 3;  // line buffer, trackers and ingress
+
+  logic     [NUM_PORTS-1:0]                  queue_write_one;
+  logic     [NUM_PORTS-1:0]                  queue_write_two;
+  logic     [NUM_PORTS-1:0]                  queue_write_da;
+  lgn_rsp_t [NUM_PORTS-1:0]                  queue_write_first;
+  lgn_rsp_t                                  queue_write_second;
+  logic     [NUM_PORTS-1:0]                  queue_room_one;
+  logic     [NUM_PORTS-1:0]                  queue_room_two;
+  logic     [NUM_PORTS-1:0]                  queue_rsv;
+  logic     [NUM_PORTS-1:0]                  queue_rel;
+  logic     [          1:0]                  queue_rel_count;
+  logic     [NUM_PORTS-1:0][NUM_SOURCES-1:0] queue_src_wait;
 
   lgn_slice_resp_ctrl u_ctrl (
       .clk_i               (clk_i),
@@ -75,12 +78,14 @@ module lgn_slice_resp
       .queue_room_two_i    (queue_room_two),
       .queue_rsv_o         (queue_rsv),
       .queue_rel_o         (queue_rel),
-      .queue_rel_count_o   (queue_rel_count)
+      .queue_rel_count_o   (queue_rel_count),
+      .queue_src_wait_o    (queue_src_wait)
   );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue
     lgn_slice_resp_queue #(
-        .DEPTH(DEPTH)
+        .DEPTH      (DEPTH),
+        .NUM_SOURCES(NUM_SOURCES)
     ) u_queue (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
@@ -95,6 +100,7 @@ module lgn_slice_resp
         .rel_i           (queue_rel[port]),
         .rel_count_i     (queue_rel_count),
         .rsp_tp_can_rsv_o(rsp_tp_can_rsv_o[port]),
+        .src_wait_i      (queue_src_wait[port]),
         .rsp_dist_valid_o(rsp_dist_valid_o[port]),
         .rsp_dist_o      (rsp_dist_o[port]),
         .dist_rsp_pop_i  (dist_rsp_pop_i[port])

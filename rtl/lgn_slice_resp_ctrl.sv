@@ -1,7 +1,9 @@
 // Source selection and reservation decode in front of the slice response queues.
 module lgn_slice_resp_ctrl
   import lgn_pkg::*;
-(
+#(
+    localparam int unsigned NUM_SOURCES = 3  // line buffer, trackers and ingress
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -26,17 +28,23 @@ module lgn_slice_resp_ctrl
     input logic [       1:0] tp_rsp_rel_count_i,
 
     // QUEUES
-    output logic     [NUM_PORTS-1:0] queue_write_one_o,
-    output logic     [NUM_PORTS-1:0] queue_write_two_o,
-    output logic     [NUM_PORTS-1:0] queue_write_da_o,
-    output lgn_rsp_t [NUM_PORTS-1:0] queue_write_first_o,
-    output lgn_rsp_t                 queue_write_second_o,
-    input  logic     [NUM_PORTS-1:0] queue_room_one_i,
-    input  logic     [NUM_PORTS-1:0] queue_room_two_i,
-    output logic     [NUM_PORTS-1:0] queue_rsv_o,
-    output logic     [NUM_PORTS-1:0] queue_rel_o,
-    output logic     [          1:0] queue_rel_count_o
+    output logic     [NUM_PORTS-1:0]                  queue_write_one_o,
+    output logic     [NUM_PORTS-1:0]                  queue_write_two_o,
+    output logic     [NUM_PORTS-1:0]                  queue_write_da_o,
+    output lgn_rsp_t [NUM_PORTS-1:0]                  queue_write_first_o,
+    output lgn_rsp_t                                  queue_write_second_o,
+    input  logic     [NUM_PORTS-1:0]                  queue_room_one_i,
+    input  logic     [NUM_PORTS-1:0]                  queue_room_two_i,
+    output logic     [NUM_PORTS-1:0]                  queue_rsv_o,
+    output logic     [NUM_PORTS-1:0]                  queue_rel_o,
+    output logic     [          1:0]                  queue_rel_count_o,
+    output logic     [NUM_PORTS-1:0][NUM_SOURCES-1:0] queue_src_wait_o
 );
+
+  localparam int unsigned SRC_W = $clog2(NUM_SOURCES);
+  localparam logic [SRC_W-1:0] SRC_LBUF = SRC_W'(0);
+  localparam logic [SRC_W-1:0] SRC_TRK = SRC_W'(1);
+  localparam logic [SRC_W-1:0] SRC_ING = SRC_W'(2);
 
   // DELAYED RELEASE
   logic rel_valid_q;
@@ -50,14 +58,22 @@ module lgn_slice_resp_ctrl
   // DATA ARRAY RESPONSE IN PROGRESS
   logic [NUM_PORTS-1:0] da_open_q;
 
+  // SOURCE TURNS
+  logic [NUM_PORTS-1:0][SRC_W-1:0] last_src_q;  // last source that wrote the port
+
   // WRITE SELECTION
   logic [NUM_PORTS-1:0] port_open;
   logic [NUM_PORTS-1:0] da_sel;
   logic [NUM_PORTS-1:0] lbuf_sel;
   logic [NUM_PORTS-1:0] trk_sel;
   logic [NUM_PORTS-1:0] ing_sel;
+  logic [NUM_PORTS-1:0][NUM_SOURCES-1:0] src_offer;
+  logic [NUM_PORTS-1:0][NUM_SOURCES-1:0] src_pick;
+  logic [NUM_PORTS-1:0][NUM_SOURCES-1:0] src_fit;
+  logic [NUM_PORTS-1:0][NUM_SOURCES-1:0] src_gnt;
   logic lbuf_pair;
   logic lbuf_capture;
+  logic lbuf_offer;
   logic lbuf_write_ok;
   logic [PORT_W-1:0] lbuf_port;
 
@@ -89,39 +105,61 @@ module lgn_slice_resp_ctrl
   assign queue_rel_count_o = rel_count_q;
 
   // SOURCE SELECTION
-  // The data array never waits. The line buffer goes next, then trackers, then ingress.
-  // A two-beat line buffer response is held until both beats are in hand and then written
-  // in one cycle, so it cannot interleave with data array beats of its port.
+  // The data array never waits. A two-beat line buffer response is held until both beats
+  // are in hand and then written in one cycle, so it cannot interleave with data array
+  // beats of its port.
   assign lbuf_pair = hold_valid_q;
   assign lbuf_port = hold_valid_q ? hold_q.port : lbuf_rsp_i.port;
   assign lbuf_capture = lbuf_rsp_valid_i && !hold_valid_q && !lbuf_rsp_i.rsp.last;
-  assign lbuf_write_ok = lbuf_rsp_valid_i && !lbuf_capture && port_open[lbuf_port] &&
-      (lbuf_pair ? queue_room_two_i[lbuf_port] : queue_room_one_i[lbuf_port]);
+  assign lbuf_offer = lbuf_rsp_valid_i && !lbuf_capture;
 
-  always_comb begin
-    da_sel   = '0;
-    lbuf_sel = '0;
-    trk_sel  = '0;
-    ing_sel  = '0;
-    if (da_rsp_valid_i) begin
-      da_sel[da_rsp_i.port] = 1'b1;
+  // SOURCE TURNS
+  // The other sources take turns at each port by round-robin among those that offer a
+  // response for it. The pick ignores room, so that one-entry writes cannot keep a
+  // two-beat response out of the port for good.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_turn
+    assign src_offer[port][SRC_LBUF] = lbuf_offer && lbuf_port == PORT_W'(port);
+    assign src_offer[port][SRC_TRK]  = trk_rsp_valid_i && trk_rsp_i.port == PORT_W'(port);
+    assign src_offer[port][SRC_ING]  = ing_rsp_valid_i && ing_rsp_i.port == PORT_W'(port);
+
+    always_comb begin
+      logic [SRC_W-1:0] src;
+      src_pick[port] = '0;
+      src = last_src_q[port];
+      for (int unsigned step = 0; step < NUM_SOURCES; step++) begin
+        src = (src == SRC_W'(NUM_SOURCES - 1)) ? '0 : src + 1'b1;
+        if (src_offer[port][src] && src_pick[port] == '0) begin
+          src_pick[port][src] = 1'b1;
+        end
+      end
     end
-    if (lbuf_write_ok) begin
-      lbuf_sel[lbuf_port] = 1'b1;
-    end
-    if (trk_rsp_valid_i && port_open[trk_rsp_i.port] && queue_room_one_i[trk_rsp_i.port] &&
-        !lbuf_sel[trk_rsp_i.port]) begin
-      trk_sel[trk_rsp_i.port] = 1'b1;
-    end
-    if (ing_rsp_valid_i && port_open[ing_rsp_i.port] && queue_room_one_i[ing_rsp_i.port] &&
-        !lbuf_sel[ing_rsp_i.port] && !trk_sel[ing_rsp_i.port]) begin
-      ing_sel[ing_rsp_i.port] = 1'b1;
+
+    assign src_fit[port][SRC_LBUF] = port_open[port] &&
+        (lbuf_pair ? queue_room_two_i[port] : queue_room_one_i[port]);
+    assign src_fit[port][SRC_TRK] = port_open[port] && queue_room_one_i[port];
+    assign src_fit[port][SRC_ING] = port_open[port] && queue_room_one_i[port];
+    assign src_gnt[port] = src_pick[port] & src_fit[port];
+    assign queue_src_wait_o[port] = src_offer[port] & ~src_gnt[port];
+
+    assign da_sel[port] = da_rsp_valid_i && da_rsp_i.port == PORT_W'(port);
+    assign lbuf_sel[port] = src_gnt[port][SRC_LBUF];
+    assign trk_sel[port] = src_gnt[port][SRC_TRK];
+    assign ing_sel[port] = src_gnt[port][SRC_ING];
+
+    // Reset to the ingress, so the line buffer has the first turn
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_src_q[port] <= SRC_ING;
+      end else if (src_gnt[port] != '0) begin
+        last_src_q[port] <= lbuf_sel[port] ? SRC_LBUF : (trk_sel[port] ? SRC_TRK : SRC_ING);
+      end
     end
   end
 
+  assign lbuf_write_ok = |lbuf_sel;
   assign rsp_lbuf_ready_o = lbuf_capture || lbuf_write_ok;
-  assign rsp_trk_ready_o  = |trk_sel;
-  assign rsp_ing_ready_o  = |ing_sel;
+  assign rsp_trk_ready_o = |trk_sel;
+  assign rsp_ing_ready_o = |ing_sel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -2,9 +2,10 @@
 module lgn_slice_resp_queue
   import lgn_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 10,
-    localparam int unsigned PTR_W   = $clog2(DEPTH),
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH       = 10,
+    parameter  int unsigned NUM_SOURCES = 3,
+    localparam int unsigned PTR_W       = $clog2(DEPTH),
+    localparam int unsigned COUNT_W     = $clog2(DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,6 +25,9 @@ module lgn_slice_resp_queue
     input  logic [1:0] rel_count_i,
     output logic       rsp_tp_can_rsv_o,
 
+    // SOURCES THAT WAIT
+    input logic [NUM_SOURCES-1:0] src_wait_i,  // offered for this port and not written
+
     // DISTRIBUTOR
     output logic     rsp_dist_valid_o,
     output lgn_rsp_t rsp_dist_o,
@@ -37,6 +41,12 @@ module lgn_slice_resp_queue
   localparam int unsigned NUM_DELTAS = 6;  // next-cycle change of used entries, -1 to +4
   localparam int unsigned DELTA_W = $clog2(NUM_DELTAS);
 
+  typedef enum logic [1:0] {
+    RSV_OPEN     = 2'd0,
+    RSV_WITHHELD = 2'd1,
+    RSV_HIT_TURN = 2'd2
+  } rsv_state_e;
+
   // QUEUE STATE
   lgn_rsp_t [DEPTH-1:0] entry_q;
   logic [PTR_W-1:0] wr_ptr_q;
@@ -44,6 +54,7 @@ module lgn_slice_resp_queue
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] reserved_q;
   logic can_rsv_q;
+  rsv_state_e rsv_state_q;
 
   logic write;
   logic pop;
@@ -58,6 +69,9 @@ module lgn_slice_resp_queue
   logic [CALC_W-1:0] used_base;
   logic [NUM_DELTAS-1:0] fits;
   logic [DELTA_W-1:0] delta;
+  logic src_write;
+  logic src_waiting;
+  rsv_state_e rsv_state_next;
 
   assign write = write_one_i || write_two_i;
   assign pop = dist_rsp_pop_i && (count_q != '0);
@@ -122,6 +136,35 @@ module lgn_slice_resp_queue
   assign delta = DELTA_W'(!pop) + (write_two_i ? DELTA_W'(2) : '0) +
       DELTA_W'(write_one_i && !write_da_i) + (rsv_i ? DELTA_W'(RSV_SIZE) : '0);
 
+  // WITHHOLD
+  // A response that waits for this port stops new reservations until the line buffer,
+  // the trackers or the ingress has written. The reads then get one reservation before
+  // the next withhold, so neither side can keep the other out.
+  assign src_write = write && !write_da_i;
+  assign src_waiting = src_wait_i != '0;
+
+  always_comb begin
+    rsv_state_next = rsv_state_q;
+    unique case (rsv_state_q)
+      RSV_OPEN: begin
+        if (src_waiting) begin
+          rsv_state_next = RSV_WITHHELD;
+        end
+      end
+      RSV_WITHHELD: begin
+        if (src_write) begin
+          rsv_state_next = RSV_HIT_TURN;
+        end
+      end
+      RSV_HIT_TURN: begin
+        if (rsv_i) begin
+          rsv_state_next = src_waiting ? RSV_WITHHELD : RSV_OPEN;
+        end
+      end
+      default: rsv_state_next = RSV_OPEN;
+    endcase
+  end
+
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,10 +187,12 @@ module lgn_slice_resp_queue
       count_q <= '0;
       reserved_q <= '0;
       can_rsv_q <= 1'b1;
+      rsv_state_q <= RSV_OPEN;
     end else begin
       count_q <= count_next;
       reserved_q <= reserved_next;
-      can_rsv_q <= fits[delta];
+      can_rsv_q <= fits[delta] && rsv_state_next != RSV_WITHHELD;
+      rsv_state_q <= rsv_state_next;
     end
   end
 

@@ -4,32 +4,44 @@
 module lgn_slice_resp_queue_chk
   import lgn_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 10,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH       = 10,
+    parameter  int unsigned NUM_SOURCES = 3,
+    localparam int unsigned COUNT_W     = $clog2(DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // PORTS
-    input logic           write_one_i,
-    input logic           write_two_i,
-    input logic           write_da_i,
-    input logic           room_one_o,
-    input logic           room_two_o,
-    input logic           rsv_i,
-    input logic           rel_i,
-    input logic     [1:0] rel_count_i,
-    input logic           rsp_tp_can_rsv_o,
-    input logic           rsp_dist_valid_o,
-    input lgn_rsp_t       rsp_dist_o,
-    input logic           dist_rsp_pop_i,
+    input logic                       write_one_i,
+    input logic                       write_two_i,
+    input logic                       write_da_i,
+    input logic                       room_one_o,
+    input logic                       room_two_o,
+    input logic                       rsv_i,
+    input logic                       rel_i,
+    input logic     [            1:0] rel_count_i,
+    input logic                       rsp_tp_can_rsv_o,
+    input logic                       rsp_dist_valid_o,
+    input lgn_rsp_t                   rsp_dist_o,
+    input logic                       dist_rsp_pop_i,
+    input logic     [NUM_SOURCES-1:0] src_wait_i,
 
     // INTERNAL STATE
     input logic [COUNT_W-1:0] count_q,
-    input logic [COUNT_W-1:0] reserved_q
+    input logic [COUNT_W-1:0] reserved_q,
+    input logic               rsv_withheld,
+    input logic               rsv_hit_turn
 );
 
   localparam int unsigned CALC_W = COUNT_W + 3;
+
+  // A withhold adds no entry, so at most the DEPTH entries in use when it began can pop
+  // before its write. A waiting source sees at most DEPTH entries in use, three
+  // reservations of two entries and two writes of two entries of the other sources pop,
+  // and two cycles in which another source writes into an empty queue.
+  localparam int unsigned WITHHOLD_LIMIT = DEPTH;
+  localparam int unsigned WAIT_LIMIT = DEPTH + 12;
+  localparam int unsigned LIMIT_W = $clog2(WAIT_LIMIT + 2);
 
   logic pop_open_q;
   logic [RID_W-1:0] pop_rid_q;
@@ -86,6 +98,72 @@ module lgn_slice_resp_queue_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       CALC_W'(count_q) + CALC_W'(reserved_q) <= CALC_W'(DEPTH));
 
+  // WITHHOLD STATES
+  logic src_write;
+  logic src_waiting;
+
+  assign src_write   = (write_one_i || write_two_i) && !write_da_i;
+  assign src_waiting = src_wait_i != '0;
+
+  a_withheld_no_rsv :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsv_withheld |-> !rsp_tp_can_rsv_o);
+
+  a_states_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rsv_withheld && rsv_hit_turn));
+
+  a_wait_withholds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      src_waiting && !rsv_hit_turn && !(rsv_withheld && src_write) |=> rsv_withheld);
+
+  a_write_gives_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsv_withheld && src_write |=> rsv_hit_turn);
+
+  a_turn_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsv_hit_turn && !rsv_i |=> rsv_hit_turn);
+
+  a_turn_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsv_hit_turn && rsv_i |=> !rsv_hit_turn);
+
+  // WAIT BOUNDS
+  // Cycles in which the port leaves an offered head or the queue waits for reserved data
+  // array beats are not counted.
+  logic counted;
+  logic [LIMIT_W-1:0] withhold_cycles_q;
+  logic [NUM_SOURCES-1:0][LIMIT_W-1:0] wait_cycles_q;
+
+  assign counted = !(count_q != '0 && !dist_rsp_pop_i) && !(count_q == '0 && reserved_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      withhold_cycles_q <= '0;
+    end else if (!rsv_withheld || src_write) begin
+      withhold_cycles_q <= '0;
+    end else if (counted && withhold_cycles_q != '1) begin
+      withhold_cycles_q <= withhold_cycles_q + 1'b1;
+    end
+  end
+
+  for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_cycles_q[source] <= '0;
+      end else if (!src_wait_i[source]) begin
+        wait_cycles_q[source] <= '0;
+      end else if (counted && wait_cycles_q[source] != '1) begin
+        wait_cycles_q[source] <= wait_cycles_q[source] + 1'b1;
+      end
+    end
+
+    a_wait_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wait_cycles_q[source] <= LIMIT_W'(WAIT_LIMIT));
+  end
+
+  a_withhold_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      withhold_cycles_q <= LIMIT_W'(WITHHOLD_LIMIT));
+
   // QUEUE HEAD
   a_pop_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dist_rsp_pop_i |-> rsp_dist_valid_o);
@@ -106,7 +184,8 @@ endmodule
 // verilator lint_on UNUSEDSIGNAL
 
 bind lgn_slice_resp_queue lgn_slice_resp_queue_chk #(
-    .DEPTH(DEPTH)
+    .DEPTH      (DEPTH),
+    .NUM_SOURCES(NUM_SOURCES)
 ) u_lgn_slice_resp_queue_chk (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -122,6 +201,9 @@ bind lgn_slice_resp_queue lgn_slice_resp_queue_chk #(
     .rsp_dist_valid_o(rsp_dist_valid_o),
     .rsp_dist_o      (rsp_dist_o),
     .dist_rsp_pop_i  (dist_rsp_pop_i),
+    .src_wait_i      (src_wait_i),
     .count_q         (count_q),
-    .reserved_q      (reserved_q)
+    .reserved_q      (reserved_q),
+    .rsv_withheld    (rsv_state_q == RSV_WITHHELD),
+    .rsv_hit_turn    (rsv_state_q == RSV_HIT_TURN)
 );
