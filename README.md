@@ -303,8 +303,8 @@ changes, with the unit port budgets, so they do not bound the paths that cross u
 | `lgn_tag_pipe`, 2048 sets, 16 ways (`LGN_PARAMS_lgn_tag_pipe="SETS 2048"`), before the request fields change | -23.5 / -73.1 (the tag row merge select to the data array request port, and the RAM address fanout) | -7.6 buffered (ideal clocks) |
 | `lgn_tracker`, 512 sets, 64 trackers (before the per-group copies of the allocation ends) | +53.3 / +69.0 | +16.0 |
 | `lgn_data_array`, 512 sets, 4 ways | +398.6 / +437.7 | +3.8 buffered, -12.5 unbuffered (ideal clocks) |
-| `lgn_slice_resp_queue`, 10 entries | +881.9 / +963.8 | +30.9 |
-| `lgn_slice_resp_ctrl` | +111.6 / +192.6 | +26.0 |
+| `lgn_slice_resp_queue`, 10 entries, before the withhold of reservations | +881.9 / +963.8 | +30.9 |
+| `lgn_slice_resp_ctrl`, before the source turns | +111.6 / +192.6 | +26.0 |
 | `lgn_data_bank`, 512 sets, 16 ways | +520.5 / +555.0 | -9.6 buffered, -18.6 unbuffered (ideal clocks) |
 
 The eight slices under the top level (`make synth-sta-top`) were timed with the netlist
@@ -352,8 +352,8 @@ smallest legal size is laid out as its parts, and the logic around them as a run
 
 - The slice response buffer holds its eight per-port queues in flops (136,925 cells in
   `make synth-slice`). `lgn_slice_resp` only instantiates eight `lgn_slice_resp_queue`
-  (one port's entries, pointers, counts and reservation state) and one
-  `lgn_slice_resp_ctrl` (source selection, the line buffer pair hold, the delayed release
+  (one port's entries, pointers, counts, reservation state and withhold) and one
+  `lgn_slice_resp_ctrl` (source turns, the line buffer pair hold, the delayed release
   and the reservation decode). The two runs stand for the buffer, with
   the queue counted eight times. The queue is laid out at the slice's depth of ten
   entries, because `lgn_slice` builds it at no other depth.
@@ -378,7 +378,8 @@ Cells count every standard cell after the flow's buffering and clock tree, witho
 and tap cells. For a unit whose routing did not finish, the figures are those the flow
 reports after global routing, at the slow corner only.
 
-The `lgn_slice_resp_ctrl` layout is of this version's RTL and took 46 minutes. Its 3,625
+The `lgn_slice_resp_ctrl` layout is of the RTL before the source turns at each port and
+took 46 minutes. Its 3,625
 pins do not fit the edge of a square die at 40% utilization, so `syn/pnr/config.mk` lays
 it out at 20%. Every net is routed with no DRC violation and hold is met at both corners,
 but setup misses by 32.9 ps at the slow corner (TNS -471.7 ps) on paths that go straight
@@ -410,8 +411,9 @@ The fix is a floorplan that keeps the macros near the flops that write them, or 
 that balances the macro sinks against the flop sinks, and it was not tried within the
 two attempts. The table gives the second attempt.
 
-The `lgn_slice_resp_queue` layout took 69 minutes and is of the previous version's RTL,
-which this version does not change. The `lgn_ingress` layout took 43 minutes and is of
+The `lgn_slice_resp_queue` layout took 69 minutes and is of the RTL before the withhold
+of reservations, which adds a state of two flops and a gate in front of the reservation
+answer's flop. The `lgn_ingress` layout took 43 minutes and is of
 the RTL before the previous version's change to the credit view (grant and admission
 reading one view), which adds a few gates in front of two flops of the credit block and
 was not laid out again. `lgn_maint` and `lgn_axi_master` were laid out from the RTL
@@ -486,7 +488,7 @@ check, on which RTL it was run.
 | Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version (third round) |
 | Eight slices under the top level | `make synth-top`, `make synth-sta-top` | the top level of this version with the second round's slice netlist |
 | Netlist tests | `make netlist-test` | the first round's slice netlist (this version before the miss count and wake port changes) |
-| Unit layouts | `make pnr-<unit>` | this version for `lgn_tracker`, `lgn_data_bank`, `lgn_slice_resp_ctrl` and `lgn_slice_resp_queue` (whose RTL did not change since their runs), older RTL for `lgn_maint`, `lgn_axi_master` and `lgn_ingress`; `lgn_tag_pipe` and `lgn_line_buffer` not run |
+| Unit layouts | `make pnr-<unit>` | this version for `lgn_tracker` and `lgn_data_bank`, older RTL for `lgn_maint`, `lgn_axi_master`, `lgn_ingress`, `lgn_slice_resp_ctrl` and `lgn_slice_resp_queue`; `lgn_tag_pipe` and `lgn_line_buffer` not run |
 | Protocol models | `make model` | the ingress and credit block of this version (unchanged since the run) |
 | Synthesis report | `make synth-report` | not run as a whole (slice and top reports of different rounds) |
 
@@ -522,7 +524,7 @@ their list.
   in the unit layouts that finished, but not in the data bank's (next item).
 - Layout: `lgn_maint`, `lgn_axi_master`, `lgn_ingress`, `lgn_tracker`,
   `lgn_slice_resp_queue` and `lgn_slice_resp_ctrl` are placed and routed with every net
-  routed and no DRC violation, the first three from older RTL. `lgn_slice_resp_ctrl`
+  routed and no DRC violation, the first three and the two response units from older RTL. `lgn_slice_resp_ctrl`
   misses setup by 32.9 ps at the slow corner on input-to-output paths that take the
   budget of both ports (one attempt, at 20% utilization; the second attempt's settings
   are in `syn/pnr/config.mk` and were not run). `lgn_data_bank` stopped in clock tree
