@@ -716,7 +716,8 @@ every other port behind its head. Two rules per port bound the wait of every sou
      - hit turn after a write of the line buffer, the trackers or the ingress
    * - hit turn
      - allowed when they fit
-     - open after a reservation, or withheld when a source waits in that cycle
+     - kept until a read of the port takes a reservation, then withheld when a source
+       waits in that cycle and open otherwise
 
 The withhold is registered into the same answer flop, so it adds one gate to the
 reservation decision and nothing to the tag issue. Without a waiting source the port
@@ -740,7 +741,8 @@ writes.
   it allows the reservation whenever it fits. The other sources leave at most eight
   entries in use, so in that turn only the port's own earlier reads can make it wait.
 
-The queue checker asserts both counted bounds and the order of the states. The time that
+The queue checker asserts both counted bounds and the order of the states, including
+that a port leaves the hit turn only in a cycle in which it takes a reservation. The time that
 the counted bounds leave out is the port's own backpressure (the S term of the response
 bound), the distributor's round-robin over the slices and the data array's delay of the
 beats already reserved.
