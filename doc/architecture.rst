@@ -696,10 +696,10 @@ every other port behind its head. Two rules per port bound the wait of every sou
   among those that offer a response for it, whether or not the response fits. Only the
   chosen source may write, so one-entry writes cannot keep a two-beat response out, and
   a source waits for at most one response of each of the other two.
-- When one of them offers a response for the port that is not written, the port
-  withholds reservations from the next cycle until one of the three has written. The
-  reads of the port then have a turn: the port does not withhold again until they have
-  taken one reservation.
+- When one of them has offered a response for the port for 16 cycles in a row without
+  being written, the port withholds reservations from the next cycle until one of the
+  three has written. The reads of the port then have a turn: the port does not withhold
+  again until they have taken one reservation.
 
 .. list-table::
    :header-rows: 1
@@ -710,18 +710,21 @@ every other port behind its head. Two rules per port bound the wait of every sou
      - Next state
    * - open
      - allowed when they fit
-     - withheld when a source waits
+     - withheld when a source has waited 16 cycles
    * - withheld
      - none
      - hit turn after a write of the line buffer, the trackers or the ingress
    * - hit turn
      - allowed when they fit
      - kept until a read of the port takes a reservation, then withheld when a source
-       waits in that cycle and open otherwise
+       has waited 16 cycles by that cycle and open otherwise
 
 The withhold is registered into the same answer flop, so it adds one gate to the
 reservation decision and nothing to the tag issue. Without a waiting source the port
-stays open, so a stream of hits alone keeps its latency and bandwidth.
+stays open, so a stream of hits alone keeps its latency and bandwidth. The 16 cycles of
+grace keep a response that the queue takes within a few pops from stopping the port's
+reads, because a withheld read at the head of the read class queue holds the tag issue
+for every port.
 
 For the bounds we count the cycles of a port in which its queue can make progress.
 Cycles in which the queue offers a head that the distributor does not pop (ready low at
@@ -732,11 +735,12 @@ writes.
 
 - A withhold ends within 10 counted cycles before the write that ends it. No entry is
   added while it lasts, so at most the ten entries in use when it began can pop.
-- A waiting source is written within 22 counted cycles. At most 20 entries can pop
-  before it: the ten in use when it began to wait, one reservation before the first
-  withhold and one in each hit turn after a write of another source (three of two
-  entries), and the two responses of the other sources (two entries each). Each of the
-  other sources' writes can take one more counted cycle with the queue empty.
+- A waiting source is written within 36 counted cycles. It waits at most 16 cycles
+  before the first withhold, and after that at most 18 entries can pop before it: the ten
+  in use when the withhold began, one reservation in each hit turn after a write of
+  another source (two of two entries), and the two responses of the other sources (two
+  entries each). Each of the other sources' writes can take one more counted cycle with
+  the queue empty.
 - A read of the port waits for at most one withhold, because the hit turn that follows
   it allows the reservation whenever it fits. The other sources leave at most eight
   entries in use, so in that turn only the port's own earlier reads can make it wait.

@@ -40,6 +40,10 @@ module lgn_slice_resp_queue
   localparam int unsigned CALC_W = COUNT_W + 2;
   localparam int unsigned NUM_DELTAS = 6;  // next-cycle change of used entries, -1 to +4
   localparam int unsigned DELTA_W = $clog2(NUM_DELTAS);
+  // A source waits this many cycles before it withholds reservations, so that a response
+  // that the queue takes within a few pops does not stall the port's reads.
+  localparam int unsigned WAIT_GRACE = 16;
+  localparam int unsigned GRACE_W = $clog2(WAIT_GRACE);
 
   typedef enum logic [1:0] {
     RSV_OPEN     = 2'd0,
@@ -55,6 +59,7 @@ module lgn_slice_resp_queue
   logic [COUNT_W-1:0] reserved_q;
   logic can_rsv_q;
   rsv_state_e rsv_state_q;
+  logic [GRACE_W-1:0] grace_q;  // cycles that a source has waited in a row, up to the limit
 
   logic write;
   logic pop;
@@ -71,6 +76,7 @@ module lgn_slice_resp_queue
   logic [DELTA_W-1:0] delta;
   logic src_write;
   logic src_waiting;
+  logic src_waited;
   rsv_state_e rsv_state_next;
 
   assign write = write_one_i || write_two_i;
@@ -137,17 +143,28 @@ module lgn_slice_resp_queue
       DELTA_W'(write_one_i && !write_da_i) + (rsv_i ? DELTA_W'(RSV_SIZE) : '0);
 
   // WITHHOLD
-  // A response that waits for this port stops new reservations until the line buffer,
-  // the trackers or the ingress has written. The reads then get one reservation before
+  // A response that has waited for this port stops new reservations until the line
+  // buffer, the trackers or the ingress has written. The reads then get one reservation before
   // the next withhold, so neither side can keep the other out.
   assign src_write = write && !write_da_i;
   assign src_waiting = src_wait_i != '0;
+  assign src_waited = src_waiting && grace_q == GRACE_W'(WAIT_GRACE - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grace_q <= '0;
+    end else if (!src_waiting) begin
+      grace_q <= '0;
+    end else if (!src_waited) begin
+      grace_q <= grace_q + 1'b1;
+    end
+  end
 
   always_comb begin
     rsv_state_next = rsv_state_q;
     unique case (rsv_state_q)
       RSV_OPEN: begin
-        if (src_waiting) begin
+        if (src_waited) begin
           rsv_state_next = RSV_WITHHELD;
         end
       end
@@ -158,7 +175,7 @@ module lgn_slice_resp_queue
       end
       RSV_HIT_TURN: begin
         if (rsv_i) begin
-          rsv_state_next = src_waiting ? RSV_WITHHELD : RSV_OPEN;
+          rsv_state_next = src_waited ? RSV_WITHHELD : RSV_OPEN;
         end
       end
       default: rsv_state_next = RSV_OPEN;

@@ -6,6 +6,7 @@ module lgn_slice_resp_queue_chk
 #(
     parameter  int unsigned DEPTH       = 10,
     parameter  int unsigned NUM_SOURCES = 3,
+    parameter  int unsigned WAIT_GRACE  = 16,
     localparam int unsigned COUNT_W     = $clog2(DEPTH + 1)
 ) (
     input logic clk_i,
@@ -30,17 +31,19 @@ module lgn_slice_resp_queue_chk
     input logic [COUNT_W-1:0] count_q,
     input logic [COUNT_W-1:0] reserved_q,
     input logic               rsv_withheld,
-    input logic               rsv_hit_turn
+    input logic               rsv_hit_turn,
+    input logic               src_waited
 );
 
   localparam int unsigned CALC_W = COUNT_W + 3;
 
   // A withhold adds no entry, so at most the DEPTH entries in use when it began can pop
-  // before its write. A waiting source sees at most DEPTH entries in use, three
-  // reservations of two entries and two writes of two entries of the other sources pop,
-  // and two cycles in which another source writes into an empty queue.
+  // before its write. A waiting source withholds after WAIT_GRACE cycles, and then sees at
+  // most DEPTH entries in use, two reservations of two entries and two writes of two
+  // entries of the other sources pop, and two cycles in which another source writes into
+  // an empty queue.
   localparam int unsigned WITHHOLD_LIMIT = DEPTH;
-  localparam int unsigned WAIT_LIMIT = DEPTH + 12;
+  localparam int unsigned WAIT_LIMIT = WAIT_GRACE + DEPTH + 10;
   localparam int unsigned LIMIT_W = $clog2(WAIT_LIMIT + 2);
 
   logic pop_open_q;
@@ -113,7 +116,11 @@ module lgn_slice_resp_queue_chk
 
   a_wait_withholds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      src_waiting && !rsv_hit_turn && !(rsv_withheld && src_write) |=> rsv_withheld);
+      src_waited && !rsv_hit_turn && !(rsv_withheld && src_write) |=> rsv_withheld);
+
+  a_grace_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      src_waiting [* WAIT_GRACE] |-> src_waited);
 
   a_write_gives_turn :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -185,7 +192,8 @@ endmodule
 
 bind lgn_slice_resp_queue lgn_slice_resp_queue_chk #(
     .DEPTH      (DEPTH),
-    .NUM_SOURCES(NUM_SOURCES)
+    .NUM_SOURCES(NUM_SOURCES),
+    .WAIT_GRACE (WAIT_GRACE)
 ) u_lgn_slice_resp_queue_chk (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -205,5 +213,6 @@ bind lgn_slice_resp_queue lgn_slice_resp_queue_chk #(
     .count_q         (count_q),
     .reserved_q      (reserved_q),
     .rsv_withheld    (rsv_state_q == RSV_WITHHELD),
-    .rsv_hit_turn    (rsv_state_q == RSV_HIT_TURN)
+    .rsv_hit_turn    (rsv_state_q == RSV_HIT_TURN),
+    .src_waited      (src_waited)
 );

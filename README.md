@@ -560,7 +560,7 @@ their list.
 - The response time bound of the specification is checked in every simulation by
   `lgn_slice_answer_chk` (`a_within_bound`), not proved.
 - RETRY and ERROR can come back later than 64 + S cycles while ports take responses from
-  other slices. A slice writes them into its port's queue within 22 counted cycles of
+  other slices. A slice writes them into its port's queue within 36 counted cycles of
   that port (see Slice response in the architecture), but the cycles in which the
   distributor serves a port's other slices are not in S, and the ingress answers every
   port from one FIFO of four entries, so a head that waits for one port holds the
