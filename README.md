@@ -559,14 +559,12 @@ their list.
   eviction. No invariant set for k-induction of the whole slice exists.
 - The response time bound of the specification is checked in every simulation by
   `lgn_slice_answer_chk` (`a_within_bound`), not proved.
-- RETRY and ERROR can come back later than 64 + S cycles while ports take responses from
-  other slices. A slice writes them into its port's queue within 36 counted cycles of
-  that port (see Slice response in the architecture), but the cycles in which the
-  distributor serves a port's other slices are not in S, and the ingress answers every
-  port from one FIFO of four entries, so a head that waits for one port holds the
-  responses of the others. With port 0 taking two-beat hits from all eight slices, an
-  ERROR behind seven entries of its queue leaves about 98 cycles after its request. This
-  is reasoned, not simulated, and the interface bound is unchanged.
+- The P term of the RETRY and ERROR bound (64 + S + P cycles, cycles in which a port
+  takes a beat from another slice) comes from the response queue's counted bounds in the
+  architecture and is reasoned, not simulated: the `rsp_fairness_*` tests keep P at zero.
+  The ingress answers every port from one FIFO of four entries, so a head that waits for
+  one port holds the RETRY and ERROR of the others, which is why P and S count the cycles
+  of any port.
 - Memory after clean-all is proved in two parts that meet at the maintenance engine's
   ports: the walk of `lgn_maint` alone by k-induction, and one dirty line's clean step in
   the whole slice (4 sets, 2 ways) bounded to 26 cycles. The line task covers a step
