@@ -128,7 +128,26 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``credit_grant_timeout``, ``credit_grant_before_retry``, and the credit
        model's cases of the lagged grant decision, ``credit_lag_walk`` (a clean walk
        against an owed READ) and ``credit_lag_write`` (a WRITE sent at each offset
-       after a freed tracker against an owed READ).
+       after a freed tracker against an owed READ). ``rsv_timeout_port``: in two
+       rounds, every port is owed a READ credit of one slice and is granted on its
+       own, 300 cycles after the port before, and sends its credited read 4087 to
+       4100 cycles after its grant pulse. One port's read meets two full-line writes
+       from each other port in front of the slice. The bench takes the pulse and the
+       handshake cycles at the port. A read whose handshake is at most 4095 cycles
+       after the pulse must get DATA with nothing logged, and a later one ERROR with
+       ``ERR_REQ_RSV_TIMEOUT`` and ``ERR_REQ_CREDIT`` logged.
+   * - Response time
+     - ``rsp_fairness_full_line``: four ports each keep 8 to 16 full-line read hits
+       of 32 resident lines of a slice of their own outstanding (12 on one of them),
+       and send the next read in the cycle after one completes. Beside the stream each
+       of them sends its slice an illegal opcode, a full-line write hit, a read miss
+       and a partial write miss, and another port sends an illegal opcode to the same
+       slice just after the first. Every ERROR must come within 64 + S cycles of its
+       handshake and every ACK and DATA within T, while the streams go on.
+       ``rsp_fairness_one_beat`` does the same with one-beat read hits. RETRY is not
+       among them. While the stream holds four trackers or more, a WRITE is retried
+       only when no READ can be admitted either, and every READ is retried while the
+       slice owes a READ credit, so a RETRY would stop the stream.
    * - Hazards
      - ``writeback_hit``, ``chains``, ``chains_evict``, ``same_cycle_miss``,
        ``hot_line``, ``one_way_wait``, ``read_write_one_port``, and the tag

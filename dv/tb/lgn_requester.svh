@@ -38,6 +38,7 @@ class lgn_requester;
   lgn_tb_request pending[$];
   lgn_tb_request parked[lgn_pkg::NUM_SLICES][2][$];
   int unsigned credits[lgn_pkg::NUM_SLICES][2];
+  longint unspent_grants[lgn_pkg::NUM_SLICES][2][$];  // pulse cycles of the credits in hand
   lgn_tb_request outstanding[int unsigned];
   longint rid_freed[256];  // a rid rests a while, so a duplicate response is not taken as new
   lgn_tb_request current;  // request on the request channel
@@ -106,6 +107,7 @@ class lgn_requester;
       end
       parked[slice][cls].delete();
       grant_cycles[slice][cls].delete();
+      unspent_grants[slice][cls].delete();
       credits[slice][cls] = 0;
     end
     if (current != null) begin
@@ -157,17 +159,25 @@ class lgn_requester;
     if (outstanding.size() >= max_outstanding) return;
     if (!rid_free(rid)) return;
 
-    // Resend a retried request once a credit is in hand
+    // Resend a retried request once a credit is in hand, and no earlier than its offset
+    // after the pulse of the oldest grant in hand
     foreach (parked[slice, cls]) begin
       if (parked[slice][cls].size() != 0 && credits[slice][cls] != 0) begin
+        lgn_tb_request request = parked[slice][cls][0];
+        longint grant_cycle = unspent_grants[slice][cls][0];
+        if (request.resend_offset >= 0 && cycle < grant_cycle + request.resend_offset) continue;
         credits[slice][cls]--;
-        start(parked[slice][cls].pop_front(), rid, 1'b1);
+        void'(unspent_grants[slice][cls].pop_front());
+        void'(parked[slice][cls].pop_front());
+        request.grant_cycle = grant_cycle;
+        start(request, rid, 1'b1);
         return;
       end
     end
 
     if (!lgn_random::percent(100 - request_gap_percent)) return;
     foreach (pending[position]) begin
+      if (pending[position].not_before > cycle) continue;
       if (!blocked(pending[position])) begin
         lgn_tb_request request = pending[position];
         pending.delete(position);
@@ -277,7 +287,10 @@ class lgn_requester;
     // Grants
     for (int bit_index = 0; bit_index < lgn_pkg::GRANT_W; bit_index++) begin
       if (vif.grant[bit_index]) begin
-        if (!ignore_grants) credits[bit_index/2][bit_index%2]++;
+        if (!ignore_grants) begin
+          credits[bit_index/2][bit_index%2]++;
+          unspent_grants[bit_index/2][bit_index%2].push_back(cycle);
+        end
         grant_cycles[bit_index/2][bit_index%2].push_back(cycle);
         if (parked[bit_index/2][bit_index%2].size() == 0) early_grants++;
         grants++;

@@ -23,6 +23,8 @@ class lgn_tb_request;
   // CHECKING
   bit force_credited;
   bit expect_error;
+  longint not_before = -1;  // first cycle in which the request may be offered
+  longint resend_offset = -1;  // credited resend offered this many cycles after its grant
   bit check = 1'b1;
   bit allow_error;  // set by the model when a memory error may reach this request
 
@@ -37,6 +39,7 @@ class lgn_tb_request;
   int unsigned port;
   int unsigned retries;
   bit credited;
+  longint grant_cycle = -1;  // pulse of the grant that the credited attempt spends
   longint send_cycle = -1;
   longint stalls_at_send;
   longint offer_cycle = -1;  // this attempt first offered

@@ -23,6 +23,8 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_part_load part_load;
   lgn_test_maint_load maint_load;
   lgn_test_ecc_load ecc_load;
+  lgn_test_rsp_fairness rsp_fairness;
+  lgn_test_rsv_timeout rsv_timeout;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -158,6 +160,14 @@ function automatic lgn_test lgn_select_test(string name);
         "ecc_load_clean_flips", "ecc_load_buffer_flips": begin
       ecc_load = new(name, name);
       test = ecc_load;
+    end
+    "rsp_fairness_full_line", "rsp_fairness_one_beat": begin
+      rsp_fairness = new(name, name.substr(13, name.len() - 1));
+      test = rsp_fairness;
+    end
+    "rsv_timeout_port": begin
+      rsv_timeout = new(name);
+      test = rsv_timeout;
     end
     default: test = null;
   endcase

@@ -26,6 +26,8 @@ package lgn_tests_pkg;
   `include "lgn_test_part_load.svh"
   `include "lgn_test_maint_load.svh"
   `include "lgn_test_ecc_load.svh"
+  `include "lgn_test_rsp_fairness.svh"
+  `include "lgn_test_rsv_timeout.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif

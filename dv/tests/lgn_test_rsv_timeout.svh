@@ -1,0 +1,297 @@
+// Reservation time-out counted at the port, from each grant pulse to the credited handshake
+class lgn_test_rsv_timeout extends lgn_test;
+  localparam int unsigned FILLERS = 58;  // READ trackers held behind fills, so reads are retried
+  localparam int unsigned FILLER_PORT = 7;
+  localparam int unsigned CONTENDED_PORT = 7;
+  localparam int unsigned GRANT_SPACING = 300;  // cycles between grants, so records stay apart
+  localparam int unsigned COMPETITORS = 2;  // full-line writes per other port beside the contended read
+  localparam longint KEEP_LIMIT = RSV_TIMEOUT - 1;  // latest handshake after the pulse that keeps it
+  localparam longint LOSE_FROM = RSV_TIMEOUT;  // earliest handshake after the pulse that loses it
+
+  typedef struct {
+    lgn_tb_request request;
+    int unsigned port;
+    longint offset;
+    bit contended;
+    longint seen;  // handshake cycle minus grant pulse cycle
+    bit keep;
+    bit lose;
+  } attempt_t;
+
+  attempt_t attempts[$];
+  int unsigned slice;
+  int unsigned next_set;
+  int unsigned kept;
+  int unsigned lost;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  function line_addr_t fresh_line();
+    return env.line_in(slice, next_set++, 0, 16384);
+  endfunction
+
+  virtual task run();
+    longint offsets[2][lgn_pkg::NUM_PORTS] = '{
+        '{4088, 4090, 4092, 4094, 4096, 4098, 4100, 4090},
+        '{4089, 4091, 4093, 4095, 4097, 4099, 4087, 4095}
+    };
+    env.cycle_limit = longint'(env.sets) + 2 * (3000 + 8 * GRANT_SPACING + RSV_TIMEOUT + 1000);
+    slice = lgn_random::range(0, lgn_pkg::NUM_SLICES - 1);
+    next_set = 16;
+    foreach (env.mem[index]) begin
+      env.mem[index].latency_min = 20;
+      env.mem[index].latency_max = 40;
+    end
+    env.wait_ready();
+    for (int unsigned round_index = 0; round_index < 2; round_index++) begin
+      longint round_offsets[lgn_pkg::NUM_PORTS];
+      longint shuffled[$];
+      for (int unsigned port = 0; port < CONTENDED_PORT; port++)
+        shuffled.push_back(offsets[round_index][port]);
+      for (int index = shuffled.size() - 1; index > 0; index--) begin
+        int unsigned other = lgn_random::range(0, index);
+        longint value = shuffled[index];
+        shuffled[index] = shuffled[other];
+        shuffled[other] = value;
+      end
+      foreach (shuffled[port]) round_offsets[port] = shuffled[port];
+      round_offsets[CONTENDED_PORT] = offsets[round_index][CONTENDED_PORT];
+      round(round_index, round_offsets);
+    end
+    lgn_report::info($sformatf("slice %0d: %0d credited reads kept their reservation, %0d lost it",
+                               slice, kept, lost));
+  endtask
+
+  // FILL
+  // The slice's READ trackers wait on held fills, so one read from every port is retried
+  task fill_and_retry(longint offsets[lgn_pkg::NUM_PORTS]);
+    lgn_tb_request fillers[$];
+    env.mem[slice].hold_reads = 1;
+    env.mem[slice].interleave = 0;
+    env.port[FILLER_PORT].max_outstanding = 64;
+    for (int unsigned index = 0; index < FILLERS; index++) begin
+      lgn_tb_request request = lgn_tb_request::make_read(lgn_env::addr_of(fresh_line()), 63, 0);
+      env.port[FILLER_PORT].send(request);
+      fillers.push_back(request);
+    end
+    foreach (fillers[index]) while (fillers[index].accept_cycle < 0) env.wait_cycles(1);
+    env.wait_cycles(100);
+    foreach (fillers[index])
+      if (fillers[index].retries != 0) fail($sformatf("%s: filler retried", fillers[index].describe()));
+
+    for (int unsigned port = 0; port < lgn_pkg::NUM_PORTS; port++) begin
+      attempt_t attempt;
+      attempt.request = lgn_tb_request::make_read(lgn_env::addr_of(fresh_line()), 63, 0);
+      attempt.request.resend_offset = offsets[port];
+      attempt.port = port;
+      attempt.offset = offsets[port];
+      attempt.contended = port == CONTENDED_PORT;
+      attempt.seen = -1;
+      env.port[port].send(attempt.request);
+      attempts.push_back(attempt);
+    end
+    foreach (attempts[index]) begin
+      longint start = env.cycle;
+      while (attempts[index].request.retries == 0 && env.cycle - start < 500) env.wait_cycles(1);
+      if (attempts[index].request.retries == 0)
+        fail_and_finish($sformatf("%s: not retried with every READ tracker held",
+                                  attempts[index].request.describe()));
+    end
+  endtask
+
+  function void fail_and_finish(string reason);
+    lgn_report::fail_and_finish(reason);
+  endfunction
+
+  // GRANTS
+  // One held fill at a time is let through, so each owed port is granted on its own
+  task grant_one_by_one(output longint last_grant);
+    int unsigned granted[lgn_pkg::NUM_PORTS];
+    foreach (granted[port]) granted[port] = env.port[port].grant_cycles[slice][0].size();
+    last_grant = -1;
+    for (int unsigned round_grant = 0; round_grant < lgn_pkg::NUM_PORTS; round_grant++) begin
+      longint start = env.cycle;
+      int unsigned total;
+      env.mem[slice].release_reads = 1;
+      do begin
+        env.wait_cycles(1);
+        total = 0;
+        foreach (granted[port])
+        total += env.port[port].grant_cycles[slice][0].size() - granted[port];
+      end while (total == round_grant && env.cycle - start < 1000);
+      if (total != round_grant + 1) begin
+        fail_and_finish($sformatf("%0d grants after %0d released fills, expected %0d", total,
+                                  round_grant + 1, round_grant + 1));
+        return;
+      end
+      env.wait_cycles(GRANT_SPACING);
+    end
+    env.mem[slice].hold_reads = 0;
+    foreach (granted[port]) begin
+      if (env.port[port].grant_cycles[slice][0].size() != 0 &&
+          env.port[port].grant_cycles[slice][0][$] > last_grant)
+        last_grant = env.port[port].grant_cycles[slice][0][$];
+      if (env.port[port].grant_cycles[slice][0].size() != granted[port] + 1)
+        fail($sformatf("port %0d granted %0d READ credits of slice %0d, expected 1", port,
+                       env.port[port].grant_cycles[slice][0].size() - granted[port], slice));
+    end
+  endtask
+
+  // EXPECTATION
+  // Taken from the cycles seen at the port once the credited read's handshake is known,
+  // before its response can arrive
+  task classify(int unsigned index);
+    lgn_tb_request request = attempts[index].request;
+    while (request.accept_cycle < 0 || !request.credited) begin
+      if (request.done) return;
+      env.wait_cycles(1);
+    end
+    attempts[index].seen = request.accept_cycle - request.grant_cycle;
+    attempts[index].keep = attempts[index].seen <= KEEP_LIMIT;
+    attempts[index].lose = attempts[index].seen >= LOSE_FROM;
+    if (attempts[index].lose) request.expect_error = 1'b1;
+    else if (!attempts[index].keep) request.check = 0;
+  endtask
+
+  // Legal writes from every other port reach the slice beside the contended read, so that
+  // it waits in front of the slice after its handshake
+  task contend(attempt_t attempt, longint grant);
+    longint offer = grant + attempt.offset;
+    for (int unsigned port = 0; port < lgn_pkg::NUM_PORTS; port++) begin
+      if (port == attempt.port) continue;
+      for (int unsigned index = 0; index < COMPETITORS; index++) begin
+        lgn_tb_request request = lgn_tb_request::make_write(lgn_env::addr_of(fresh_line()), 63, 0);
+        request.not_before = offer - 1;
+        env.port[port].send(request);
+      end
+    end
+  endtask
+
+  // VERDICT
+  task judge(int unsigned index, longint grant);
+    attempt_t attempt;
+    lgn_tb_request request = attempts[index].request;
+    bit valid;
+    lgn_err_code_e code;
+    int unsigned count;
+    logic [51:0] info;
+    while (!request.done && env.cycle < grant + attempts[index].offset + 2000) env.wait_cycles(1);
+    env.wait_cycles(20);
+    attempt = attempts[index];
+    env.regs.read_record(0, 0, valid, code, count, info);
+    env.regs.clear_record(0, 0);
+    if (!request.done) begin
+      fail($sformatf("%s: no response to the credited read", request.describe()));
+      return;
+    end
+    lgn_report::info($sformatf(
+                     "port %0d: credited read offered %0d cycles after its grant, handshake after %0d%s, %s",
+                     attempt.port,
+                     attempt.offset,
+                     attempt.seen,
+                     attempt.contended ? " with other ports' writes in front of the slice" : "",
+                     request.rtype.name()
+                     ));
+    if (attempt.seen < 0) begin
+      fail($sformatf("%s: answered %s before a credited handshake", request.describe(),
+                     request.rtype.name()));
+      return;
+    end
+    if (attempt.keep) begin
+      kept++;
+      if (request.rtype != RSP_DATA)
+        fail($sformatf(
+             "%s: handshake %0d cycles after its grant pulse, %s, expected the reservation to be used",
+             request.describe(),
+             attempt.seen,
+             request.rtype.name()
+             ));
+      if (count != 0)
+        fail($sformatf(
+             "%s: handshake %0d cycles after its grant pulse, %0d request errors logged (first %s), expected none",
+             request.describe(),
+             attempt.seen,
+             count,
+             code.name()
+             ));
+    end else if (attempt.lose) begin
+      lost++;
+      if (request.rtype != RSP_ERROR)
+        fail($sformatf(
+             "%s: handshake %0d cycles after its grant pulse, %s, expected ERROR without a reservation",
+             request.describe(),
+             attempt.seen,
+             request.rtype.name()
+             ));
+      if (count != 2)
+        fail($sformatf(
+             "%s: %0d request errors logged, expected the time-out and ERR_REQ_CREDIT",
+             request.describe(),
+             count
+             ));
+      else if (code == ERR_REQ_RSV_TIMEOUT) begin
+        if (info != 52'(attempt.port))
+          fail($sformatf("%s: time-out logged with info %h, expected port %0d READ",
+                         request.describe(), info, attempt.port));
+      end else if (code == ERR_REQ_CREDIT) begin
+        if (info != 52'(request.addr))
+          fail($sformatf("%s: ERR_REQ_CREDIT logged with info %h", request.describe(), info));
+      end else begin
+        fail($sformatf("%s: first request error %s, expected the time-out or ERR_REQ_CREDIT",
+                       request.describe(), code.name()));
+      end
+    end
+  endtask
+
+  task round(int unsigned round_index, longint offsets[lgn_pkg::NUM_PORTS]);
+    longint last_grant;
+    int unsigned order[$];
+    bit ordered[lgn_pkg::NUM_PORTS];
+    lgn_report::info($sformatf("round %0d in slice %0d", round_index, slice));
+    attempts.delete();
+    fill_and_retry(offsets);
+    env.regs.clear_record(0, 0);
+    foreach (attempts[index]) begin
+      automatic int unsigned position = index;
+      fork
+        classify(position);
+      join_none
+    end
+    grant_one_by_one(last_grant);
+    if (lgn_report::finish_requested) return;
+
+    // Attempts in the order of their grants
+    for (int unsigned grant_index = 0; grant_index < lgn_pkg::NUM_PORTS; grant_index++) begin
+      longint earliest = -1;
+      int unsigned chosen = 0;
+      foreach (attempts[index]) begin
+        longint grant = env.port[attempts[index].port].grant_cycles[slice][0][$];
+        if (ordered[index]) continue;
+        if (earliest < 0 || grant < earliest) begin
+          earliest = grant;
+          chosen = index;
+        end
+      end
+      order.push_back(chosen);
+      ordered[chosen] = 1'b1;
+    end
+    foreach (order[position]) begin
+      int unsigned index = order[position];
+      longint grant = env.port[attempts[index].port].grant_cycles[slice][0][$];
+      if (attempts[index].contended) begin
+        while (env.cycle < grant + attempts[index].offset - 8) env.wait_cycles(1);
+        contend(attempts[index], grant);
+      end
+      judge(index, grant);
+    end
+
+    // No used reservation times out later, and every port is idle
+    while (env.cycle < last_grant + RSV_TIMEOUT + 200) env.wait_cycles(1);
+    foreach (env.port[port]) env.port[port].wait_idle();
+    env.wait_memory_quiet(100);
+    env.regs.check_record(0, 0, $sformatf("request record at the end of round %0d", round_index),
+                          -1, 0);
+  endtask
+endclass
