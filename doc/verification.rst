@@ -131,9 +131,11 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        after a freed tracker against an owed READ). ``rsv_timeout_port``: in two
        rounds, every port is owed a READ credit of one slice and is granted on its
        own, 300 cycles after the port before, and sends its credited read 4087 to
-       4100 cycles after its grant pulse. One port's read meets two full-line writes
-       from each other port in front of the slice. The bench takes the pulse and the
-       handshake cycles at the port. A read whose handshake is at most 4095 cycles
+       4100 cycles after its grant pulse. One more read waits in front of the slice
+       after its handshake: 4086 cycles after its pulse behind four full-line writes
+       of each other port, and 4080 cycles after its pulse while another port holds
+       its response ready low with 24 ERRORs due from the slice, until 60 cycles after
+       the handshake. The bench takes the pulse and the handshake cycles at the port. A read whose handshake is at most 4095 cycles
        after the pulse must get DATA with nothing logged, and a later one ERROR with
        ``ERR_REQ_RSV_TIMEOUT`` and ``ERR_REQ_CREDIT`` logged.
    * - Response time

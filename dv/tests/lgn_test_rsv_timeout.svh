@@ -4,7 +4,10 @@ class lgn_test_rsv_timeout extends lgn_test;
   localparam int unsigned FILLER_PORT = 7;
   localparam int unsigned CONTENDED_PORT = 7;
   localparam int unsigned GRANT_SPACING = 300;  // cycles between grants, so records stay apart
-  localparam int unsigned COMPETITORS = 2;  // full-line writes per other port beside the contended read
+  localparam int unsigned COMPETITORS = 4;  // full-line writes per other port beside the contended read
+  localparam int unsigned HELD_PORT = 6;  // holds its response ready low while its ERRORs queue
+  localparam int unsigned HELD_ERRORS = 24;
+  localparam int unsigned HELD_AFTER = 60;  // cycles after the contended offer that ready stays low
   localparam longint KEEP_LIMIT = RSV_TIMEOUT - 1;  // latest handshake after the pulse that keeps it
   localparam longint LOSE_FROM = RSV_TIMEOUT;  // earliest handshake after the pulse that loses it
 
@@ -12,7 +15,7 @@ class lgn_test_rsv_timeout extends lgn_test;
     lgn_tb_request request;
     int unsigned port;
     longint offset;
-    bit contended;
+    int unsigned contention;  // 0 none, 1 writes of the other ports, 2 ERRORs of a stalled port
     longint seen;  // handshake cycle minus grant pulse cycle
     bit keep;
     bit lose;
@@ -34,8 +37,8 @@ class lgn_test_rsv_timeout extends lgn_test;
 
   virtual task run();
     longint offsets[2][lgn_pkg::NUM_PORTS] = '{
-        '{4088, 4090, 4092, 4094, 4096, 4098, 4100, 4090},
-        '{4089, 4091, 4093, 4095, 4097, 4099, 4087, 4095}
+        '{4088, 4090, 4092, 4094, 4096, 4098, 4100, 4086},
+        '{4089, 4091, 4093, 4095, 4097, 4099, 4087, 4080}
     };
     env.cycle_limit = longint'(env.sets) + 2 * (3000 + 8 * GRANT_SPACING + RSV_TIMEOUT + 1000);
     slice = lgn_random::range(0, lgn_pkg::NUM_SLICES - 1);
@@ -58,7 +61,7 @@ class lgn_test_rsv_timeout extends lgn_test;
       end
       foreach (shuffled[port]) round_offsets[port] = shuffled[port];
       round_offsets[CONTENDED_PORT] = offsets[round_index][CONTENDED_PORT];
-      round(round_index, round_offsets);
+      round(round_index, round_offsets, round_index + 1);
     end
     lgn_report::info($sformatf("slice %0d: %0d credited reads kept their reservation, %0d lost it",
                                slice, kept, lost));
@@ -66,7 +69,7 @@ class lgn_test_rsv_timeout extends lgn_test;
 
   // FILL
   // The slice's READ trackers wait on held fills, so one read from every port is retried
-  task fill_and_retry(longint offsets[lgn_pkg::NUM_PORTS]);
+  task fill_and_retry(longint offsets[lgn_pkg::NUM_PORTS], int unsigned contention);
     lgn_tb_request fillers[$];
     env.mem[slice].hold_reads = 1;
     env.mem[slice].interleave = 0;
@@ -87,7 +90,7 @@ class lgn_test_rsv_timeout extends lgn_test;
       attempt.request.resend_offset = offsets[port];
       attempt.port = port;
       attempt.offset = offsets[port];
-      attempt.contended = port == CONTENDED_PORT;
+      attempt.contention = (port == CONTENDED_PORT) ? contention : 0;
       attempt.seen = -1;
       env.port[port].send(attempt.request);
       attempts.push_back(attempt);
@@ -155,10 +158,22 @@ class lgn_test_rsv_timeout extends lgn_test;
     else if (!attempts[index].keep) request.check = 0;
   endtask
 
-  // Legal writes from every other port reach the slice beside the contended read, so that
-  // it waits in front of the slice after its handshake
+  // The contended read waits in front of the slice after its handshake, either behind
+  // legal writes of every other port or while one port holds its response ready low with
+  // ERRORs of its illegal requests queued in the slice
   task contend(attempt_t attempt, longint grant);
     longint offer = grant + attempt.offset;
+    if (attempt.contention == 2) begin
+      env.port[HELD_PORT].response_ready_percent = 0;
+      for (int unsigned index = 0; index < HELD_ERRORS; index++) begin
+        lgn_tb_request request = lgn_tb_request::make(4'hC, lgn_env::addr_of(fresh_line()), 0, 0);
+        request.not_before = offer - 30;
+        env.port[HELD_PORT].send(request);
+      end
+      while (env.cycle < offer + HELD_AFTER) env.wait_cycles(1);
+      env.port[HELD_PORT].response_ready_percent = 100;
+      return;
+    end
     for (int unsigned port = 0; port < lgn_pkg::NUM_PORTS; port++) begin
       if (port == attempt.port) continue;
       for (int unsigned index = 0; index < COMPETITORS; index++) begin
@@ -177,9 +192,13 @@ class lgn_test_rsv_timeout extends lgn_test;
     lgn_err_code_e code;
     int unsigned count;
     logic [51:0] info;
+    int unsigned others;  // events of the stalled port's illegal requests
+    string beside[3] = '{"", " behind writes of every other port",
+                         " while another port's ERRORs stall the slice"};
     while (!request.done && env.cycle < grant + attempts[index].offset + 2000) env.wait_cycles(1);
     env.wait_cycles(20);
     attempt = attempts[index];
+    others = (attempt.contention == 2) ? HELD_ERRORS : 0;
     env.regs.read_record(0, 0, valid, code, count, info);
     env.regs.clear_record(0, 0);
     if (!request.done) begin
@@ -191,7 +210,7 @@ class lgn_test_rsv_timeout extends lgn_test;
                      attempt.port,
                      attempt.offset,
                      attempt.seen,
-                     attempt.contended ? " with other ports' writes in front of the slice" : "",
+                     beside[attempt.contention],
                      request.rtype.name()
                      ));
     if (attempt.seen < 0) begin
@@ -208,13 +227,14 @@ class lgn_test_rsv_timeout extends lgn_test;
              attempt.seen,
              request.rtype.name()
              ));
-      if (count != 0)
+      if (count != others)
         fail($sformatf(
-             "%s: handshake %0d cycles after its grant pulse, %0d request errors logged (first %s), expected none",
+             "%s: handshake %0d cycles after its grant pulse, %0d request errors logged (first %s), expected %0d",
              request.describe(),
              attempt.seen,
              count,
-             code.name()
+             code.name(),
+             others
              ));
     end else if (attempt.lose) begin
       lost++;
@@ -225,33 +245,41 @@ class lgn_test_rsv_timeout extends lgn_test;
              attempt.seen,
              request.rtype.name()
              ));
-      if (count != 2)
+      if (count != others + 2)
         fail($sformatf(
-             "%s: %0d request errors logged, expected the time-out and ERR_REQ_CREDIT",
+             "%s: %0d request errors logged, expected the time-out and ERR_REQ_CREDIT beside %0d",
              request.describe(),
-             count
+             count,
+             others
              ));
-      else if (code == ERR_REQ_RSV_TIMEOUT) begin
-        if (info != 52'(attempt.port))
-          fail($sformatf("%s: time-out logged with info %h, expected port %0d READ",
-                         request.describe(), info, attempt.port));
-      end else if (code == ERR_REQ_CREDIT) begin
-        if (info != 52'(request.addr))
-          fail($sformatf("%s: ERR_REQ_CREDIT logged with info %h", request.describe(), info));
-      end else begin
-        fail($sformatf("%s: first request error %s, expected the time-out or ERR_REQ_CREDIT",
-                       request.describe(), code.name()));
-      end
+      else if (others == 0) check_first(attempt, code, info);
     end
   endtask
 
-  task round(int unsigned round_index, longint offsets[lgn_pkg::NUM_PORTS]);
+  // The record holds the first of the two events, which may be either
+  function void check_first(attempt_t attempt, lgn_err_code_e code, logic [51:0] info);
+    lgn_tb_request request = attempt.request;
+    if (code == ERR_REQ_RSV_TIMEOUT) begin
+      if (info != 52'(attempt.port))
+        fail($sformatf("%s: time-out logged with info %h, expected port %0d READ",
+                       request.describe(), info, attempt.port));
+    end else if (code == ERR_REQ_CREDIT) begin
+      if (info != 52'(request.addr))
+        fail($sformatf("%s: ERR_REQ_CREDIT logged with info %h", request.describe(), info));
+    end else begin
+      fail($sformatf("%s: first request error %s, expected the time-out or ERR_REQ_CREDIT",
+                     request.describe(), code.name()));
+    end
+  endfunction
+
+  task round(int unsigned round_index, longint offsets[lgn_pkg::NUM_PORTS],
+             int unsigned contention);
     longint last_grant;
     int unsigned order[$];
     bit ordered[lgn_pkg::NUM_PORTS];
     lgn_report::info($sformatf("round %0d in slice %0d", round_index, slice));
     attempts.delete();
-    fill_and_retry(offsets);
+    fill_and_retry(offsets, contention);
     env.regs.clear_record(0, 0);
     foreach (attempts[index]) begin
       automatic int unsigned position = index;
@@ -280,8 +308,8 @@ class lgn_test_rsv_timeout extends lgn_test;
     foreach (order[position]) begin
       int unsigned index = order[position];
       longint grant = env.port[attempts[index].port].grant_cycles[slice][0][$];
-      if (attempts[index].contended) begin
-        while (env.cycle < grant + attempts[index].offset - 8) env.wait_cycles(1);
+      if (attempts[index].contention != 0) begin
+        while (env.cycle < grant + attempts[index].offset - 40) env.wait_cycles(1);
         contend(attempts[index], grant);
       end
       judge(index, grant);
