@@ -30,7 +30,7 @@ Units
    * - Distributor
      - ``lgn_dist``, ``lgn_dist_rsp``
      - port registers, slice hash, per-slice round-robin over port heads, per-port
-       round-robin over the slices for responses, grant fan-out
+       round-robin over the slices for responses, grant fan-out, reservation claims
    * - Ingress
      - ``lgn_ingress``, ``lgn_ingress_credit``
      - legality checks, tracker admission, retry and credit, class queues, write beats
@@ -111,8 +111,62 @@ two bits pick the compare that each pool reads. The grant reads it first, and a 
 and a maintenance step read it one step further when the grant fires, so the late
 request only selects. Grant, requests and maintenance thus see the same trackers, and a
 released tracker reaches them all in the same cycle, where the grant takes it for a
-class with credits owed. A reservation that times out is picked from flops as well, and
-it waits a cycle when its port and class use a reservation in the same cycle.
+class with credits owed.
+
+A reservation is claimed at the port, because a credited request can wait in the
+distributor for any time behind other ports or while the slice is not ready. At the
+handshake of a credited header the distributor takes the slice from the hash that it
+already computes for the port queue and the class from the opcode, and registers one
+claim bit per slice, port and class. The slice sees the claim one cycle after the
+handshake, and the request comes one cycle later at the earliest. All the times below
+are counted on the one clock from the grant decision in the credit block (cycle F).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycle
+   * - grant decision, the reservation counts in the pool
+     - F
+   * - grant pulse at the port (interface cycle 0)
+     - F + 2
+   * - reservation can be claimed
+     - F + 3
+   * - claim of a handshake in interface cycle k
+     - F + 3 + k
+   * - last claim that keeps the reservation (k = 4095)
+     - F + 4098
+   * - time-out, the reservation returns to the pool and is logged
+     - F + 4099
+
+The credit block keeps every unclaimed reservation in a slot with its pair, its place
+in the pair's grant order and the cycle of its grant decision. The grant vector is
+registered once more to give the pulse cycle, and a pair's count of claimable
+reservations rises there, so a handshake before the pulse finds none. A claim takes
+the oldest claimable slot of its pair and frees it. Its result, one bit, joins a queue
+per port and class, and the credited request takes the head of its queue when it
+arrives, which is then all that its outcome reads. A claimed reservation is used (also
+by a request that gets ERROR for another reason), and a failed claim gives
+``ERR_REQ_CREDIT``. The reservation stays in the pool counts from the grant decision
+until the request arrives or the reservation times out. The queue has four entries,
+because one port holds at most four credited headers between its handshake and the
+ingress: three in its distributor queue and one in the slice register or the ingress
+header register.
+
+A slot falls due at F + 4099. The match against the cycle counter is made in
+F + 4098 from flops and registered with the slot's pair, and the registered slot is
+returned in F + 4099 without a condition. Grants come at most one a cycle, so at most
+one slot is due in a cycle and time-outs never wait. A due slot is the oldest unclaimed
+one of its pair, which gives the two cycles at the edge of the window:
+
+- A claim of the pair in F + 4098 (interface cycle 4095) takes the matched slot, and
+  the match is then not registered, so the reservation is used and not returned.
+- A claim of the pair in F + 4099 (interface cycle 4096) sees the pair's claimable
+  count less the due slot. It takes the pair's second slot when there is one, and it
+  fails when the due slot was the only one.
+
+The cycle counter has 13 bits, which covers the 4099 cycles of a slot's life.
 
 The tag pipeline issues one operation per cycle. Its sources, from the highest
 priority: tag row writes, woken trackers, the two class queue heads in round-robin,
@@ -384,15 +438,27 @@ with the allocations of the two outcomes since then added as masks, so the choic
 reads registered ways only. Per-partition state (PHG, sPHG, flags, thrash state,
 occupancy, active configuration) is in flops, 16 entries per slice.
 
+The interval miss count adds a miss in the cycle after its strobe, because the strobe
+settles late in T4 and would otherwise sit at the head of the count's carry chain. A
+pending-miss flop holds the miss for that cycle. The boundary compares the count with the
+limit, or with the limit minus one when a miss is pending (both registered at the
+configuration load), so it falls in the cycle of the miss that ends the interval.
+
 The occupancy changes of a lookup settle only after its outcome at T4. To keep the count
 of removed lines out of T4, the changes are registered as they arrive: the allocation
 and its victim's decrement, netted per partition, and for each way whether its line was
 removed and its owner. Each partition's count of removed lines and its net change are
 formed from these registers in the T5 cycle and applied to the occupancy at the end of
 that cycle. The quota flags are
-registered beside the occupancy. Each is computed from the new occupancy against both
-the active and the pending quota, and an interval boundary only selects between the two,
-so the flags always agree with the occupancy and the quota of their cycle. In cycle k
+registered beside the occupancy. Each is computed against both the active and the
+pending quota, and an interval boundary only selects between the two, so the flags
+always agree with the occupancy and the quota of their cycle. The difference of the
+registered occupancy and each quota is formed from flops beside the count of removed
+lines and takes the same change as the occupancy. A change (-17 to +1) moves the bits of
+the difference above its low five by at most one, so only 7-bit sums of the low bits wait
+for the count, and their carry selects between flags of the upper bits. Where the
+occupancy saturates at zero or at its maximum, the flags are taken from the saturated
+occupancy, as in the occupancy register. In cycle k
 the occupancy and the registered flags hold the lookups decided at T4 up to k-2, one
 cycle behind the rest of the partition state. A saturated slack (occupancy minus quota,
 6 bits) is registered with the flags and is computed in the same way, against both
