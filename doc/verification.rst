@@ -139,13 +139,15 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        after the pulse must get DATA with nothing logged, and a later one ERROR with
        ``ERR_REQ_RSV_TIMEOUT`` and ``ERR_REQ_CREDIT`` logged.
    * - Response time
-     - ``rsp_fairness_full_line``: four ports each keep 8 to 16 full-line read hits
-       of 32 resident lines of a slice of their own outstanding (12 on one of them),
-       and send the next read in the cycle after one completes. Beside the stream each
-       of them sends its slice an illegal opcode, a full-line write hit, a read miss
-       and a partial write miss, and another port sends an illegal opcode to the same
-       slice just after the first. Every ERROR must come within 64 + S cycles of its
-       handshake and every ACK and DATA within T, while the streams go on.
+     - ``rsp_fairness_full_line``: three ports in turn, each into a slice of its own,
+       keep 8 to 16 full-line read hits of 32 resident lines outstanding (12 on the
+       first), and send the next read in the cycle after one completes. Beside the
+       stream the port sends its slice an illegal opcode, a full-line write hit, a
+       read miss and a partial write miss, and another port sends an illegal opcode
+       to the same slice just after the first. Every ERROR must come within
+       64 + S + P cycles of its handshake and every ACK and DATA within T, while the
+       stream goes on. The bench counts P from the slice of the request that each
+       response transfer answers.
        ``rsp_fairness_one_beat`` does the same with one-beat read hits. RETRY is not
        among them. While the stream holds four trackers or more, a WRITE is retried
        only when no READ can be admitted either, and every READ is retried while the

@@ -23,6 +23,7 @@ class lgn_requester;
   longint last_transfer_cycle[int unsigned];  // by request serial, the handshake with last set
   int unsigned completed;
   int unsigned beats_by_slice[lgn_pkg::NUM_SLICES];  // DATA beats taken, by the request's slice
+  longint taken_cycle[lgn_pkg::NUM_SLICES] = '{default: -1};  // last response taken, by slice
   int unsigned watchdog_fails;
 
   // Legal requests answered since reset that had a final lookup, for the counter check
@@ -394,6 +395,7 @@ class lgn_requester;
       return;
     end
     request = outstanding[rid];
+    taken_cycle[request.slice()] = cycle;
     if (request.first_beat_cycle < 0) request.first_beat_cycle = cycle;
 
     case (rsp.rtype)

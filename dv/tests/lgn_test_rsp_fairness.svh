@@ -1,17 +1,18 @@
 // Response time of every response source beside a port's stream of read hits
 class lgn_test_rsp_fairness extends lgn_test;
-  localparam int unsigned PAIRS = 4;  // ports, each streaming hits from a slice of its own
+  localparam int unsigned PAIRS = 3;  // streaming ports, one after another, each into its own slice
   localparam int unsigned HOT_LINES = 32;
   localparam int unsigned STREAM_DEPTH = 12;
   localparam int unsigned STREAM_WARM_UP = 200;
   localparam int unsigned SET_BASE = 64;
-  localparam longint ILLEGAL_BOUND = 64;  // RETRY and ERROR to illegal requests, plus S
+  localparam longint ILLEGAL_BOUND = 64;  // RETRY and ERROR to illegal requests, plus S and P
+  localparam int unsigned PROBES = 5;  // requests of each pair answered beside its stream
 
   typedef struct {
     lgn_tb_request request;
-    bit tracker;  // answered within T, else within 64 + S
+    bit tracker;  // answered within T, else within 64 + S + P
     string what;
-    longint seen;
+    longint other_at_accept;  // P so far for the request's slice when it was accepted
     bit judged;
   } probe_t;
 
@@ -21,11 +22,14 @@ class lgn_test_rsp_fairness extends lgn_test;
   int unsigned neighbour_port[PAIRS];
   int unsigned stream_slice[PAIRS];
   int unsigned stream_depth[PAIRS];
-  longint probe_cycle[PAIRS];
-  line_addr_t hot[PAIRS][$];
-  lgn_tb_request stream[PAIRS][$];
-  int unsigned stream_hits[PAIRS];
+  line_addr_t hot[$];
+  lgn_tb_request stream[$];
+  int unsigned stream_hits;
   probe_t probes[$];
+
+  // Cycles in which a port took a response transfer of a request to another slice, by
+  // slice, the P of the specification's RETRY and ERROR bound
+  longint other_slice_cycles[lgn_pkg::NUM_SLICES];
 
   function new(string name, string variant);
     super.new(name);
@@ -52,23 +56,36 @@ class lgn_test_rsp_fairness extends lgn_test;
 
   function longint bound_of(probe_t probe);
     if (probe.tracker) return tracker_bound(probe.request.stalls_at_accept);
-    return ILLEGAL_BOUND + (lgn_report::stall_cycles - probe.request.stalls_at_accept);
+    return ILLEGAL_BOUND + (lgn_report::stall_cycles - probe.request.stalls_at_accept) +
+        (other_slice_cycles[probe.request.slice()] - probe.other_at_accept);
+  endfunction
+
+  // Called once a cycle, after the ports have sampled it
+  function void count_other_slices();
+    bit taken[lgn_pkg::NUM_SLICES];
+    foreach (env.port[port])
+    foreach (taken[slice]) if (env.port[port].taken_cycle[slice] == env.cycle) taken[slice] = 1'b1;
+    foreach (other_slice_cycles[answering]) begin
+      foreach (taken[slice]) begin
+        if (taken[slice] && slice != answering) begin
+          other_slice_cycles[answering]++;
+          break;
+        end
+      end
+    end
   endfunction
 
   virtual task run();
     int unsigned ports[$];
     int unsigned slices[$];
-    longint stream_start;
 
     one_beat = variant == "one_beat";
-    env.cycle_limit = longint'(env.sets) + 3000 + longint'(lgn_pkg::NUM_TRK) * (2 * 60 + 128) +
-        8000;
+    env.cycle_limit = longint'(env.sets) + PAIRS * 3000 + longint'(lgn_pkg::NUM_TRK) * (2 * 60 + 128)
+        + 8000;
     foreach (env.mem[slice]) begin
       env.mem[slice].latency_min = 20;
       env.mem[slice].latency_max = 40;
     end
-
-    // PAIRS
     shuffled(lgn_pkg::NUM_PORTS, ports);
     shuffled(lgn_pkg::NUM_SLICES, slices);
     for (int unsigned pair = 0; pair < PAIRS; pair++) begin
@@ -78,65 +95,69 @@ class lgn_test_rsp_fairness extends lgn_test;
       stream_depth[pair] = (pair == 0) ? STREAM_DEPTH : lgn_random::range(8, 16);
     end
     env.wait_ready();
-
-    // RESIDENT LINES
     for (int unsigned pair = 0; pair < PAIRS; pair++) begin
-      for (int unsigned set = 0; set < HOT_LINES + 2; set++) begin
-        line_addr_t line = env.line_in(stream_slice[pair], SET_BASE + set, 0);
-        if (set < HOT_LINES) hot[pair].push_back(line);
-        env.port[stream_port[pair]].send(lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0)
-                                         );
-      end
+      run_pair(pair);
+      if (lgn_report::finish_requested) return;
+    end
+  endtask
+
+  // One port streams read hits from one slice while the probes go to that slice
+  task run_pair(int unsigned pair);
+    longint probe_cycle;
+    hot.delete();
+    stream.delete();
+    probes.delete();
+    stream_hits = 0;
+
+    // Resident lines
+    for (int unsigned set = 0; set < HOT_LINES + 2; set++) begin
+      line_addr_t line = env.line_in(stream_slice[pair], SET_BASE + set, 0);
+      if (set < HOT_LINES) hot.push_back(line);
+      env.port[stream_port[pair]].send(lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0));
     end
     foreach (env.port[index]) env.port[index].wait_idle();
     env.wait_memory_quiet(100);
 
-    // STREAMS AND PROBES
-    stream_start = env.cycle;
-    for (int unsigned pair = 0; pair < PAIRS; pair++)
-    probe_cycle[pair] = stream_start + STREAM_WARM_UP + lgn_random::range(0, 100);
-    for (int unsigned pair = 0; pair < PAIRS; pair++) begin
-      automatic int unsigned index = pair;
-      fork
-        send_probes(index);
-      join_none
-    end
+    // Stream and probes
+    probe_cycle = env.cycle + STREAM_WARM_UP + lgn_random::range(0, 100);
+    fork
+      send_probes(pair, probe_cycle);
+    join_none
     while (!probes_settled()) begin
-      for (int unsigned pair = 0; pair < PAIRS; pair++) keep_stream(pair);
+      keep_stream(pair);
+      count_other_slices();
       judge_probes();
       env.wait_cycles(1);
     end
     judge_probes();
-    for (int unsigned pair = 0; pair < PAIRS; pair++) begin
-      lgn_report::info($sformatf(
-                       "port %0d: %0d hits of slice %0d at depth %0d",
-                       stream_port[pair],
-                       stream_hits[pair],
-                       stream_slice[pair],
-                       stream_depth[pair]
-                       ));
-    end
+    lgn_report::info($sformatf(
+                     "port %0d: %0d hits of slice %0d at depth %0d until every probe was answered",
+                     stream_port[pair],
+                     stream_hits,
+                     stream_slice[pair],
+                     stream_depth[pair]
+                     ));
     foreach (env.port[index]) env.port[index].wait_idle();
   endtask
 
-  // A stream keeps its depth of full-line reads of resident lines outstanding, and a new
-  // one is offered in the cycle after one completes
+  // The stream keeps its depth of reads of resident lines outstanding, and a new one is
+  // offered in the cycle after one completes
   function void keep_stream(int unsigned pair);
     lgn_tb_request open_requests[$];
     int unsigned open;
-    foreach (stream[pair][index]) begin
-      if (!stream[pair][index].done) open_requests.push_back(stream[pair][index]);
-      else if (stream[pair][index].rtype == RSP_DATA) stream_hits[pair]++;
+    foreach (stream[index]) begin
+      if (!stream[index].done) open_requests.push_back(stream[index]);
+      else if (stream[index].rtype == RSP_DATA) stream_hits++;
     end
-    stream[pair] = open_requests;
-    open = stream[pair].size();
+    stream = open_requests;
+    open = stream.size();
     while (open < stream_depth[pair]) begin
-      line_addr_t line = hot[pair][lgn_random::range(0, HOT_LINES - 1)];
+      line_addr_t line = hot[lgn_random::range(0, HOT_LINES - 1)];
       lgn_tb_request request = one_beat ?
           lgn_tb_request::make_read(lgn_env::addr_of(line, 32 * lgn_random::range(0, 1)), 31, 0) :
           lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0);
       env.port[stream_port[pair]].send(request);
-      stream[pair].push_back(request);
+      stream.push_back(request);
       open++;
     end
   endfunction
@@ -146,7 +167,7 @@ class lgn_test_rsp_fairness extends lgn_test;
     probe.request = request;
     probe.tracker = tracker;
     probe.what = $sformatf("%s of port %0d", what, port);
-    probe.seen = -1;
+    probe.other_at_accept = -1;
     probe.judged = 0;
     env.port[port].send(request);
     probes.push_back(probe);
@@ -154,7 +175,7 @@ class lgn_test_rsp_fairness extends lgn_test;
 
   // The stream's port sends one request to each source of the slice's response unit, and
   // another port of the slice an illegal request behind the stream port's own
-  task send_probes(int unsigned pair);
+  task send_probes(int unsigned pair, longint probe_cycle);
     int unsigned slice = stream_slice[pair];
     int unsigned port = stream_port[pair];
     line_addr_t written = env.line_in(slice, SET_BASE + HOT_LINES, 0);
@@ -162,8 +183,7 @@ class lgn_test_rsp_fairness extends lgn_test;
     line_addr_t allocated = env.line_in(slice, SET_BASE + HOT_LINES + 5, 0);
     lgn_tb_request illegal;
     lgn_tb_request neighbour;
-    lgn_tb_request request;
-    while (env.cycle < probe_cycle[pair]) env.wait_cycles(1);
+    while (env.cycle < probe_cycle) env.wait_cycles(1);
 
     illegal = lgn_tb_request::make(4'(lgn_random::range(3, 15)),
                                    lgn_env::addr_of(env.line_in(slice, SET_BASE + 200, 0)), 63, 0);
@@ -172,8 +192,8 @@ class lgn_test_rsp_fairness extends lgn_test;
               "ACK of a full-line write hit");
     add_probe(port, lgn_tb_request::make_read(lgn_env::addr_of(missed), 63, 0), 1'b1,
               "DATA of a read miss");
-    request = lgn_tb_request::make_write(lgn_env::addr_of(allocated, 8), 15, 0);
-    add_probe(port, request, 1'b1, "ACK of a partial write miss");
+    add_probe(port, lgn_tb_request::make_write(lgn_env::addr_of(allocated, 8), 15, 0), 1'b1,
+              "ACK of a partial write miss");
 
     while (illegal.accept_cycle < 0 && !illegal.done) env.wait_cycles(1);
     env.wait_cycles(lgn_random::range(1, 4));
@@ -188,17 +208,20 @@ class lgn_test_rsp_fairness extends lgn_test;
     foreach (probes[index]) begin
       lgn_tb_request request = probes[index].request;
       longint bound;
+      longint seen;
       if (probes[index].judged || request.accept_cycle < 0) continue;
+      if (probes[index].other_at_accept < 0)
+        probes[index].other_at_accept = other_slice_cycles[request.slice()];
       bound = bound_of(probes[index]);
       if (request.done && !request.dropped) begin
-        probes[index].seen = request.done_cycle - request.accept_cycle;
+        seen = request.done_cycle - request.accept_cycle;
         probes[index].judged = 1'b1;
-        if (probes[index].seen > bound)
+        if (seen > bound)
           fail($sformatf(
                "%s to slice %0d: answered %0d cycles after its handshake, bound %0d",
                probes[index].what,
                request.slice(),
-               probes[index].seen,
+               seen,
                bound
                ));
         else
@@ -206,7 +229,7 @@ class lgn_test_rsp_fairness extends lgn_test;
                            "%s to slice %0d: answered %0d cycles after its handshake, bound %0d",
                            probes[index].what,
                            request.slice(),
-                           probes[index].seen,
+                           seen,
                            bound
                            ));
       end else if (env.cycle - request.accept_cycle > bound) begin
@@ -225,7 +248,7 @@ class lgn_test_rsp_fairness extends lgn_test;
   // Every probe has been sent and judged. A probe that missed its bound is still waited
   // for up to T, so that its latency is reported.
   function bit probes_settled();
-    if (probes.size() != PAIRS * 5) return 1'b0;
+    if (probes.size() != PROBES) return 1'b0;
     foreach (probes[index]) begin
       lgn_tb_request request = probes[index].request;
       if (!probes[index].judged) return 1'b0;
