@@ -134,10 +134,11 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        4100 cycles after its grant pulse. One more read waits in front of the slice
        after its handshake: 4086 cycles after its pulse behind four full-line writes
        of each other port, and 4080 cycles after its pulse while another port holds
-       its response ready low with 24 ERRORs due from the slice, until 60 cycles after
-       the handshake. The bench takes the pulse and the handshake cycles at the port. A read whose handshake is at most 4095 cycles
-       after the pulse must get DATA with nothing logged, and a later one ERROR with
-       ``ERR_REQ_RSV_TIMEOUT`` and ``ERR_REQ_CREDIT`` logged.
+       its response ready low with 24 ERRORs due from the slice, until 60 cycles
+       after the handshake. The bench takes the pulse and the handshake cycles at the
+       port. A read whose handshake is at most 4095 cycles after the pulse claims the
+       reservation and must get DATA with nothing logged, and a later one must get
+       ERROR with ``ERR_REQ_RSV_TIMEOUT`` and ``ERR_REQ_CREDIT`` logged.
    * - Response time
      - ``rsp_fairness_full_line``: three ports in turn, each into a slice of its own,
        keep 8 to 16 full-line read hits of 32 resident lines outstanding (12 on the
