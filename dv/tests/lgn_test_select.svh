@@ -26,6 +26,8 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_reset_outputs reset_outputs;
   lgn_test_tag_install_lookup tag_install_lookup;
   lgn_test_maint_slow_b maint_slow_b;
+  lgn_test_rsp_fairness rsp_fairness;
+  lgn_test_rsv_timeout rsv_timeout;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -173,6 +175,14 @@ function automatic lgn_test lgn_select_test(string name);
     "maint_clean_slow_b": begin
       maint_slow_b = new(name);
       test = maint_slow_b;
+    end
+    "rsp_fairness_full_line", "rsp_fairness_one_beat": begin
+      rsp_fairness = new(name, name.substr(13, name.len() - 1));
+      test = rsp_fairness;
+    end
+    "rsv_timeout_port": begin
+      rsv_timeout = new(name);
+      test = rsv_timeout;
     end
     default: test = null;
   endcase

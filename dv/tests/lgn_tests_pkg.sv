@@ -29,6 +29,8 @@ package lgn_tests_pkg;
   `include "lgn_test_reset_outputs.svh"
   `include "lgn_test_tag_busy_link.svh"
   `include "lgn_test_maint_slow_b.svh"
+  `include "lgn_test_rsp_fairness.svh"
+  `include "lgn_test_rsv_timeout.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
