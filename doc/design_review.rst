@@ -1806,3 +1806,61 @@ every one passed. None of the rows is a design fault.
        DATA and ACK of the fixed traffic's requests only. The plan says so, and
        ``lgn_slice_answer_chk`` carries the check in simulation.
      - ``lgn_slice_answer_chk``
+
+Review of the response turns and the claim at the port
+------------------------------------------------------
+
+Two changes were written into the architecture and the interface specification before
+their RTL: the slice response unit's source turns with the withhold of hit reservations
+for a waiting source, and the claim of a reservation at the handshake of the credited
+request with the time-out counted from the grant pulse. A reviewer with no part in them
+worked cases through the plan cycle by cycle, from the requirements and the two
+documents alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - RC-1
+     - A credited handshake in interface cycle 4095 is claimed in the cycle in which the
+       time-out match of its slot is made from flops that still show the slot
+       unclaimed. The slot is then returned while the request is admitted on it, so the
+       pool counts one tracker more than exists and a spurious time-out is logged.
+     - data corruption
+     - A claim that takes the slot in the match cycle drops the due match, so the
+       reservation is used and not returned. The architecture states both edge cycles.
+     - ``rsv_timeout_port`` (handshakes 4087 to 4100 after the pulse)
+   * - RC-2
+     - A handshake in interface cycle 4096 is claimed in the cycle in which the pair's
+       only slot falls due. The plan said only that such a claim takes the pair's second
+       slot, and a claim counted from the pair's claimable count would succeed.
+     - unspecified behaviour
+     - The claim sees its pair's count less the due slot and fails, so the request gets
+       ERROR with ``ERR_REQ_CREDIT`` and the time-out is logged.
+     - ``rsv_timeout_port``
+   * - RC-3
+     - A port that takes two-beat hits from all eight slices pops its queue in one
+       slice only on that slice's turns, so an ERROR written there leaves about 98
+       cycles after its request with the port ready in every cycle. The counted bounds
+       leave out the cycles in which the distributor serves other slices, but the
+       interface's 64 + S did not.
+     - bound broken
+     - The interface bound is 64 + S + P, with P the cycles in which any port takes a
+       beat from another slice than the one answering. Any port counts, because the
+       ingress answers every port from one FIFO. The bound is therefore weak under load
+       on many ports. Reasoned from the counted bounds, not simulated with P above zero.
+     - ``rsp_fairness_full_line``, ``rsp_fairness_one_beat`` (P = 0)
+   * - RC-4
+     - The state table let a port leave the hit turn without a reservation when a
+       source waited again, against the text. With a steady supply of ACK and RETRY and
+       the T0 slot taken by higher-priority ops, a read could wait without bound.
+     - unspecified behaviour
+     - The hit turn ends only with a reservation of the port. The RTL already did so,
+       the table is corrected and the queue checker asserts it (``a_turn_kept``,
+       ``a_turn_taken``).
+     - checker assertions in every top-level test

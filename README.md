@@ -564,7 +564,8 @@ their list.
   architecture and is reasoned, not simulated: the `rsp_fairness_*` tests keep P at zero.
   The ingress answers every port from one FIFO of four entries, so a head that waits for
   one port holds the RETRY and ERROR of the others, which is why P and S count the cycles
-  of any port.
+  of any port. Under load on several ports P grows with almost every cycle, so the bound
+  is then weak. Per-port answer queues in the ingress would tighten it and are not built.
 - Memory after clean-all is proved in two parts that meet at the maintenance engine's
   ports: the walk of `lgn_maint` alone by k-induction, and one dirty line's clean step in
   the whole slice (4 sets, 2 ways) bounded to 26 cycles. The line task covers a step
