@@ -548,6 +548,27 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``tracker_random_1`` to ``tracker_random_3``, ``tracker_reset``,
        ``tracker_backpressure``, ``tracker_victim_window``, ``tracker_wakes``,
        ``tracker_set_order``, ``tracker_chain_heads``, described below.
+   * - Slice at 9 trackers (``dv/unit/slice_small``)
+     - ``slice_small_clean_slow_b`` and ``slice_small_clean_slow_r`` drive one
+       ``lgn_slice`` at 4 sets, 2 ways and 9 trackers with the checkers of
+       ``rtl/lgn_sim.f`` bound. Requests enter on port 0, and a memory model in the bench
+       answers in order, 20 cycles after each AR or last W unless a test holds it longer.
+       In ``slice_small_clean_slow_b`` a dirty line of partition 3 is cleaned by a clean
+       of every line while the memory holds its B for 32,000 cycles, which is longer
+       than the 30,000 cycles that ``a_walk_progress`` allows a walk without progress. At
+       9 trackers the write-back holds the only tracker that maintenance can take, so the
+       walk waits on the memory for all of that time. Partition 3's quota is set to 0 and
+       the interval ends while the clean runs. The clean must be done after the B, with
+       the written line in memory. The drain must then bring the occupancy of partition 3
+       to 0 with no further memory write, and a read of the line must miss and return the
+       written data. In ``slice_small_clean_slow_r`` a read miss waits 32,000 cycles for
+       its R while a clean of every line runs. The clean must be done after the R and
+       write nothing, the read must return the memory's data, and a second read must
+       hit. Both tests fail on a RETRY or ERROR response, an error event, a checker
+       assertion or the bench's cycle budget of 50,000 cycles. The top-level bench builds
+       its slices with 64 trackers, where maintenance keeps two trackers of its own and
+       can take free ones, so one write-back does not stop the walk and the top-level
+       tests cannot reach this case.
 
 Victim line flips
 ~~~~~~~~~~~~~~~~~
