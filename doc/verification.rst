@@ -2751,7 +2751,7 @@ the list does, on its read timing and with no assertion. ``rand_malformed``,
 limit at a load average near 35 and passed when run again with a limit of 1,800 s.
 ``rand_mix`` used no more processor time with the checker than the bench of the main
 branch without it. The six random tests above, the 2048-set build and the unit benches
-were not run with it, and no unit bench builds ``lgn_slice``.
+were not run with it, and no unit bench built ``lgn_slice`` at the time.
 
 Two faults planted in copies of ``lgn_slice_resp`` (deliberate test faults, not part of
 the design) failed ``resp_once`` at depth 8 from the warm start of the earlier version of
