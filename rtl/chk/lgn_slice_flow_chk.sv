@@ -17,6 +17,7 @@ module lgn_slice_flow_chk
     input lgn_rsp_t       [NUM_PORTS-1:0]                  slice_dist_rsp_o,
     input logic           [NUM_PORTS-1:0]                  dist_slice_rsp_pop_i,
     input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_o,
+    input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_i,
 
     // INGRESS AND TRACKERS
     input logic                                          ing_trk_alloc_valid,
@@ -39,6 +40,8 @@ module lgn_slice_flow_chk
   localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
   localparam int unsigned PAIR_W = $clog2(NUM_PAIRS);
   localparam int unsigned COUNT_W = 10;
+  localparam int unsigned CLAIM_DEPTH = DIST_PORT_DEPTH + 1;
+  localparam int unsigned CLAIM_PTR_W = $clog2(CLAIM_DEPTH);
 
   // REQUEST FRAMING
   logic           req_fire;
@@ -79,17 +82,64 @@ module lgn_slice_flow_chk
   logic [NUM_PAIRS-1:0]              cancel_event;
   logic [NUM_PAIRS-1:0]              timeout_event;
 
+  // Claims
+  // A reservation can be claimed from the cycle after the grant is on the slice output,
+  // when the port sees its pulse. A claim takes one of its pair when any is left after a
+  // time-out of the same cycle. The claim results of a pair queue up in order, and a
+  // credited request takes the oldest when it completes.
+  logic [NUM_PAIRS-1:0][    COUNT_W-1:0] open_q;  // claimable and unclaimed
+  logic [NUM_PAIRS-1:0]                  grant_q;
+  logic [NUM_PAIRS-1:0]                  claim;
+  logic [NUM_PAIRS-1:0]                  claim_ok;
+  logic [NUM_PAIRS-1:0][CLAIM_DEPTH-1:0] result_q;
+  logic [NUM_PAIRS-1:0][CLAIM_PTR_W-1:0] write_ptr_q;
+  logic [NUM_PAIRS-1:0][CLAIM_PTR_W-1:0] read_ptr_q;
+  logic [NUM_PAIRS-1:0][  CLAIM_PTR_W:0] queued_q;
+  logic [NUM_PAIRS-1:0]                  claim_pop;
+  logic [NUM_PAIRS-1:0]                  held;  // the pair's next credited request has one
+
   always_comb begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       grant[pair] = slice_dist_grant_o[pair/NUM_CLASSES][pair%NUM_CLASSES];
+      claim[pair] = dist_slice_claim_i[pair/NUM_CLASSES][pair%NUM_CLASSES];
+      timeout_event[pair] = timeout_valid && ({timeout_port, timeout_cls} == PAIR_W'(pair));
+      claim_ok[pair] = open_q[pair] > COUNT_W'(timeout_event[pair]);
+      held[pair] = (queued_q[pair] != '0) && result_q[pair][read_ptr_q[pair]];
+      claim_pop[pair] = req_complete && header.req.credited && (req_pair == PAIR_W'(pair)) &&
+          (queued_q[pair] != '0);
       retry_event[pair] = retry_decided && (req_pair == PAIR_W'(pair)) &&
           (owed_q[pair] != COUNT_W'(OWED_MAX));
       use_event[pair] = req_complete && header.req.credited && (req_pair == PAIR_W'(pair)) &&
-          (rsv_q[pair] != '0);
+          held[pair];
       cancel_event[pair] = req_complete && header.req.credited &&
-          (req_pair == PAIR_W'(pair)) && (rsv_q[pair] == '0) &&
+          (req_pair == PAIR_W'(pair)) && !held[pair] &&
           (owed_q[pair] > COUNT_W'(fire[pair]));
-      timeout_event[pair] = timeout_valid && ({timeout_port, timeout_cls} == PAIR_W'(pair));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q      <= '0;
+      grant_q     <= '0;
+      result_q    <= '0;
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      queued_q    <= '0;
+    end else begin
+      grant_q <= grant;
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        open_q[pair] <= open_q[pair] + COUNT_W'(grant_q[pair]) -
+            COUNT_W'(claim[pair] && claim_ok[pair]) - COUNT_W'(timeout_event[pair]);
+        if (claim[pair]) begin
+          result_q[pair][write_ptr_q[pair]] <= claim_ok[pair];
+          write_ptr_q[pair] <= write_ptr_q[pair] + 1'b1;
+        end
+        if (claim_pop[pair]) begin
+          read_ptr_q[pair] <= read_ptr_q[pair] + 1'b1;
+        end
+        queued_q[pair] <= queued_q[pair] + (CLAIM_PTR_W + 1)'(claim[pair]) -
+            (CLAIM_PTR_W + 1)'(claim_pop[pair]);
+      end
     end
   end
 
@@ -161,6 +211,17 @@ module lgn_slice_flow_chk
 
   // CREDIT PROPERTIES
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
+    // The slice queues a claim result for every credited request in flight
+    a_claim_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        claim[pair] |-> queued_q[pair] - (CLAIM_PTR_W + 1)'(claim_pop[pair]) <
+        (CLAIM_PTR_W + 1)'(CLAIM_DEPTH));
+
+    a_credited_claimed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_complete && header.req.credited && req_pair == PAIR_W'(pair) |->
+        queued_q[pair] != '0);
+
     a_fire_owed :
     assert property (@(posedge clk_i) disable iff (!rst_ni) fire[pair] |-> owed_q[pair] != '0);
 
@@ -178,7 +239,7 @@ module lgn_slice_flow_chk
 
   a_credited_admitted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_complete && header.req.credited && rsv_q[req_pair] != '0 |-> !retry_decided);
+      req_complete && header.req.credited && held[req_pair] |-> !retry_decided);
 
   // TRACKER PROPERTIES
   a_alloc_range :
@@ -233,6 +294,7 @@ bind lgn_slice lgn_slice_flow_chk #(
     .slice_dist_rsp_o      (slice_dist_rsp_o),
     .dist_slice_rsp_pop_i  (dist_slice_rsp_pop_i),
     .slice_dist_grant_o    (slice_dist_grant_o),
+    .dist_slice_claim_i    (dist_slice_claim_i),
     .ing_trk_alloc_valid   (ing_trk_alloc_valid),
     .ing_trk_alloc_trk     (ing_trk_alloc_trk),
     .ing_trk_alloc_attr    (ing_trk_alloc_attr),
