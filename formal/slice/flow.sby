@@ -6,9 +6,9 @@ grant_cover
 
 [options]
 credit: mode bmc
-credit: depth 11
+credit: depth 13
 credit_cover: mode cover
-credit_cover: depth 12
+credit_cover: depth 13
 grant_cover: mode cover
 grant_cover: depth 12
 grant: mode bmc

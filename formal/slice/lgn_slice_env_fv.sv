@@ -14,6 +14,7 @@ module lgn_slice_env_fv
     input lgn_slice_req_t                                  dist_slice_req_i,
     input logic           [NUM_PORTS-1:0]                  slice_dist_rsp_valid_o,
     input logic           [NUM_PORTS-1:0]                  dist_slice_rsp_pop_i,
+    input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_i,
 
     // AXI4 MEMORY
     input logic        slice_mem_r_ready_o,
@@ -40,6 +41,8 @@ module lgn_slice_env_fv
   lgn_slice_req_t req_q;
   logic           second_q;  // the next transfer is the second of a request
   logic [PORT_W-1:0] second_port_q;
+  logic [$clog2(NUM_PORTS*NUM_CLASSES)-1:0] credit_pair_q;  // pair and credit of the header
+  logic           credited_q;
   logic           r_wait_q;
   lgn_axi_r_t     r_q;
   logic           b_wait_q;
@@ -51,12 +54,47 @@ module lgn_slice_env_fv
   logic           cnt_busy_q;
   lgn_cnt_req_t   cnt_req_q;
 
+  // CLAIMS AHEAD OF CREDITED REQUESTS
+  // Claims of each port and class that no credited request at the slice has used yet. The
+  // count drops when the request completes, as the slice's claim queue does.
+  localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
+  localparam int unsigned CLAIM_DEPTH = DIST_PORT_DEPTH + 1;
+  localparam int unsigned CLAIM_COUNT_W = $clog2(CLAIM_DEPTH + 1);
+
+  logic [NUM_PAIRS-1:0][CLAIM_COUNT_W-1:0] claim_count_q;
+  logic [NUM_PAIRS-1:0]                    claim;
+  logic [NUM_PAIRS-1:0]                    claim_use;
+  logic [NUM_PAIRS-1:0][CLAIM_COUNT_W-1:0] claim_kept;
+  logic                                    req_header;
+  logic                                    req_complete;
+  logic [$clog2(NUM_PAIRS)-1:0]            req_pair;
+  logic                                    req_credited;
+
+  assign req_header = dist_slice_req_valid_i && !second_q;
+  assign req_complete = dist_slice_req_valid_i && slice_dist_req_ready_o &&
+      (second_q || dist_slice_req_i.req.last);
+  assign req_pair = second_q ? credit_pair_q : {dist_slice_req_i.port,
+      dist_slice_req_i.req.opcode != OPC_READ};
+  assign req_credited = second_q ? credited_q : dist_slice_req_i.req.credited;
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      claim[pair] = dist_slice_claim_i[pair/NUM_CLASSES][pair%NUM_CLASSES];
+      claim_use[pair] = req_complete && req_credited && (req_pair == pair) &&
+          (claim_count_q[pair] != '0);
+      claim_kept[pair] = claim_count_q[pair] - CLAIM_COUNT_W'(claim_use[pair]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_wait_q    <= 1'b0;
       req_q         <= '0;
       second_q      <= 1'b0;
       second_port_q <= '0;
+      credit_pair_q <= '0;
+      credited_q    <= 1'b0;
+      claim_count_q <= '0;
       r_wait_q      <= 1'b0;
       r_q           <= '0;
       b_wait_q      <= 1'b0;
@@ -73,6 +111,13 @@ module lgn_slice_env_fv
       if (dist_slice_req_valid_i && slice_dist_req_ready_o) begin
         second_q      <= !second_q && !dist_slice_req_i.req.last;
         second_port_q <= dist_slice_req_i.port;
+        if (!second_q) begin
+          credit_pair_q <= req_pair;
+          credited_q    <= dist_slice_req_i.req.credited;
+        end
+      end
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        claim_count_q[pair] <= claim_kept[pair] + CLAIM_COUNT_W'(claim[pair]);
       end
       r_wait_q <= mem_slice_r_valid_i && !slice_mem_r_ready_o;
       r_q      <= mem_slice_r_i;
@@ -110,6 +155,7 @@ module lgn_slice_env_fv
       `LGN_RULE(!regs_slice_mt_valid_i);
       `LGN_RULE(!regs_slice_cnt_valid_i);
       `LGN_RULE(!regs_slice_end_interval_i);
+      `LGN_RULE(dist_slice_claim_i == '0);
     end else begin
       // DISTRIBUTOR
       // The request register holds valid and payload until the slice takes them
@@ -134,6 +180,16 @@ module lgn_slice_env_fv
             dist_slice_req_i.req.opcode,
             dist_slice_req_i.req.part
         ));
+      end
+      // Every credited header was claimed in an earlier cycle, and the slice queues at
+      // most CLAIM_DEPTH claims of a port and class
+      if (req_header && dist_slice_req_i.req.credited) begin
+        `LGN_RULE(claim_count_q[req_pair] != '0);
+      end
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        if (claim[pair]) begin
+          `LGN_RULE(claim_kept[pair] < CLAIM_COUNT_W'(CLAIM_DEPTH));
+        end
       end
       // A port takes a response beat only from a queue that offers one
       `LGN_RULE((dist_slice_rsp_pop_i & ~slice_dist_rsp_valid_o) == '0);

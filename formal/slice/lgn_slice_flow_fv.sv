@@ -12,6 +12,7 @@ module lgn_slice_flow_fv
     input logic                                            slice_dist_req_ready_o,
     input lgn_slice_req_t                                  dist_slice_req_i,
     input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_o,
+    input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_i,
 
     // INGRESS AND TRACKERS
     input logic                ing_trk_alloc_valid,
@@ -61,8 +62,8 @@ module lgn_slice_flow_fv
 
   // CREDIT REFERENCE
   // Owed credits and reservations of every port and class, counted from the RETRY
-  // decisions, the grants and the credited requests. A grant is counted when the slice
-  // decides it, one cycle ahead of its output, so a credited request without a
+  // decisions, the grants, the claims and the credited requests. A grant is counted when
+  // the slice decides it, one cycle ahead of its output, so a credited request without a
   // reservation cancels only a credit that the grant does not take.
   logic [NUM_PAIRS-1:0][COUNT_W-1:0] owed_q;
   logic [NUM_PAIRS-1:0][COUNT_W-1:0] rsv_q;
@@ -77,6 +78,25 @@ module lgn_slice_flow_fv
   logic                              error_decided;
   logic [$clog2(NUM_PAIRS)-1:0]      req_pair;
 
+  // Claims
+  // A reservation can be claimed from the cycle after the grant is on the slice output,
+  // when the port sees its pulse, until it times out. A claim takes one of its pair when
+  // any is left after a time-out of the same cycle. The claim results of a pair queue up
+  // in order, and a credited request takes the oldest when it completes.
+  localparam int unsigned CLAIM_DEPTH = DIST_PORT_DEPTH + 1;
+  localparam int unsigned CLAIM_PTR_W = $clog2(CLAIM_DEPTH);
+
+  logic [NUM_PAIRS-1:0][    COUNT_W-1:0] open_q;  // claimable and unclaimed
+  logic [NUM_PAIRS-1:0]                  grant_q;
+  logic [NUM_PAIRS-1:0]                  claim;
+  logic [NUM_PAIRS-1:0]                  claim_ok;
+  logic [NUM_PAIRS-1:0][CLAIM_DEPTH-1:0] result_q;
+  logic [NUM_PAIRS-1:0][CLAIM_PTR_W-1:0] write_ptr_q;
+  logic [NUM_PAIRS-1:0][CLAIM_PTR_W-1:0] read_ptr_q;
+  logic [NUM_PAIRS-1:0][  CLAIM_PTR_W:0] queued_q;
+  logic [NUM_PAIRS-1:0]                  claim_pop;
+  logic [NUM_PAIRS-1:0]                  held;  // the pair's next credited request has one
+
   assign retry_decided = u_ingress.rsp_push && (u_ingress.rsp_entry.rsp.rtype == RSP_RETRY);
   assign error_decided = u_ingress.rsp_push && (u_ingress.rsp_entry.rsp.rtype == RSP_ERROR);
   assign req_pair = {header.port, hdr_cls};
@@ -85,14 +105,45 @@ module lgn_slice_flow_fv
   always_comb begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       grant[pair] = slice_dist_grant_o[pair/NUM_CLASSES][pair%NUM_CLASSES];
+      claim[pair] = dist_slice_claim_i[pair/NUM_CLASSES][pair%NUM_CLASSES];
+      timeout_event[pair] = u_ingress.timeout_valid &&
+          ({u_ingress.timeout_port, u_ingress.timeout_cls} == pair);
+      claim_ok[pair] = open_q[pair] > COUNT_W'(timeout_event[pair]);
+      held[pair] = (queued_q[pair] != '0) && result_q[pair][read_ptr_q[pair]];
+      claim_pop[pair] = req_complete && header.req.credited && (req_pair == pair) &&
+          (queued_q[pair] != '0);
       retry_event[pair] = retry_decided && (req_pair == pair) &&
           (owed_q[pair] != COUNT_W'(OWED_MAX));
       use_event[pair] = req_complete && header.req.credited && (req_pair == pair) &&
-          (rsv_q[pair] != '0);
+          held[pair];
       cancel_event[pair] = req_complete && header.req.credited && (req_pair == pair) &&
-          (rsv_q[pair] == '0) && (owed_q[pair] > COUNT_W'(fire[pair]));
-      timeout_event[pair] = u_ingress.timeout_valid &&
-          ({u_ingress.timeout_port, u_ingress.timeout_cls} == pair);
+          !held[pair] && (owed_q[pair] > COUNT_W'(fire[pair]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q      <= '0;
+      grant_q     <= '0;
+      result_q    <= '0;
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      queued_q    <= '0;
+    end else begin
+      grant_q <= grant;
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        open_q[pair] <= open_q[pair] + COUNT_W'(grant_q[pair]) -
+            COUNT_W'(claim[pair] && claim_ok[pair]) - COUNT_W'(timeout_event[pair]);
+        if (claim[pair]) begin
+          result_q[pair][write_ptr_q[pair]] <= claim_ok[pair];
+          write_ptr_q[pair] <= write_ptr_q[pair] + 1'b1;
+        end
+        if (claim_pop[pair]) begin
+          read_ptr_q[pair] <= read_ptr_q[pair] + 1'b1;
+        end
+        queued_q[pair] <= queued_q[pair] + (CLAIM_PTR_W + 1)'(claim[pair]) -
+            (CLAIM_PTR_W + 1)'(claim_pop[pair]);
+      end
     end
   end
 
@@ -149,7 +200,7 @@ module lgn_slice_flow_fv
 
   // An allocation that uses a reservation takes no tracker from the pool
   assign pool_alloc = ing_trk_alloc_valid && (ing_mt_alloc_gnt ||
-      !(req_complete && header.req.credited && rsv_q[req_pair] != '0));
+      !(req_complete && header.req.credited && held[req_pair]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,7 +275,7 @@ module lgn_slice_flow_fv
         assert (u_ingress.u_credit.rsv_q[pair] == (TRK_W + 1)'(rsv_q[pair]));
       end
       // A credited request with a reservation is never retried
-      if (req_complete && header.req.credited && rsv_q[req_pair] != '0) begin
+      if (req_complete && header.req.credited && held[req_pair]) begin
         assert (!retry_decided);
       end
       // An admitted request takes exactly one free tracker, and a tracker holds one
@@ -255,9 +306,8 @@ module lgn_slice_flow_fv
 `endif
 `ifdef LGN_FV_FLOW_CREDIT
       cover (|grant);
-      cover (req_complete && header.req.credited && rsv_q[req_pair] != '0 &&
-             ing_trk_alloc_valid);
-      cover (req_complete && header.req.credited && rsv_q[req_pair] == '0);
+      cover (req_complete && header.req.credited && held[req_pair] && ing_trk_alloc_valid);
+      cover (req_complete && header.req.credited && !held[req_pair]);
       cover (|(trk_alloc & trk_seen_busy_q));
 `endif
     end

@@ -176,6 +176,7 @@ module lgn_slice_flush_fv
       .slice_dist_rsp_valid_o   (slice_dist_rsp_valid),
       .slice_dist_rsp_o         (slice_dist_rsp),
       .dist_slice_rsp_pop_i     ('0),
+      .dist_slice_claim_i       ('0),
       .slice_dist_grant_o       (slice_dist_grant),
       .slice_mem_ar_valid_o     (slice_mem_ar_valid),
       .mem_slice_ar_ready_i     (1'b1),

@@ -16,6 +16,7 @@ module lgn_slice_fv
     input logic                                 dist_slice_req_valid_i,
     input lgn_slice_req_t                       dist_slice_req_i,
     input logic           [NUM_PORTS-1:0]       dist_slice_rsp_pop_i,
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_i,
 
     // AXI4 MEMORY
     input logic       mem_slice_ar_ready_i,
@@ -92,10 +93,11 @@ module lgn_slice_fv
   // - R and B IDs are below 16. Any ID at or above TRACKERS is stray alike.
   // - Request and R data are zero. The tasks cut the data array and line buffer RAMs, so
   //   written data is never read back.
-  // - Requests come from ports below 2^PORT_BITS, which behave alike, and their IDs are
-  //   zero, because an ID is only returned with the responses.
+  // - Requests and claims come from ports below 2^PORT_BITS, which behave alike, and the
+  //   request IDs are zero, because an ID is only returned with the responses.
   logic           dist_req_valid;
   lgn_slice_req_t dist_req;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_claim;
   logic [NUM_PORTS-1:0] rsp_pop;
   logic           mem_r_valid;
   logic           mem_b_valid;
@@ -116,6 +118,7 @@ module lgn_slice_fv
   logic                 script_req_valid;
   lgn_slice_req_t       script_req;
   logic [NUM_PORTS-1:0] script_rsp_pop;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] script_claim;
   logic                 script_ready;
   logic                 script_r_valid;
   lgn_axi_r_t           script_r;
@@ -131,6 +134,7 @@ module lgn_slice_fv
   always_comb begin
     dist_req_valid = dist_slice_req_valid_i;
     dist_req     = dist_slice_req_i;
+    dist_claim   = dist_slice_claim_i;
     rsp_pop      = dist_slice_rsp_pop_i;
     mem_r_valid  = mem_slice_r_valid_i;
     mem_b_valid  = mem_slice_b_valid_i;
@@ -147,6 +151,9 @@ module lgn_slice_fv
     dist_req.req.part[PART_W-1:PART_BITS] = '0;
     dist_req.req.rid = '0;
     dist_req.port[PORT_W-1:PORT_BITS] = '0;
+    for (int port = 1 << PORT_BITS; port < NUM_PORTS; port++) begin
+      dist_claim[port] = '0;
+    end
     dist_req.req.data = '0;
     mt_cmd.line[LINE_ADDR_W-1:LINE_BITS] = '0;
     mt_cmd.part[PART_W-1:PART_BITS] = '0;
@@ -172,6 +179,7 @@ module lgn_slice_fv
 `endif
     if (!open) begin
       dist_req_valid   = 1'b0;
+      dist_claim       = '0;
       rsp_pop          = '0;
       mem_r_valid      = 1'b0;
       mem_b_valid      = 1'b0;
@@ -188,6 +196,7 @@ module lgn_slice_fv
       if (warm_q >= 7'(SWEEP_CYCLES)) begin
         dist_req_valid = script_req_valid;
         dist_req       = script_req;
+        dist_claim     = script_claim;
         rsp_pop        = script_rsp_pop;
         mem_r_valid    = script_r_valid;
         mem_r          = script_r;
@@ -243,6 +252,7 @@ module lgn_slice_fv
       .slice_dist_rsp_o         (slice_dist_rsp),
       .dist_slice_rsp_pop_i     (rsp_pop),
       .slice_dist_grant_o       (slice_dist_grant),
+      .dist_slice_claim_i       (dist_claim),
       .slice_mem_ar_valid_o     (slice_mem_ar_valid),
       .mem_slice_ar_ready_i     (ar_ready),
       .slice_mem_ar_o           (slice_mem_ar),
@@ -286,6 +296,7 @@ module lgn_slice_fv
       .req_o      (script_req),
       .rsp_valid_i(slice_dist_rsp_valid),
       .rsp_pop_o  (script_rsp_pop),
+      .claim_o    (script_claim),
       .ar_valid_i (slice_mem_ar_valid && !open),
       .ar_i       (slice_mem_ar),
       .aw_valid_i (slice_mem_aw_valid && !open),
@@ -306,6 +317,7 @@ module lgn_slice_fv
   assign script_req_valid = 1'b0;
   assign script_req       = '0;
   assign script_rsp_pop   = '0;
+  assign script_claim     = '0;
   assign script_ready     = 1'b0;
   assign script_r_valid   = 1'b0;
   assign script_r         = '0;
@@ -327,6 +339,7 @@ module lgn_slice_fv
       .dist_slice_req_i         (dist_req),
       .slice_dist_rsp_valid_o   (slice_dist_rsp_valid),
       .dist_slice_rsp_pop_i     (rsp_pop),
+      .dist_slice_claim_i       (dist_claim),
       .slice_mem_r_ready_o      (slice_mem_r_ready),
       .mem_slice_r_valid_i      (mem_r_valid),
       .mem_slice_r_i            (mem_r),

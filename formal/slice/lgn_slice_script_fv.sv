@@ -22,6 +22,7 @@ module lgn_slice_script_fv
     output lgn_slice_req_t                 req_o,
     input  logic           [NUM_PORTS-1:0] rsp_valid_i,
     output logic           [NUM_PORTS-1:0] rsp_pop_o,
+    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] claim_o,
 
     // AXI4 MEMORY
     input  logic        ar_valid_i,
@@ -88,11 +89,18 @@ module lgn_slice_script_fv
   end
 
   // REQUESTS
+  // A credited header is claimed in the first cycle that it is due and offered from the
+  // next, as the distributor claims at the port handshake ahead of the slice.
   logic [6:0] now;
+  logic       due;
   logic       offer;
+  logic       credited_header;
+  logic       claimed_q;
 
   assign now   = cycle_i - 7'(FIRST);
-  assign offer = cycle_i >= 7'(FIRST) && entry.valid && now >= entry.cycle;
+  assign due   = cycle_i >= 7'(FIRST) && entry.valid && now >= entry.cycle;
+  assign credited_header = !entry.second && req_o.req.credited;
+  assign offer = due && (!credited_header || claimed_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -102,8 +110,24 @@ module lgn_slice_script_fv
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claimed_q <= 1'b0;
+    end else if (offer && req_ready_i) begin
+      claimed_q <= 1'b0;
+    end else if (due && credited_header) begin
+      claimed_q <= 1'b1;
+    end
+  end
+
   always_comb begin
-    req_valid_o = offer;
+    claim_o = '0;
+    claim_o[entry.port][entry.opcode != OPC_READ] = due && credited_header && !claimed_q;
+  end
+
+  assign req_valid_o = offer;
+
+  always_comb begin
     req_o = '0;
     req_o.port = entry.port;
     req_o.req.addr = ADDR_W'({entry.tag, entry.set[SET_W-1:0]}) << OFFSET_W;
