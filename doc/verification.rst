@@ -1941,16 +1941,23 @@ benches, where the real distributor, registers and bench memory drive the slice.
        not asserted. The APB access waits for the answer, so no write can change the
        selection.
    * - E10
-     - Nothing is offered during reset.
+     - Nothing is offered and nothing is claimed during reset.
      - none. The neighbours' valid flops are reset with the slice.
+   * - E11
+     - A credited header is offered only after a claim of its port and class that no
+       earlier credited request has used, and at most four claims of a port and class
+       wait for their requests. A request uses its claim when it completes. Claims are
+       otherwise free, also where no reservation is open.
+     - ``a_claim_handshake`` (``lgn_dist_chk``) for the claim of every credited header,
+       ``a_credited_claimed`` and ``a_claim_room`` (``lgn_slice_flow_chk``)
 
 The ownership, occupancy and quota tasks and the response tasks also narrow the
 stimulus (``LGN_FV_LINES``). These restrictions are choices of the proof, not rules of
 the interface, so no simulation asserts them. Each has its reason:
 
-- requests and commands by address use tags 0 to 7 and partitions 0 to 3, and come from
-  ports 0 and 1. Other lines, partitions and ports behave alike. Partition numbers of 16
-  or more still come, as illegal requests;
+- requests and commands by address use tags 0 to 7 and partitions 0 to 3, and requests
+  and claims come from ports 0 and 1. Other lines, partitions and ports behave alike.
+  Partition numbers of 16 or more still come, as illegal requests;
 - request IDs, request data and R data are zero, and R and B IDs are below 16. IDs are
   only returned, every ID at or above 9 is stray alike, and the data array and line
   buffer RAMs are cut (``cutpoint``), so every read of them returns any value and the
@@ -2046,7 +2053,9 @@ from ``lgn_slice_script_fv``, which Yosys simulates together with the sweep
 transfer is held until taken and decoded as ``lgn_dist`` decodes it, every offered
 response beat is popped, the registers send legal values, and a memory model answers
 each AR with two R beats and each write burst with a B, one cycle after the AR or the
-last W beat. Its traffic comes from ports 0 and 1 with rids 0 to 5:
+last W beat. A credited header would be claimed in the cycle before it is offered, but
+the script sends none, so it makes no claim. Its traffic comes from ports 0 and 1 with
+rids 0 to 5:
 
 - a full-line write that leaves a dirty line in set 0, and two reads that leave clean
   lines in sets 1 and 2, all of partition 0. Partitions 0 and 1 may use way 0 only;
@@ -2334,8 +2343,11 @@ are bounded runs with ``smtbmc`` and yices, and each has a cover task at its own
      - Properties
    * - ``flow_credit``
      - A reference counts the owed credits and reservations of every port and class from
-       the RETRY decisions, the grants and the credited requests (a use when one is
-       held, else a cancel when one is owed after the grant of that cycle). A grant goes
+       the RETRY decisions, the grants, the claims and the credited requests. A claim
+       takes an unclaimed reservation of its pair from the cycle after the grant is on
+       the port, and its result waits in a queue of the pair. A credited request takes
+       the oldest result and uses a reservation when that claim took one, else it
+       cancels a credit when one is owed after the grant of that cycle. A grant goes
        only to an owed pair and reaches the port one cycle after the slice decides it,
        and the slice's owed and reserved counts equal the reference. A credited request
        with a reservation is never retried. A request is admitted exactly when it gets
@@ -2373,6 +2385,17 @@ freed in cycle 6 of traffic, when its failed fill has ended, and the grant follo
 the assertions on grants are exercised with a grant made: a grant only to an owed pair,
 on the port one cycle after the decision, and within the wait and overtaking limits.
 
+A reservation is used at the earliest three cycles after its grant reaches the port. The
+grant of the busy start is on the port in cycle 8 of traffic, a claim can take it in
+cycle 10 and the credited request can use it in cycle 11. ``flow_credit`` and
+``flow_credit_cover`` therefore run 13 cycles, in which the use is reached at step 12 and
+the assertions of that cycle check it. A cover run at the earlier depth of 12 did not
+reach it. The owed and reserved counts after the use would be compared at step 13, but a
+run of ``flow_credit`` at depth 14 had not finished that step after 6 minutes of solving
+and was stopped, undecided. The claims are free within rule E11, so the
+environment allows claims that find no reservation, claims before the grant's pulse and
+several claims of one port and class waiting for their requests in every cycle.
+
 Before the one tracker view, the grant decided on the previous cycle's tracker counts
 and held back one tracker for an allocation in the cycle before, and the runs below are
 of that version. A stricter form, a grant within two cycles of the cycle in which the admission
@@ -2391,20 +2414,27 @@ What the slice flow tasks do not show:
 - reservation time-outs and owed-count saturation, which need 4,096 cycles and 256
   RETRYs. The reference follows both rules, but the runs never reach them;
 - grants from any other start than the state that the busy start leaves;
-- anything after the first 11 cycles of traffic.
+- the owed and reserved counts after a credited request has used a claimed
+  reservation, which come one cycle past the bound of ``flow_credit``;
+- anything after the first 13 cycles of traffic in ``flow_credit`` and 11 in
+  ``flow_grant``.
 
 ``lgn_slice_flow_chk`` carries the properties of ``flow_credit`` for every port, class
 and tracker as concurrent assertions in every Verilator test that builds the slice
 (``a_fire_owed``, ``a_grant_fire``, ``a_owed_count``, ``a_rsv_count``,
 ``a_credited_admitted``, ``a_alloc_range``, ``a_admit_one``, ``a_admit_attr``,
 ``a_alloc_only_complete``, ``a_alloc_not_held``), with two response-form checks at every
-port (``a_single_last``, ``a_data_together``). There it also sees reservation time-outs,
+port (``a_single_last``, ``a_data_together``). It follows the claims on
+``dist_slice_claim_i`` as the reference of ``flow_credit`` does, and asserts rule E11 on
+them (``a_credited_claimed``, ``a_claim_room``). There it also sees reservation time-outs,
 owed-count saturation, DATA and ACK responses and long runs. The grant timing of
-``flow_grant`` is not in it. With the checker bound, 16 top-level tests
-at 512 sets passed (the six ``smoke_*`` tests, ``rand_mix``, ``rand_flush``,
-``rand_backpressure``, ``rand_malformed``, ``rand_axi_errors``, ``rand_reset``,
-``retry_credit``, ``retry_one_set``, ``faulty_port`` and ``malformed``). The other tests
-and the 2048-set build were not run with it.
+``flow_grant`` is not in it. The checker that follows the claims passed nine top-level
+tests at 512 sets: ``retry_credit``, ``faulty_port``, ``rand_mix``,
+``credit_other_class``, ``credit_grant_timeout``, ``credit_grant_before_retry``,
+``credit_balance``, ``credit_lag_walk`` and ``credit_lag_write``. We did not check
+whether any of them has two credited requests of one port and class in flight with a
+grant between their claims, the case in which the earlier arrival-time reference would
+differ from the slice. The other tests and the 2048-set build were not run with it.
 
 Response proofs
 ~~~~~~~~~~~~~~~
@@ -2518,15 +2548,15 @@ Slice task results
 
 The table gives every slice task of this version apart from the flush tasks (see Slice
 flush checks) with its start, its assumptions, its depth in cycles of traffic, its covers
-and the result of one bounded or cover run. The rules E1 to E10,
+and the result of one bounded or cover run. The rules E1 to E11,
 the start predicates S1 to S7 and the response rule R1 are given above, each with the
 assertion that checks it in simulation or the reason that none does. Narrowed means the
 restrictions of ``LGN_FV_LINES``, which no simulation asserts because they are choices
 of the proof. A cover reported at step n is an event of traffic cycle n-1. Each task was
-run alone, one at a time, with ``sby -f -d BUILD formal/slice/FILE.sby TASK`` from the
-repository root under ``/usr/bin/time`` on the 8-core machine beside other work at a
-load average of about 9 to 13. The time is processor time (user and system). About 80 s
-of each is the build of the model and the simulation of the warm cycles.
+run with ``sby -f -d BUILD formal/slice/FILE.sby TASK`` from the repository root under
+``/usr/bin/time``, two tasks at a time, on the 8-core machine beside other work at a load
+average of about 10 to 17. The time is processor time (user and system). About 80 s of
+each is the build of the model and the simulation of the warm cycles.
 
 .. list-table::
    :header-rows: 1
@@ -2540,16 +2570,16 @@ of each is the build of the model and the simulation of the warm cycles.
      - Result
    * - ``slice_own``
      - symbolic idle
-     - E1 to E10, narrowed with the scrubber free, S1 to S7
+     - E1 to E11, narrowed with the scrubber free, S1 to S7
      - 11
      - in ``slice_cover``
-     - passed, 216 s
+     - passed, 209 s
    * - ``slice_quota``
      - symbolic idle
-     - E1 to E10, narrowed with the scrubber off, S1 to S7
+     - E1 to E11, narrowed with the scrubber off, S1 to S7
      - 11
      - in ``slice_cover``
-     - passed, 172 s
+     - passed, 183 s
    * - ``slice_cover``
      - symbolic idle
      - as ``slice_own``
@@ -2558,13 +2588,13 @@ of each is the build of the model and the simulation of the warm cycles.
        line at step 7, a scrub step at step 8, an allocation written valid into its busy
        way, a rising and a falling counter that equal the lines owned and an allocation
        to a nonzero quota at step 9, a drain step at step 10
-     - every cover reached, 180 s
+     - every cover reached, 181 s
    * - ``slice_busy``
      - busy
-     - E1 to E10, also asserted on the fixed traffic, narrowed with the scrubber off
+     - E1 to E11, also asserted on the fixed traffic, narrowed with the scrubber off
      - 10
      - in ``slice_busy_cover``
-     - passed, 158 s
+     - passed, 175 s
    * - ``slice_busy_cover``
      - busy
      - as ``slice_busy``
@@ -2574,57 +2604,55 @@ of each is the build of the model and the simulation of the warm cycles.
        equal the lines owned and an allocation to a nonzero quota at step 5, a drain step
        at step 6, an install at step 7, all events of the fixed traffic (see Busy
        start), and a hit and a drain step that lowers an occupancy at step 8
-     - every cover reached, 119 s
+     - every cover reached, 171 s
    * - ``flow_credit``
      - busy
-     - E1 to E10, also asserted on the fixed traffic, not narrowed
-     - 11
+     - E1 to E11, also asserted on the fixed traffic, not narrowed
+     - 13
      - in ``flow_credit_cover``
-     - passed, 156 s
+     - passed, 180 s
    * - ``flow_credit_cover``
      - busy
      - as ``flow_credit``
-     - 12
-     - a credited request without a reservation at step 1, a tracker allocated again
-       after it was freed at step 7, a grant and an admission with a reservation at
-       step 9
-     - every cover reached, 137 s
+     - 13
+     - a credited request without a reservation at step 2, a tracker allocated again
+       after it was freed at step 7, a grant at step 9 and an admission with a
+       reservation at step 12
+     - every cover reached, 188 s
    * - ``flow_grant``
      - busy
      - as ``flow_credit``
      - 11
      - in ``flow_grant_cover``
-     - passed, 126 s
+     - passed, 127 s
    * - ``flow_grant_cover``
      - busy
      - as ``flow_credit``
      - 12
      - a grant after a due cycle without an allocation and one after an allocation went
        ahead of it, both at step 9
-     - both covers reached, 112 s
+     - both covers reached, 103 s
    * - ``resp_once``
      - busy
-     - E1 to E10, also asserted on the fixed traffic, narrowed with the scrubber off, R1
+     - E1 to E11, also asserted on the fixed traffic, narrowed with the scrubber off, R1
      - 10
      - in ``resp_cover``
-     - passed, 136 s
+     - passed, 162 s
    * - ``resp_cover``
      - busy
      - as ``resp_once``
      - 12
      - ERROR and RETRY at step 3, ACK at step 5, DATA in two beats at step 8, the ACK
        and DATA for requests of the fixed traffic
-     - every cover reached, 120 s
+     - every cover reached, 133 s
 
-The eleven tasks took 1,632 s of processor time together. Single runs of the previous
-harness on the same machine shortly before took 131 s for ``slice_own`` and 158 s for
-``slice_cover``, and with the scrubber free they took 85 s and 22 s more. The other four
-tasks of that run (``slice_quota`` 130 s, ``slice_busy`` 181 s, ``slice_busy_cover`` 141 s
-and ``flow_credit`` 152 s) took between 23 s less and 42 s more in this version. The runs
-were made at different loads and the payload rules changed in the same step, so the
-share of the load, of the payload rules and of the scrubber was not measured apart.
-``make formal`` was not run on this version, so its total is not given here (see
-Processor time of the slice tasks for the last run).
+The eleven tasks took 1,811 s of processor time together. On the same version of the
+slice, before the harness drove the claims, ``flow_credit`` failed its owed and reserved
+count checks at step 10 after 137 s and ``flow_grant`` passed in 151 s. With the claims
+driven and the reference following them, ``flow_credit`` passed its former 11 cycles in
+126 s, against 180 s for the 13 cycles of the table. The other tasks were not run before
+the change. ``make formal`` was not run on this version, so its total is not given here
+(see Processor time of the slice tasks for the last run).
 
 Slice flush checks
 ~~~~~~~~~~~~~~~~~~
@@ -2720,8 +2748,8 @@ and the harness assumes in the first cycle:
 The stimulus is narrower than that of the other slice tasks, each restriction with its
 reason:
 
-- no request, register write, counter read or scrub. The interface promises the result
-  only for a clean with no traffic in flight;
+- no request, claim, register write, counter read or scrub. The interface promises the
+  result only for a clean with no traffic in flight;
 - stored tags use their two low bits and every owner is partition 0, and every recency
   list holds the partitions in order. Other lines and partitions are cleaned alike, a
   clean step chooses no victim, and the narrowing keeps the SECDED trees of the tag
