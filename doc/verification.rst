@@ -2431,10 +2431,12 @@ owed-count saturation, DATA and ACK responses and long runs. The grant timing of
 ``flow_grant`` is not in it. The checker that follows the claims passed nine top-level
 tests at 512 sets: ``retry_credit``, ``faulty_port``, ``rand_mix``,
 ``credit_other_class``, ``credit_grant_timeout``, ``credit_grant_before_retry``,
-``credit_balance``, ``credit_lag_walk`` and ``credit_lag_write``. We did not check
-whether any of them has two credited requests of one port and class in flight with a
-grant between their claims, the case in which the earlier arrival-time reference would
-differ from the slice. The other tests and the 2048-set build were not run with it.
+``credit_balance``, ``credit_lag_walk`` and ``credit_lag_write``. A copy of the checker
+that counted the credited requests for which a reservation decided at arrival would
+differ from the claim result found none in any slice of these nine tests. They therefore
+do not exercise the case in which the claim rule matters, such as a grant between two
+credited requests of one port and class in flight. The other tests and the 2048-set
+build were not run with it.
 
 Response proofs
 ~~~~~~~~~~~~~~~
