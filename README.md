@@ -39,7 +39,7 @@ trackers. The layout slice has 512 sets, and the slice proofs run at 4 sets, 4 w
 |---|---|
 | `rtl/` | RTL, one module per file. `lgn_llc.f` is the full top (2048 sets), `lgn_slice.f` the layout slice (512 sets), `lgn_sim.f` adds the bound checkers in `rtl/chk/` |
 | `rtl/lib/` | SECDED, FIFO, arbiter, reset synchronizer, RAM wrappers (ASAP7 macro tiling in synthesis, behavioural models with bit-flip injection in simulation, with the flip store in `lgn_sim_dpi.cpp`) |
-| `dv/` | top-level testbench (`dv/tb`), tests (`dv/tests`), unit benches (`dv/unit`: replacement, trackers, data array, line buffer, SECDED, registers, and the tracker and data array benches at 9 trackers and 4 ways), coverage setup (`dv/coverage`), netlist tests (`dv/netlist`), mutant table (`dv/mutants.tsv`) and its equivalence proofs (`dv/eqy`), runner `dv/run_tests.sh` |
+| `dv/` | top-level testbench (`dv/tb`), tests (`dv/tests`), unit benches (`dv/unit`: replacement, trackers, data array, line buffer, SECDED, registers, the tracker and data array benches at 9 trackers and 4 ways, and one slice at 4 sets, 2 ways and 9 trackers), coverage setup (`dv/coverage`), netlist tests (`dv/netlist`), mutant table (`dv/mutants.tsv`) and its equivalence proofs (`dv/eqy`), runner `dv/run_tests.sh` |
 | `formal/` | SymbiYosys harnesses and their runner |
 | `doc/` | specification, architecture, design review, protocol models, verification plan |
 | `sw/include/lgn_regs.h` | register header |
@@ -118,11 +118,18 @@ What is built, with what has been run on it (all at the top level unless said):
   `last`, passing at most two transfers to the slice and dropping the rest at the port.
   On the return side every slice keeps one response queue per port, and every port
   picks its own slice round-robin, so a slice can serve several ports in one cycle.
+  Within a slice the line buffer, the trackers and the ingress take turns at each port's
+  queue, and a source that has waited 16 cycles withholds that port's hit reservations
+  until one of them has written, so neither a stream of read hits nor the other sources
+  hold a response back without bound (`rsp_fairness_*`).
 - Ingress with legality checks, request framing (an illegal request gets one ERROR
   whatever its transfer count, a legal one with a transfer too many or too few gets
   ERROR with `ERR_REQ_FRAME`, `frame_*` tests), class queues whose heads are held in
   registers, class reserves, and retry and credit
-  built to the protocol model's rules. The credit block works out each port and class's
+  built to the protocol model's rules. A credited request claims its reservation at the
+  handshake of its first transfer, where the distributor registers a claim bit for its
+  slice, port and class, so the 4096-cycle time-out runs from the grant pulse to that
+  handshake however long the request then waits (`rsv_timeout_port`). The credit block works out each port and class's
   result ahead of the request and the arriving request only selects. Grants, uncredited
   admissions and maintenance steps read one tracker view, which takes each allocation
   and grant of the cycle before off the reserve it came from, so no requester can take a
@@ -158,7 +165,11 @@ What is built, with what has been run on it (all at the top level unless said):
   tag pipeline, which rebuilds a tag entry that turned uncorrectable while its way was
   busy. A request that meets such an entry in another tracker's way is replayed after its
   lookup has rebuilt it, because the way may hold its line (`ecc_tag_busy_join_alone`,
-  `ecc_tag_busy_rebuilt_join`). The AXI master drops and logs stray R beats (one event a beat) and stray B
+  `ecc_tag_busy_rebuilt_join`). A lookup that meets an install which rewrote its line's
+  entry, with no chain to join, is replayed (`ecc_tag_busy_install_lookup`). Every ready
+  of the AXI master is low while the slice is in reset (`reset_outputs`, and a check of
+  every valid and ready output of the block in reset in every top-level test). The AXI
+  master drops and logs stray R beats (one event a beat) and stray B
   responses. A failed write-back (BRESP error) is logged with its line address and
   not retried, so memory keeps the older data of that line, as the specification's error
   table states. A unit bench of the trackers (`dv/unit/tracker`, 18 tests) runs them
