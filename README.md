@@ -67,7 +67,8 @@ trackers. The layout slice has 512 sets, and the slice proofs run at 4 sets, 4 w
 The test command is `.ci/run`. It runs `make test COVERAGE=1` and then `make coverage`,
 with `make lint` and `make elab` beside them once the two top-level benches are built,
 and `make formal` and `make mutants` beside all of these. On four cores or more the
-tests take half the cores, the proofs three eighths and the mutant run a quarter. On fewer
+tests take half the cores, the proofs three eighths and the mutant run a quarter, and
+the tests take over the cores of the proofs and of the mutant run as each of those ends. On fewer
 cores the checks run one after another on all the cores (tests, coverage, proofs, lint,
 elaboration, mutants), so that no proof is slowed past its limit. Within `make test` the
 two top-level benches build first, one after the other, and the unit benches after them. The
