@@ -349,7 +349,11 @@ fakeram LEFs and libraries, both corners, a macro halo of 2 um, 40% core utiliza
 a placement density of 0.6. `syn/pnr/lgn_unit.sdc` gives every port of a unit the budget
 of the slice's own ports: 30% of the period outside for inputs and outputs, 25% on the
 AXI4 side, and 5% as the minimum delay. Paths that cross from one unit to another are
-timed whole in the slice netlist by `make synth-sta-slice`.
+timed whole in the slice netlist by `make synth-sta-slice`. A unit's `rst_ni` is the
+slice's synchronized reset with the same input budget, so its release is timed at every
+flop as recovery and removal, with no exception, and `syn/pnr/signoff.tcl` reports both
+at each corner beside setup and hold. The layouts in the table that were made before
+this change did not time the release.
 
 Each unit is laid out at the size set by its `LGN_PARAMS_<unit>` line in
 `syn/pnr/config.mk`, the one place where unit parameters are given. The units too large to
@@ -381,7 +385,7 @@ smallest legal size is laid out as its parts, and the logic around them as a run
 | `lgn_ingress` | 9 trackers | 17,550 | 0 | 5,128 | 46.4% | all 17,946, 0 | +75.4 / +415.6 | +30.2 / +18.3 |
 | `lgn_tracker` | 512 sets, 9 trackers | 26,853 | 0 | 8,049 | 43.1% | all 27,144, 0 | +108.8 / +415.9 | +37.9 / +17.4 |
 | `lgn_tag_pipe` | 512 sets, 4 ways | not run | | | | | | |
-| `lgn_line_buffer` | 64 trackers | not run | | | | | | |
+| `lgn_line_buffer` | 64 trackers | 43,717 placed | 24 | 28,763 | 42% (core) | not routed: stopped in detailed routing after its first pass (13,791 violations) | +4.2 / not timed (after global routing) | -7.0 / not timed (after global routing) |
 | `lgn_slice_resp_ctrl` | 8 ports, at 20% utilization | 18,216 | 0 | 8,934 | 23.6% | all, 0 | -32.9 / +302.6 | +47.2 / +27.3 |
 | `lgn_slice_resp_queue` | 10 entries | 21,152 | 0 | 7,027 | 42.6% | all 21,578, 0 | +319.9 / +826.8 | +40.5 / +31.9 |
 | `lgn_data_bank` | 512 sets, 16 ways | 26,175 placed | 16 | 146,768 | 40% (core) | not routed: stopped in clock tree synthesis, twice | +0.2 / not timed (after clock tree synthesis) | -560.8 / not timed (after clock tree synthesis) |
@@ -423,18 +427,36 @@ The fix is a floorplan that keeps the macros near the flops that write them, or 
 that balances the macro sinks against the flop sinks, and it was not tried within the
 two attempts. The table gives the second attempt.
 
-The `lgn_slice_resp_queue` layout took 69 minutes and is of the RTL before the withhold
-of reservations, which adds a state of two flops and a gate in front of the reservation
-answer's flop. The `lgn_ingress` layout took 43 minutes and is of
-the RTL before the previous version's change to the credit view (grant and admission
-reading one view), which adds a few gates in front of two flops of the credit block and
-was not laid out again. `lgn_maint` and `lgn_axi_master` were laid out from the RTL
-before the way and tracker parameters were added, and the maintenance engine has since
-gained the revisit mark of drain steps. The `lgn_tracker` layout is of this version's RTL and took 48 minutes. The units marked not run did not fit in the
-time, because each layout and each synthesis of the whole slice runs alone on the
-machine. Their synthesized sizes at the sizes above are `lgn_tag_pipe` 40,479 and
-`lgn_line_buffer` 41,102 cells (from the layout configuration outside the make targets,
-an older version).
+The `lgn_line_buffer` layout was made twice on this version's RTL (41,085 cells after
+synthesis, 24 register-file macros), and neither run finished:
+
+- The first attempt gave the ports budgets from the ideal clock. Placement ended at
+  -13.9 ps, and after clock tree synthesis the read data outputs lost the tree's delay
+  of about 450 ps (-455.3 ps at `lbuf_da_rd_o`). Timing repair had reached -305.5 ps
+  after 730 iterations when we stopped the run.
+- The second attempt counts the port budgets from a virtual clock that arrives 450 ps
+  late (`LGN_CLOCK_INSERTION_lgn_line_buffer`), as the data bank's does. Setup met after
+  clock tree synthesis (+9.5 ps) and after global routing (+4.2 ps), with hold at
+  -7.0 ps on 18 output ports after 2,458 hold buffers, recovery at +851.6 ps and removal
+  at +178.8 ps (slow corner, the flow's report after global routing). The first pass of
+  detailed routing left 13,791 violations, and we stopped the run there because the
+  machine was needed for the slice synthesis. The table gives the second attempt.
+
+The `lgn_slice_resp_queue` and `lgn_slice_resp_ctrl` layouts are of the RTL before the
+source turns at each port and the withhold of reservations, which add a state of two
+flops, a wait counter and a gate in front of the reservation answer's flop to each queue,
+and a round-robin pointer per port to the selection. The `lgn_ingress` layout is of the
+RTL before the claim of reservations at the port, which adds the claim slots and a claim
+result queue per port and class to the credit block, and before the previous version's
+change to the credit view. The `lgn_axi_master` layout is of the RTL before its readies
+were gated in reset (one flop and an AND per ready), and it and `lgn_maint` were laid out
+from the RTL before the way and tracker parameters were added. The maintenance engine has
+since gained the revisit mark of drain steps. The `lgn_tracker` layout is of this
+version's RTL and took 48 minutes, and the data bank's attempts are of this version's RTL.
+`lgn_tag_pipe` (40,479 cells at its layout size in an older version) was not laid out,
+because each layout and each synthesis of the whole slice runs alone on the machine, and
+its RTL changed in this version (the interval miss count, the quota differences and the
+replayed lookup behind an install).
 
 ## Netlist tests
 
