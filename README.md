@@ -437,7 +437,7 @@ synthesis, 24 register-file macros), and neither run finished:
 - The second attempt counts the port budgets from a virtual clock that arrives 450 ps
   late (`LGN_CLOCK_INSERTION_lgn_line_buffer`), as the data bank's does. Setup met after
   clock tree synthesis (+9.5 ps) and after global routing (+4.2 ps), with hold at
-  -7.0 ps on 18 output ports after 2,458 hold buffers, recovery at +851.6 ps and removal
+  -7.0 ps on 18 endpoints (the worst an output port) after 2,458 hold buffers, recovery at +851.6 ps and removal
   at +178.8 ps (slow corner, the flow's report after global routing). The first pass of
   detailed routing left 13,791 violations, and we stopped the run there because the
   machine was needed for the slice synthesis. The table gives the second attempt.
