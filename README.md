@@ -558,17 +558,18 @@ their list.
   in the unit layouts that finished, but not in the data bank's (next item).
 - Layout: `lgn_maint`, `lgn_axi_master`, `lgn_ingress`, `lgn_tracker`,
   `lgn_slice_resp_queue` and `lgn_slice_resp_ctrl` are placed and routed with every net
-  routed and no DRC violation, the first three and the two response units from older RTL. `lgn_slice_resp_ctrl`
-  misses setup by 32.9 ps at the slow corner on input-to-output paths that take the
-  budget of both ports (one attempt, at 20% utilization; the second attempt's settings
-  are in `syn/pnr/config.mk` and were not run). `lgn_data_bank` stopped in clock tree
-  synthesis in both of its attempts, on hold at its macros' write-data pins: the best
-  figures are -550.6 ps after hold repair in the first attempt and, in the second,
-  setup met (+0.2 ps) with hold at -560.8 ps. `lgn_tag_pipe` (40,479 cells) and
-  `lgn_line_buffer` (41,102 cells) were not laid out, because every layout and
-  full-size synthesis runs alone on the machine and the time went to the slice timing
-  rounds. The data array's logic around its banks is not a module of its own, so it has
-  no layout run.
+  routed and no DRC violation, all but `lgn_tracker` from older RTL, and none of them with
+  the reset release timed. `lgn_slice_resp_ctrl` misses setup by 32.9 ps at the slow
+  corner on input-to-output paths that take the budget of both ports (one attempt, at 20%
+  utilization; the second attempt's settings are in `syn/pnr/config.mk` and were not
+  run). `lgn_data_bank` stopped in clock tree synthesis in both of its attempts, on hold
+  at its macros' write-data pins: the best figures are -550.6 ps after hold repair in the
+  first attempt and, in the second, setup met (+0.2 ps) with hold at -560.8 ps.
+  `lgn_line_buffer` did not finish in either of its two attempts: the best figures are
+  setup +4.2 ps and hold -7.0 ps after global routing in the second, which was stopped
+  after the first pass of detailed routing with 13,791 violations. `lgn_tag_pipe` was
+  not laid out. The data array's logic around its banks is not a module of its own, so it
+  has no layout run. No layout was made of the units whose RTL changed in this version.
 - Only the six smoke tests have run with the slice netlist at the top level. The bench
   reads the netlist folded: the folded combinational cells are proved equal to the
   platform's models, but the folded flops are only compared with the flop models in
