@@ -271,37 +271,39 @@ netlist. Gates are not resized and every wire has zero length, so the buffered f
 removes the big nets but is pessimistic on long logic chains, which pick up 20 to 30
 buffers of about 30 ps each. The unbuffered figure is given beside it.
 
-The slice figures are of this version's RTL. Three rounds of synthesis were made in this
-version, each on the fixes of the round before:
+The slice figures are of this version's RTL (`make synth-slice` and
+`make synth-sta-slice`, run alone on the machine; synthesis took 36 minutes). The
+previous version's figures are given beside them:
 
-| Measure (one slice, 2048 sets, 450 MHz) | This version | Second round | First round | Previous version | Make target |
-|---|---|---|---|---|---|
-| Cells, macros | 699,553, 364 | 682,525, 364 | not kept | 682,018, 364 | `make synth-slice` |
-| Setup WNS, slow corner, buffered | -70.4 ps, 7 endpoints (TNS -336.2 ps) | -106.1 ps, 999 endpoints | -70.8 ps, 19 endpoints | -140.2 ps, 70 endpoints | `make synth-sta-slice` |
-| Setup WNS, slow corner, unbuffered | -73.1 ps, 896 endpoints | -73.1 ps, 896 endpoints | -73.1 ps, 896 endpoints | -73.1 ps, 896 endpoints | `make synth-sta-slice` |
-| Hold WNS, fast corner, ideal clocks, buffered | -7.6 ps, 22 endpoints | -7.6 ps, 22 endpoints | -7.6 ps, 22 endpoints | -7.6 ps, 22 endpoints | `make synth-sta-slice` |
+| Measure (one slice, 2048 sets, 450 MHz) | This version | Previous version | Make target |
+|---|---|---|---|
+| Cells, macros | 708,854 (795,079 after buffering), 364 | 699,553, 364 | `make synth-slice` |
+| Setup WNS, slow corner, buffered | +106.2 ps, no failing endpoint | -70.4 ps, 7 endpoints | `make synth-sta-slice` |
+| Setup WNS, slow corner, unbuffered | -73.1 ps, 896 endpoints | -73.1 ps, 896 endpoints | `make synth-sta-slice` |
+| Hold WNS, fast corner, ideal clocks, buffered | -7.6 ps, 22 endpoints (tag RAM address pins) | -7.6 ps, 22 endpoints | `make synth-sta-slice` |
+| Recovery WNS, slow corner, buffered | +1,256.0 ps, no failing endpoint | not timed | `make synth-sta-slice` |
+| Removal WNS, fast corner, buffered | +151.6 ps, no failing endpoint | not timed | `make synth-sta-slice` |
+| Recovery WNS, slow corner, unbuffered | -84,270.4 ps, 28,019 endpoints (one net from `rst_ni` to every reset pin) | not timed | `make synth-sta-slice` |
 
-- The previous version's failing path, the registered occupancy change (`occ_delta_q`)
-  loaded through the count of lines removed per partition, is gone in every round. The
-  removed lines are registered per way at T4 and counted in the T5 cycle, with the
-  occupancy and the quota flags the same cycle by cycle (checked by an equivalence proof
-  by k-induction against the previous `lgn_repl_part`, whose harness is not kept).
-- The first round showed the interval miss count (`miss_count_q`, -70.8 ps) and the wake
-  port's pop decision (-32.4 ps, from the install pick through the shared attribute
-  port). The second round wrote the count's carry from the count alone and gave the
-  issue the wake port's kind and port from the tracker, which made the pop path worse
-  (-106.1 ps), because the shared port still followed the wake pick and its port field
-  stayed on the path in the netlist. This version gives the wake port the whole
-  attributes of its tracker, read in the tracker by the registered picks, and the shared
-  port reads only the class queue head. The trackers then have no failing path, at the
-  cost of 17,000 cells for the second attribute read.
-- What fails now is inside `lgn_repl_part`: the interval miss count (-70.4 ps, 2
-  endpoints), where synthesis still puts the late miss strobe at the head of the count's
-  carry chain, and the quota differences (`slack_q`, -47.1 ps, 5 endpoints), formed in the
-  T5 cycle from the removed lines through the occupancy sum and the quota subtract in
-  series. Both fixes are known (count the miss a cycle later with the boundary compared
-  against the count plus the pending miss, and form the difference from the old occupancy
-  beside the sum) and were not made, because no further synthesis fitted in the time.
+- The previous version's two failing paths inside `lgn_repl_part` are gone. The interval
+  miss is held in a flop and counted a cycle later, with the boundary compared against
+  the limit, or the limit less one when a miss is pending, so the 24-bit increment and
+  both compares run from flops. The quota differences are formed from the occupancy and
+  quota flops beside the count of removed lines, and only sums of their low bits wait
+  for that count. Every output of the unit is the same cycle by cycle as before (an
+  equivalence proof by k-induction at depth 2 against the previous module, whose harness
+  is not kept).
+- The worst buffered setup path now runs from the slice's request input into the
+  tracker entries (+106.2 ps).
+- The response source turns, the claim of reservations and the readies gated in reset
+  added no failing path.
+- The reset release is timed from the slice's `rst_ni` with its 30% input budget.
+  `syn/lgn_slice.sdc` sets no exception, and `syn/lgn_llc.sdc` sets a false path only
+  from the asynchronous `rst_ni` port, which reaches only the synchronizer `u_rst_sync`.
+  The release is judged on the buffered run, because before buffering `rst_ni` is one net
+  to every reset pin. `syn/buffer.tcl` buffers the input ports before `repair_design`,
+  which leaves a net driven by a port alone, so the buffered input paths carry one
+  buffer more than in the previous version's figures.
 - The unbuffered run is set by the replacement RAM's read and write address flops, each
   driving the address pins of every macro tile, which the buffering repairs.
 
@@ -319,12 +321,12 @@ changes, with the unit port budgets, so they do not bound the paths that cross u
 | `lgn_slice_resp_ctrl`, before the source turns | +111.6 / +192.6 | +26.0 |
 | `lgn_data_bank`, 512 sets, 16 ways | +520.5 / +555.0 | -9.6 buffered, -18.6 unbuffered (ideal clocks) |
 
-The eight slices under the top level (`make synth-sta-top`) were timed with the netlist
-of the second round in all eight instances, because each of its four runs needs 17.4 to
-19.1 GB with nothing else on the machine (about 9 minutes each), and no slot was left
-after the third round. The buffered runs link the buffered slice under the top level's
-logic as synthesized, and every report counts the register pins that see no clock, none
-in these runs.
+The eight slices under the top level (`make synth-sta-top`) were last timed in the
+previous version, with an older slice netlist in all eight instances and before the reset
+release was timed. Each of its four runs needs 17.4 to 19.1 GB with nothing else on the
+machine (about 9 minutes each), and it was not run on this version. The buffered runs
+link the buffered slice under the top level's logic as synthesized, and every report
+counts the register pins that see no clock, none in these runs. The table is that run:
 
 | Measure (top level, eight slices, 450 MHz) | Result | Make target |
 |---|---|---|
@@ -334,11 +336,14 @@ in these runs.
 | Hold WNS, fast corner, ideal clocks, unbuffered | -1.0 ps on 76,440 endpoints, all inside the slices | `make synth-sta-top` |
 | Register pins without a clock | 0 in every run | `make synth-sta-top` |
 
-`syn/report.py` checks every failing endpoint of the buffered runs against
-`syn/known_issues.txt`. It reads the slice and top reports of one build, and the top run
-of record is of the second round's slice, so `make synth-report` was not run as a whole
-on this version. The known issues list the paths of this version's slice and, for the
-top-level run only, the trackers' pop path of the second round.
+`syn/report.py` checks every failing endpoint of the buffered runs, recovery and
+removal included, against `syn/known_issues.txt`, where each line names the run (`slice`
+or `top`) that it applies to. It reads the slice and top reports of one build, and the
+top level was not timed on this version, so `make synth-report` was not run. The known
+issues list the tag RAM address pins for hold in both runs and, for the top-level run
+only, the trackers' pop path of the older slice netlist. In the buffered top-level run
+the top level's own nets have no buffer trees, so the synchronizer's net to the top logic
+and the eight slices stays one net there, and its recovery figure will be pessimistic.
 
 ## Layout
 
