@@ -9,9 +9,12 @@ master per slice and APB4 registers, on one 450 MHz clock. The specification is
 
 This is release 1.0. Every unit is built in its final microarchitecture and the
 regression passes in full. None of the known issues loses or corrupts data or hangs. The release misses some of its targets, each listed with its
-best figure under Known issues: one slice misses 450 MHz by 70.4 ps in the buffered run
-before placement, the data bank's layout stopped in clock tree synthesis in both of its
-attempts, one laid-out unit misses setup by 32.9 ps, and two units were not laid out.
+best figure under Known issues. One slice meets 450 MHz in the buffered run before
+placement, with its reset release timed, but the eight slices under the top level were
+not timed on this version. The data bank's layout stopped in clock tree synthesis in both
+of its attempts, the line buffer's did not finish in either of its two, one laid-out unit
+misses setup by 32.9 ps, the tag pipeline was not laid out, and the units whose RTL
+changed in this version were not laid out again.
 The Release 1.0 section below lists what was run on this version and what was not.
 
 The slice takes three parameters, passed down from `lgn_llc`: `SETS` (a power of two, 4
@@ -523,13 +526,13 @@ check, on which RTL it was run.
 | Check | Make target | Run on |
 |---|---|---|
 | Lint, elaboration, proofs, mutants, tests with coverage | `.ci/run` | this version |
-| Plain regression, 244 tests | `make test` | this version, before the last CI scheduling change |
-| Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version (third round) |
-| Eight slices under the top level | `make synth-top`, `make synth-sta-top` | the top level of this version with the second round's slice netlist |
-| Netlist tests | `make netlist-test` | the first round's slice netlist (this version before the miss count and wake port changes) |
-| Unit layouts | `make pnr-<unit>` | this version for `lgn_tracker` and `lgn_data_bank`, older RTL for `lgn_maint`, `lgn_axi_master`, `lgn_ingress`, `lgn_slice_resp_ctrl` and `lgn_slice_resp_queue`; `lgn_tag_pipe` and `lgn_line_buffer` not run |
-| Protocol models | `make model` | the ingress and credit block of this version (unchanged since the run) |
-| Synthesis report | `make synth-report` | not run as a whole (slice and top reports of different rounds) |
+| Plain regression, 252 tests | `make test` | this version, before its last documentation changes |
+| Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version |
+| Eight slices under the top level | `make synth-top`, `make synth-sta-top` | the previous version, with an older slice netlist and the reset release untimed |
+| Netlist tests | `make netlist-test` | a slice netlist of the previous version |
+| Unit layouts | `make pnr-<unit>` | this version for `lgn_tracker`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished), older RTL for `lgn_maint`, `lgn_axi_master`, `lgn_ingress`, `lgn_slice_resp_ctrl` and `lgn_slice_resp_queue`; `lgn_tag_pipe` not run |
+| Protocol models | `make model` | the credit model of this version's claim rule (10 runs, each alone on a loaded machine), the tag pipeline model of the previous version |
+| Synthesis report | `make synth-report` | not run (no top-level run on this version) |
 
 ## Known issues
 
@@ -537,12 +540,12 @@ Each line is a failing test, a missed or unmeasured target, a check that is weak
 asked, or a feature not built, with its reason. Tests named here are marked `known` in
 their list.
 
-- Timing: one slice misses 450 MHz by 70.4 ps on 7 endpoints of the buffered run
-  (`make synth-sta-slice`), all inside `lgn_repl_part`: the interval miss count
-  (-70.4 ps) and the quota differences (-47.1 ps). This block has had three rounds of
-  synthesis and fixes in this version (-70.8, -106.1 and -70.4 ps), and the fixes of
-  the two remaining paths were not made (see Synthesis and timing). The unbuffered run
-  misses by 73.1 ps on the replacement RAM's address fanout, which the buffering repairs.
+- Timing: the eight slices under the top level (`make synth-sta-top`) were not timed on
+  this version. The last run, of the previous version with an older slice netlist, had
+  every failing path inside a slice (-106.1 ps buffered) and none in the top level's logic
+  or between slices, and it did not time the reset release. One slice meets 450 MHz in
+  this version's buffered run (+106.2 ps). The unbuffered run misses by 73.1 ps on the
+  replacement RAM's address fanout, which the buffering repairs.
 - CI misses both of its limits on this version: `.ci/run` took 1,976 s on eight cores
   (limit 30 minutes) and 13,637 CPU seconds (limit 11,000), against 1,579 s and 10,653
   CPU seconds on the previous version. The proofs grew from 2,055 to 3,973 CPU seconds
@@ -552,11 +555,6 @@ their list.
   6,534 (16 new load tests). The mutant run fell from 2,914 to 2,571. The tests run on
   half the cores after the proofs and mutants have finished, so they set the wall time.
   No second run with a cheaper schedule was made in the time.
-- The eight slices under the top level (`make synth-sta-top`) were timed with the second
-  round's slice netlist, not this version's: every failing path lay inside a slice
-  (-106.1 ps buffered, eight times the slice's own), none in the top level's logic or
-  between slices. `make synth-report` was not run as a whole on this version, because
-  its slice and top reports come from different rounds.
 - Hold before clock-tree synthesis misses at a few macro pins with ideal clocks: the tag
   RAM address pins (-7.6 ps in the slice) and the data bank's write data into its macros
   (-9.6 ps buffered, `make synth-unit-lgn_data_bank`). Hold repair by the flow has closed
