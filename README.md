@@ -604,6 +604,23 @@ their list.
   one port holds the RETRY and ERROR of the others, which is why P and S count the cycles
   of any port. Under load on several ports P grows with almost every cycle, so the bound
   is then weak. Per-port answer queues in the ingress would tighten it and are not built.
+- The `rsp_fairness_*` tests probe ERROR, ACK and DATA beside a read-hit stream but no
+  RETRY, because a RETRY of a READ would stop the stream that the test keeps up. RETRY
+  leaves through the same ingress path as the ERROR.
+- A credited request whose claim result differs from the reservation it would have found
+  on arrival (a grant between two credited requests of one port and class) is reached
+  neither by a top-level test nor by a cover of the slice proofs.
+- The top-level bench runs at 64 trackers, where one held B cannot stop the maintenance
+  walk, so `maint_clean_slow_b` does not reach the case that `a_walk_progress` once
+  failed on. `slice_small_clean_slow_b` and `slice_small_clean_slow_r` reach it on one
+  slice at 9 trackers. `a_walk_progress` still counts the cycles in which requesters hold
+  their responses, so its limit of 30,000 cycles is a margin, not a derived bound.
+- The credit model's runs `credit_drain_read` and `credit_drain_write` took 417 s and
+  351 s on a loaded machine, over the five minutes that a model run may take.
+- The proof `repl_part` takes about three times its former processor time (1,428 s
+  against 487 s, measured side by side) since the quota differences are formed beside
+  the occupancy sum. Every solver tried on the previous RTL was slower than bitwuzla, and
+  yices and boolector had not finished in 50 minutes on this RTL.
 - Memory after clean-all is proved in two parts that meet at the maintenance engine's
   ports: the walk of `lgn_maint` alone by k-induction, and one dirty line's clean step in
   the whole slice (4 sets, 2 ways) bounded to 26 cycles. The line task covers a step
