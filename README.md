@@ -212,15 +212,15 @@ points, which changes no cycle count).
 | Target (per slice) | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded hit latency | at most 16 cycles | 14 cycles worst, 192 hits (2048 sets) | `make test` (perf_hit_latency) |
-| Hit bandwidth, uniform full-line reads from eight ports | at least 0.90 beats per cycle | 0.965 on the lowest slice, 0.977 mean (2048 sets) | `make test` (perf_hit_bandwidth_uniform) |
+| Hit bandwidth, uniform full-line reads from eight ports | at least 0.90 beats per cycle | 0.970 on the lowest slice, 0.978 mean (2048 sets) | `make test` (perf_hit_bandwidth_uniform) |
 | Hit bandwidth, one-beat reads into one slice | at least 0.90 beats per cycle | 1.000 (2048 sets) | `make test` (perf_hit_bandwidth_one_slice) |
-| Miss throughput, 160-cycle memory, clean victims | one fill every 4 cycles (0.25) | 0.269 fills per cycle on the lowest slice, 0.275 mean (2048 sets) | `make test` (perf_miss_throughput_clean) |
-| Miss throughput, dirty victims | one fill every 4 cycles (0.25) | 0.268 fills per cycle on the lowest slice, 0.271 mean (2048 sets) | `make test` (perf_miss_throughput_dirty) |
+| Miss throughput, 160-cycle memory, clean victims | one fill every 4 cycles (0.25) | 0.267 fills per cycle on the lowest slice, 0.275 mean (2048 sets) | `make test` (perf_miss_throughput_clean) |
+| Miss throughput, dirty victims | one fill every 4 cycles (0.25) | 0.262 fills per cycle on the lowest slice, 0.270 mean (2048 sets) | `make test` (perf_miss_throughput_dirty) |
 | Isolation beside a full-rate streamer, no way masks | at least 90% of solo hit rate | 100% at 2048 sets, 90.6% at 512 sets | `make test` (perf_isolation, perf_isolation_512) |
 | Isolation with a pause in the reuse partition | at least 90% of solo hit rate | 98.4% (2048 sets) | `make test` (perf_isolation_pause) |
-| Hit bandwidth with quotas limiting allocation, uniform | at least 0.90 beats per cycle | 0.937 on the lowest slice, 0.960 mean (512 sets); 19 of 10,811 lookups of slice 0 replayed for stale quota flags | `make test` (perf_quota_hit_bandwidth_uniform) |
-| Hit bandwidth with quotas, one slice | at least 0.90 beats per cycle | 0.940 (512 sets); 3 of 20,014 lookups replayed for stale quota flags | `make test` (perf_quota_hit_bandwidth_one_slice) |
-| Miss throughput with quotas, clean victims | one fill every 4 cycles (0.25) | 0.280 fills per cycle (512 sets); 277 of 6,944 lookups (4.0%) replayed for stale quota flags | `make test` (perf_quota_miss_throughput_clean) |
+| Hit bandwidth with quotas limiting allocation, uniform | at least 0.90 beats per cycle | 0.961 on the lowest slice (512 sets); 24 of 10,824 lookups of slice 0 replayed for stale quota flags | `make test` (perf_quota_hit_bandwidth_uniform) |
+| Hit bandwidth with quotas, one slice | at least 0.90 beats per cycle | 0.938 (512 sets); 9 of 20,044 lookups replayed for stale quota flags | `make test` (perf_quota_hit_bandwidth_one_slice) |
+| Miss throughput with quotas, clean victims | one fill every 4 cycles (0.25) | 0.280 fills per cycle (512 sets) | `make test` (perf_quota_miss_throughput_clean) |
 
 In the quota tests partitions 0 to 3 fill every way of the sets in use in slice 0, and
 each was at its quota in 280 to 439 of 500 samples and below it in the rest.
@@ -229,12 +229,12 @@ each was at its quota in 280 to 439 of 500 samples and below it in the rest.
 |---|---|---|
 | Lint | passed: Verilator `-Wall` and slang on the full top, the 512-set simulation build and the 4-set, 4-way, 9-tracker slice, no warning outside the listed waivers | `make lint` |
 | Elaboration | passed: no latch, combinational loop, undriven or multiply driven net in the full top | `make elab` |
-| Tests | 244 of 244 pass: top level 166 of 166 (at 512 sets, `rand_long` at 2048), performance 11 of 11 (2048 sets, four at 512), unit benches 67 of 67 (replacement 19, trackers 19 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 5 at 4 ways, SECDED 1) | `make test` (run as `make test COVERAGE=1`) |
-| Code coverage of the shipped RTL (target 90%) | 99.8% of lines (1,870 of 1,874) and 99.4% of branches (1,085 of 1,092) over all 244 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
-| Cover points (covergroups) | every bin hit (45 bins) | `make test COVERAGE=1`, `make coverage` |
-| Mutants (deliberate test bugs), 40 rows | 34 killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in its row), 3 retired because their lines left the design (M21, M31 and M34), none surviving, waived, gone or without a check; 1,175 s beside the tests and proofs | `make mutants` |
-| Proofs | 27 tasks passed in 1,561 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4), and the maintenance engine's walk of a clean of every line at 4 sets and 2 ways and at 2048 sets, 16 ways and 64 trackers (depth 4). Bounded: credit totals (10 cycles), slice line ownership and quota (11 cycles from a symbolic idle state), ownership, occupancy and quota (10 cycles from a busy start, with installs, failed fills, a dirty eviction and drain steps reached), slice credits and grant timing (11 cycles from the busy start, grants reached), no phantom or duplicate response (10 cycles from the busy start, with ERROR, RETRY, ACK and DATA reached), and one dirty line's clean step to memory (26 cycles from a symbolic start in a walk). Every cover of the cover tasks reached | `make formal` |
-| CI (limits: 30 minutes on eight cores, 11,000 CPU seconds) | run on a fresh clone with an unwritable HOME and nothing else running: lint, elaboration, proofs, mutants, tests and coverage passed, but in 1,976 s (32 min 56 s) on this eight-core machine and 13,637 CPU seconds (13,192 user, 446 system; tests with their coverage builds 6,534, proofs 3,973, mutants 2,571, elaboration 319, lint 235, coverage 5), so both limits are missed | `.ci/run` |
+| Tests | 252 of 252 pass: top level 172 of 172 (at 512 sets, `rand_long` at 2048), performance 11 of 11 (2048 sets, four at 512), unit benches 69 of 69 (replacement 19, trackers 19 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 5 at 4 ways, SECDED 1, one slice at 9 trackers 2) | `make test` (run as `make test COVERAGE=1`) |
+| Code coverage of the shipped RTL (target 90%) | 99.1% of lines (1,971 of 1,989) and 99.3% of branches (1,120 of 1,128) over all 252 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
+| Cover points (covergroups) | every bin hit | `make test COVERAGE=1`, `make coverage` |
+| Mutants (deliberate test bugs), 40 rows | 34 killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in their row), 3 retired because their lines left the design (M21, M31 and M34), none surviving, waived, gone or without a check; 1,185 s beside the tests and proofs | `make mutants` |
+| Proofs | 27 tasks passed in 1,886 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4), and the maintenance engine's walk of a clean of every line at 4 sets and 2 ways and at 2048 sets, 16 ways and 64 trackers (depth 4). Bounded: credit totals (10 cycles), slice line ownership and quota (11 cycles from a symbolic idle state), ownership, occupancy and quota (10 cycles from a busy start, with installs, failed fills, a dirty eviction and drain steps reached), slice credits with the claim at the port (13 cycles from the busy start, an admission on a claimed reservation reached) and grant timing (11 cycles, grants reached), no phantom or duplicate response (10 cycles from the busy start, with ERROR, RETRY, ACK and DATA reached), and one dirty line's clean step to memory (26 cycles from a symbolic start in a walk). Every cover of the cover tasks reached | `make formal` |
+| CI (limits: 30 minutes on eight cores, 11,000 CPU seconds) | run on a fresh clone with an unwritable HOME and nothing else running: lint, elaboration, proofs, mutants, tests and coverage passed, but in 2,059 s (34 min 19 s) on this eight-core machine and 15,934 CPU seconds (15,364 user, 571 system; tests with their coverage builds 7,809, proofs 4,897, mutants 2,594, elaboration 374, lint 252, coverage 7), so both limits are missed | `.ci/run` |
 | Protocol models | 16 runs in one `make model`, every one passing (no lost credit, no starvation, no error): the credit model of this version's ingress and credit block, with the ingress deciding from the owed counts and reservations of the start of the cycle and a maintenance step taking a tracker only in a cycle without a request (10 runs, the longest 271 s), and the tag pipeline model with the quota replay bound (6 runs, the longest 211 s); 1,530 s and 1,913 CPU seconds on a loaded machine. No run gave a counterexample, so none became a top-level test (`doc/models.rst`) | `make model` |
 
 The proofs are listed task by task, with their start state, assumptions, depth and
@@ -546,15 +546,14 @@ their list.
   or between slices, and it did not time the reset release. One slice meets 450 MHz in
   this version's buffered run (+106.2 ps). The unbuffered run misses by 73.1 ps on the
   replacement RAM's address fanout, which the buffering repairs.
-- CI misses both of its limits on this version: `.ci/run` took 1,976 s on eight cores
-  (limit 30 minutes) and 13,637 CPU seconds (limit 11,000), against 1,579 s and 10,653
-  CPU seconds on the previous version. The proofs grew from 2,055 to 3,973 CPU seconds
-  (the two tasks of memory after a clean of every line, 1,276 s together, the slice tasks
-  with the scrubber free and the fixed traffic checked, and `repl_part` with the removed
-  lines counted at T5, 505 s), and the tests with their coverage builds from 5,242 to
-  6,534 (16 new load tests). The mutant run fell from 2,914 to 2,571. The tests run on
-  half the cores after the proofs and mutants have finished, so they set the wall time.
-  No second run with a cheaper schedule was made in the time.
+- CI misses both of its limits on this version: `.ci/run` took 2,059 s on eight cores
+  (limit 30 minutes) and 15,934 CPU seconds (limit 11,000), against 1,976 s and 13,637
+  on the previous version. The proofs grew from 3,973 to 4,897 CPU seconds, mostly
+  `repl_part` (1,337 s in this run), though five tasks moved to cheaper engines. The
+  tests with their coverage builds grew from 6,534 to 7,809 (eight new tests, the small
+  slice bench and the check of every output in reset). The tests now take over the cores
+  of the proofs and the mutant run as those end, which was not enough to bring the wall
+  time under 30 minutes.
 - Hold before clock-tree synthesis misses at a few macro pins with ideal clocks: the tag
   RAM address pins (-7.6 ps in the slice) and the data bank's write data into its macros
   (-9.6 ps buffered, `make synth-unit-lgn_data_bank`). Hold repair by the flow has closed
