@@ -525,7 +525,7 @@ check, on which RTL it was run.
 
 | Check | Make target | Run on |
 |---|---|---|
-| Lint, elaboration, proofs, mutants, tests with coverage | `.ci/run` | this version |
+| Lint, elaboration, proofs, mutants, tests with coverage | `.ci/run` | this version, before its last README and known-issue list changes |
 | Plain regression, 252 tests | `make test` | this version, before its last documentation changes |
 | Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version |
 | Eight slices under the top level | `make synth-top`, `make synth-sta-top` | the previous version, with an older slice netlist and the reset release untimed |
