@@ -40,8 +40,7 @@ lgn_budget {} [get_ports {llc_irq_*}] 0.20 0.05
 # The reset input is asynchronous and reaches only the synchronizer u_rst_sync, so its
 # assertion is a false path. The release from the synchronizer's output flop is timed as
 # recovery and removal at the reset pin of every flop of the slices and the top logic.
-# It is judged on the buffered runs, because before placement every reset pin of a slice
-# hangs on one net. The top level's own nets have no buffer trees in the buffered run, so
-# the synchronizer's net to the top logic and the slices stays one net and its figure is
-# pessimistic until layout.
+# It is judged on the buffered runs, because before placement the synchronizer's output
+# is one net to every reset pin of the design. After buffering it drives the reset input
+# buffers of the eight slices, u_dist and u_regs, and a tree inside each of them.
 set_false_path -from [get_ports rst_ni]

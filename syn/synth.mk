@@ -10,6 +10,10 @@ SYN_STA := $(SYN_BUILD)/sta
 SYN_SLICE_NETLIST := $(SYN_RESULTS)/lgn_slice/base/1_2_yosys.v
 SYN_TOP_NETLIST := $(SYN_RESULTS)/lgn_llc_top/base/1_2_yosys.v
 SYN_SLICE_BUFFERED := $(SYN_STA)/lgn_slice_buffered.v
+SYN_DIST_BUFFERED := $(SYN_STA)/lgn_dist_buffered.v
+SYN_REGS_BUFFERED := $(SYN_STA)/lgn_regs_buffered.v
+SYN_TOP_BUFFERED := $(SYN_TOP_NETLIST) $(SYN_DIST_BUFFERED) $(SYN_REGS_BUFFERED) \
+	$(SYN_SLICE_BUFFERED)
 syn_libs = $(shell $(SYN_ORFS) LGN_PART=top print-$(1)_LIB_FILES | sed -n 's/^$(1)_LIB_FILES: //p')
 
 # One STA run: design, netlists, SDC, delay, corner, report name, paths in full
@@ -21,27 +25,29 @@ define syn_sta
 	> $(SYN_STA)/$(6).log 2>&1
 endef
 
-# One buffering run of the flow's repair_design: part, netlist, design, SDC, buffered netlist
+# One buffering run of the flow's repair_design: part, netlist, module, SDC, buffered netlist,
+# log name
 define syn_buffer
 	mkdir -p $(SYN_STA)
-	LGN_NETLISTS="$(2)" LGN_DESIGN=$(3) LGN_SDC=$(abspath $(4)) LGN_BUFFERED=$(5) \
-	$(SYN_ORFS) LGN_PART=$(1) run RUN_SCRIPT=$(abspath syn/buffer.tcl) RUN_LOG_NAME_STEM=buffer \
-	> $(SYN_STA)/$(3)_buffer.log 2>&1
+	LGN_NETLISTS="$(2)" LGN_DESIGN='$(3)' LGN_SDC=$(abspath $(4)) LGN_BUFFERED=$(5) \
+	$(SYN_ORFS) LGN_PART=$(1) run RUN_SCRIPT=$(abspath syn/buffer.tcl) RUN_LOG_NAME_STEM=$(6) \
+	> $(SYN_STA)/$(6).log 2>&1
 endef
 
 # The top level is synthesized with the slice as a black box and timed with the slice
-# netlist linked into each of its eight instances. Setup is checked in the slow corner,
-# hold in the fast one. One slice takes OpenSTA about 2.6 GB, and the top level with eight
-# took 16.7 GB, so synth-sta-top needs a machine of that size with nothing else running.
+# netlist linked into each of its eight instances. Setup and recovery are checked in the
+# slow corner, hold and removal in the fast one. One slice takes OpenSTA up to 2.9 GB, and
+# the top level with eight up to 19.7 GB, so synth-sta-top needs a machine of that size
+# with nothing else running.
 # Timing before placement leaves high-fanout nets unbuffered. Each part is therefore also
 # timed after the flow's buffering, and the clock target and the reset release are judged
-# on that figure. The buffered top level links the buffered slice under the top level's
-# own logic as synthesized, because the flow's buffering of the top level with each slice
-# as an empty module drops the slices' one-bit port connections. The top level's own nets
-# are then timed without their buffer trees, which leaves their long nets slower than after
-# buffering.
+# on that figure. The flow's buffering of the whole top level, with each slice as an empty
+# module, drops the slices' one-bit port connections. The top level is therefore buffered
+# in three parts instead: the slice, u_dist and u_regs. Each part has its inputs buffered
+# first, so the nets left between the parts are point to point or drive a few buffered
+# inputs (the synchronized reset reaches ten). u_rst_sync is timed as synthesized.
 .PHONY: synth synth-slice synth-top synth-sta synth-sta-slice synth-sta-top synth-report \
-	synth-buffer-slice
+	synth-buffer-slice synth-buffer-top
 
 synth: synth-slice synth-top
 	$(MAKE) --no-print-directory synth-sta
@@ -62,7 +68,18 @@ synth-sta:
 synth-buffer-slice: $(SYN_SLICE_BUFFERED)
 
 $(SYN_SLICE_BUFFERED): $(SYN_SLICE_NETLIST) syn/buffer.tcl syn/lgn_slice.sdc
-	$(call syn_buffer,slice,$(SYN_SLICE_NETLIST),lgn_slice,syn/lgn_slice.sdc,$(SYN_SLICE_BUFFERED))
+	$(call syn_buffer,slice,$(SYN_SLICE_NETLIST),lgn_slice,syn/lgn_slice.sdc,$@,lgn_slice_buffer)
+
+# The top-level parts are buffered from the top netlist under the top level's SDC, which
+# gives them the clock and the drive and load of their ports. Its port budgets name only
+# top-level ports, so they match nothing here, and repair_design does not need them.
+synth-buffer-top: $(SYN_DIST_BUFFERED) $(SYN_REGS_BUFFERED)
+
+$(SYN_DIST_BUFFERED): $(SYN_TOP_NETLIST) syn/buffer.tcl syn/lgn_llc.sdc
+	$(call syn_buffer,top,$(SYN_TOP_NETLIST),lgn_dist$$lgn_llc.u_dist,syn/lgn_llc.sdc,$@,lgn_dist_buffer)
+
+$(SYN_REGS_BUFFERED): $(SYN_TOP_NETLIST) syn/buffer.tcl syn/lgn_llc.sdc
+	$(call syn_buffer,top,$(SYN_TOP_NETLIST),lgn_regs$$lgn_llc.u_regs,syn/lgn_llc.sdc,$@,lgn_regs_buffer)
 
 synth-sta-slice: synth-buffer-slice
 	$(call syn_sta,lgn_slice,$(SYN_SLICE_NETLIST),syn/lgn_slice.sdc,max,WC,slice_setup_wc,30)
@@ -70,11 +87,13 @@ synth-sta-slice: synth-buffer-slice
 	$(call syn_sta,lgn_slice,$(SYN_SLICE_BUFFERED),syn/lgn_slice.sdc,max,WC,slice_setup_wc_buffered,30)
 	$(call syn_sta,lgn_slice,$(SYN_SLICE_BUFFERED),syn/lgn_slice.sdc,min,BC,slice_hold_bc_buffered,30)
 
-synth-sta-top: synth-buffer-slice
+# OpenSTA keeps the last definition of a module it reads, so the buffered u_dist and u_regs
+# must follow the top netlist, whose own definitions they replace.
+synth-sta-top: synth-buffer-slice synth-buffer-top
 	$(call syn_sta,lgn_llc,$(SYN_TOP_NETLIST) $(SYN_SLICE_NETLIST),syn/lgn_llc.sdc,max,WC,top_setup_wc,30)
 	$(call syn_sta,lgn_llc,$(SYN_TOP_NETLIST) $(SYN_SLICE_NETLIST),syn/lgn_llc.sdc,min,BC,top_hold_bc,30)
-	$(call syn_sta,lgn_llc,$(SYN_TOP_NETLIST) $(SYN_SLICE_BUFFERED),syn/lgn_llc.sdc,max,WC,top_setup_wc_buffered,30)
-	$(call syn_sta,lgn_llc,$(SYN_TOP_NETLIST) $(SYN_SLICE_BUFFERED),syn/lgn_llc.sdc,min,BC,top_hold_bc_buffered,30)
+	$(call syn_sta,lgn_llc,$(SYN_TOP_BUFFERED),syn/lgn_llc.sdc,max,WC,top_setup_wc_buffered,30)
+	$(call syn_sta,lgn_llc,$(SYN_TOP_BUFFERED),syn/lgn_llc.sdc,min,BC,top_hold_bc_buffered,30)
 
 synth-report:
 	python3 syn/report.py $(SYN_BUILD)
