@@ -156,6 +156,21 @@ run_tests_in() {
     bash dv/run_tests.sh "$copy/build" "$pattern" >"$copy/$log" 2>&1) || true
 }
 
+# CPU seconds (user and system) of a command and its children, written to FILE. The
+# figure is left out where /usr/bin/time is missing, and the command runs all the same.
+cpu_seconds() {
+  local file=$1 status=0
+  shift
+  if [ ! -x /usr/bin/time ]; then
+    "$@" || status=$?
+    return $status
+  fi
+  /usr/bin/time -f 'cpu %U %S' -o "$file.time" "$@" || status=$?
+  awk '$1 == "cpu" { printf "%.0f\n", $2 + $3 }' "$file.time" >"$file"
+  rm -f "$file.time"
+  return $status
+}
+
 # TOP-LEVEL ROUTE
 # The top-level bench holds lgn_slice as a hierarchical block, a library of its own, so a
 # mutant inside the slice verilates and compiles only that block and links it with the
@@ -264,7 +279,8 @@ build_tops() {
   local list=$1 kind copy argument
   while read -r copy kind argument; do
     [ "$kind" = reference ] || continue
-    bash "$SCRIPT" build "$copy" "$argument" "$MUTANT_JOBS"
+    cpu_seconds "$copy/build_top.cpu" bash "$SCRIPT" build "$copy" "$argument" "$MUTANT_JOBS" \
+      build_top.log
   done <"$list"
   grep -v ' reference ' "$list" | xargs -r -P "$MUTANT_TOP_JOBS" -L 1 bash "$SCRIPT" build-one
 }
@@ -272,9 +288,9 @@ build_tops() {
 build_one() {
   local copy=$1 kind=$2 argument=$3 status=0 start=$SECONDS
   case "$kind" in
-    block) build_top_mutant "$copy" "$argument" || status=1 ;;
+    block) cpu_seconds "$copy/build.cpu" bash "$SCRIPT" build-block "$copy" "$argument" || status=1 ;;
     whole)
-      bash "$SCRIPT" build "$copy" "$argument" 1
+      cpu_seconds "$copy/build.cpu" bash "$SCRIPT" build "$copy" "$argument" 1
       grep -q "^BUILD ok" "$copy/build.log" || status=1
       ;;
   esac
@@ -289,12 +305,13 @@ run_row() {
   case "${routes[index]}" in
     unit)
       make_copy "$copy" "${files[index]}" "${numbers[index]}" "${news[index]}"
-      run_tests_in "$copy" "^$test\$" 1
+      cpu_seconds "$copy/build.cpu" bash "$SCRIPT" build "$copy" "^$test\$" 1
+      cpu_seconds "$copy/run.cpu" bash "$SCRIPT" run-tests "$copy" "^$test\$" 1
       rm -rf "$copy"/build/unit_*
       ;;
     block | whole)
       if [ "$(cat "$copy/build.status" 2>/dev/null)" = 0 ]; then
-        LGN_SKIP_BUILD=1 run_tests_in "$copy" "^$test\$" 1
+        cpu_seconds "$copy/run.cpu" bash "$SCRIPT" run-tests "$copy" "^$test\$" 1
       else
         echo "FAIL $test: build failed, see $copy/build/logs" >"$copy/run.log"
       fi
@@ -308,7 +325,8 @@ run_row() {
       # the checks running beside a proof do not end it. Four times that in wall-clock
       # time ends a proof that stops running.
       local limit=${MUTANT_EQY_TIMEOUT:-1800}
-      (cd "$copy" && ulimit -t "$limit" && timeout $((limit * 4)) eqy -f -j 1 proof.eqy \
+      (cd "$copy" && ulimit -t "$limit" &&
+        cpu_seconds "$copy/run.cpu" timeout $((limit * 4)) eqy -f -j 1 proof.eqy \
         >"$copy/run.log" 2>&1) || true
       ;;
   esac
@@ -436,15 +454,18 @@ run() {
   # UNIT ROWS
   if [ -n "$unit_names" ]; then
     [ "$unit_missing" -eq 0 ] ||
-      bash "$SCRIPT" build "$WORK/reference" "^(${unit_names#|})\$" "$jobs" build_unit.log
-    LGN_SKIP_BUILD=1 run_tests_in "$WORK/reference" "^(${unit_names#|})\$" "$jobs" run_unit.log
+      cpu_seconds "$WORK/reference/build_unit.cpu" \
+        bash "$SCRIPT" build "$WORK/reference" "^(${unit_names#|})\$" "$jobs" build_unit.log
+    cpu_seconds "$WORK/reference/run_unit.cpu" \
+      bash "$SCRIPT" run-tests "$WORK/reference" "^(${unit_names#|})\$" "$jobs" run_unit.log
   fi
   local running=0 pass
   for pass in unit top; do
     if [ "$pass" = top ]; then
       [ -z "$top_pid" ] || ! kill -0 "$top_pid" 2>/dev/null || wait "$top_pid" || true
       if [ -n "$top_names" ]; then
-        LGN_SKIP_BUILD=1 run_tests_in "$WORK/reference" "^(${top_names#|})\$" "$jobs" run_top.log
+        cpu_seconds "$WORK/reference/run_top.cpu" \
+          bash "$SCRIPT" run-tests "$WORK/reference" "^(${top_names#|})\$" "$jobs" run_top.log
       fi
     fi
     for test in "${!needed[@]}"; do
@@ -576,6 +597,24 @@ run() {
   [ "$untested" -eq 0 ] || status=1
   [ "$survived" -eq 0 ] || status=1
   echo "$killed killed, $proved proved equivalent, $survived survived, $known known survivors"
+
+  # CPU SECONDS
+  # A figure that /usr/bin/time did not write shows as a dash
+  local file figure line
+  local -A spent=()
+  for file in reference/build_unit reference/build_top reference/run_unit reference/run_top; do
+    figure=$(cat "$WORK/$file.cpu" 2>/dev/null || echo -)
+    spent[$file]=$figure
+  done
+  echo "CPU s of the reference: unit builds ${spent[reference/build_unit]}," \
+    "top-level build ${spent[reference/build_top]}, unit tests ${spent[reference/run_unit]}," \
+    "top-level tests ${spent[reference/run_top]}"
+  for ((index = 0; index < ${#ids[@]}; index++)); do
+    [ -n "${routes[index]:-}" ] && [ "${states[index]}" = pending ] || continue
+    line="CPU s of ${ids[index]}:"
+    [ "${routes[index]}" = eqy ] || line="$line build $(cat "$WORK/${ids[index]}/build.cpu" 2>/dev/null || echo -),"
+    echo "$line run $(cat "$WORK/${ids[index]}/run.cpu" 2>/dev/null || echo -)"
+  done
   return $status
 }
 
@@ -586,6 +625,10 @@ case "${1:-}" in
   build)
     LGN_BUILD_ONLY=1 run_tests_in "$2" "$3" "$4" "${5:-build.log}"
     ;;
+  run-tests)
+    LGN_SKIP_BUILD=1 run_tests_in "$2" "$3" "$4" "${5:-run.log}"
+    ;;
+  build-block) build_top_mutant "$2" "$3" ;;
   build-tops) build_tops "$2" ;;
   build-one) build_one "$2" "$3" "$4" ;;
   *)
