@@ -53,6 +53,11 @@ noapply lgn_data_bank.ram_wdata_q
 noapply lgn_data_bank.u_hit.storage_q.0
 noapply lgn_data_bank.u_vic.storage_q.0
 
+[strategy induction]
+use sby
+engine smtbmc yices
+depth 2
+
 [strategy pdr]
 use sby
 engine abc pdr

@@ -26,7 +26,8 @@ gate-nomatch env_*
 merge busy_*_o
 merge order_*
 merge vic_order_*
+merge lookup_rsp_o lookup_rsp_o
 
-[strategy sat]
-use sat
-depth 3
+[strategy pdr]
+use sby
+engine abc pdr

@@ -36,9 +36,16 @@ gate-nomatch cam_*
 gold-nomatch out_kind
 gate-nomatch out_kind
 
+[partition lgn_tracker_entry_env]
+merge observed_*
+
 [strategy sat]
 use sat
 depth 2
+noapply lgn_tracker_entry_env.observed_o
+noapply lgn_tracker_entry_env.u_cam.rsp_q.0
+noapply lgn_tracker_entry_env.u_cam.rsp_q.15
+noapply lgn_tracker_entry_env.u_entry.state_q
 
 [strategy pdr]
 use sby
