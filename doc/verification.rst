@@ -1198,14 +1198,16 @@ from an earlier ``make test COVERAGE=1`` and were not measured again.
    * - Item
      - CPU seconds
      - Measured with
-   * - The ten top-level mutant rows with the reference bench build
-     - 1,184
+   * - The ten top-level mutant rows with the reference bench build, with the tests
+       they name now (1,279 with their earlier tests)
+     - 1,185
      - ``scripts/mutants.sh run DIR 'M2|M6|M7|M13|M14|M16|M17|M28|M38|M40'``
    * - ``flush_cover`` with ``smtbmc`` and yices
      - 842
      - ``formal/run_formal.sh BUILD '^flush_cover$'``
-   * - The three equivalence rows (M3, M23, M36)
-     - 788
+   * - The three equivalence rows (M3, M23, M36), with the partitions and engines of
+       the Mutants section
+     - 220
      - ``scripts/mutants.sh run DIR 'M3|M23|M36'``
    * - ``rand_long``
      - 467
@@ -1305,12 +1307,8 @@ reference bench (``-O0``) with ``perf record``. The functions of the bench's cla
 1.6% and 1.3% of the samples and the slice model nearly all the rest, so no bench code
 was changed for speed.
 
-Two top-level mutant rows could take shorter killing tests: ``req_credit`` kills M14 by
-its verdict on the mutant's bench (10.8 s against 11.6 s for ``req_owed_saturation``), and
-``ecc_tag_busy_join_alone`` kills M28 by ``a_alloc_lines_unique`` (11.6 s against 13.4 s
-for ``ecc_tag_busy_rebuilt_join``).
-With the reference runs the saving is about 13 s and 7 s, so the rows were left as they
-are.
+The mutant rows now name shorter killing tests where one was found. The figures of the
+mutant run are in the Mutants section.
 
 The engine changes save about 520 to 590 CPU seconds of the proofs, which come to about
 3,200 in the runs above. The other checks are unchanged, so ``.ci/run`` is expected at
@@ -1390,16 +1388,74 @@ killed its mutant in the least CPU time among the tests run against it on the mu
 own bench, and its notes name the test it had before. All top-level builds of a run go
 through one call of ``MUTANT_BUILD_WRAPPER`` when it is set, ``MUTANT_TOP_JOBS`` at once
 with ``MUTANT_BUILD_JOBS`` compiler jobs each, beside the unit rows, and the top-level
-tests run once they are built.
+tests run once they are built. Where one test kills several top-level rows, they share
+it, so the reference runs only four top-level tests (``smoke_write_miss``,
+``req_credit``, ``axi_bresp_twice`` and ``ecc_tag_busy_join_alone``).
+
+The report of a run ends with the CPU seconds (user and system, from ``/usr/bin/time``)
+of every step: the reference's unit builds, top-level build, unit tests and top-level
+tests, and each row's build and run (a proof has only a run). We ran the table in three
+parts with an empty compiler cache on the shared 8-core machine at a load average of
+about 15 to 20. The top-level figures come from a run of the ten rows before they took
+their present tests, with the tests' figures from a second run of the changed rows on
+the same reference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Step
+     - CPU seconds
+     - Measured with
+   * - Reference top-level bench, 512 sets, ``-O0``
+     - 609
+     - ``scripts/mutants.sh run DIR 'M2|M6|M7|M13|M14|M16|M17|M28|M38|M40'``
+   * - Slice blocks of the ten top-level rows (39 to 51 each)
+     - 455
+     - the same
+   * - Top-level tests: four on the reference, ten on the rows
+     - 48 and 73
+     - the same, and ``scripts/mutants.sh run DIR 'M2|M13|M14|M17|M28|M38'``
+   * - Reference builds of the three unit benches
+     - 169
+     - ``scripts/mutants.sh run DIR '<the 24 unit rows>'``
+   * - Builds of the 24 unit rows (12 to 18 each, 54 for M8)
+     - 405
+     - the same
+   * - Unit tests on the reference and on the 24 rows
+     - 15 and 88
+     - the same
+   * - Equivalence proofs of M3, M23 and M36 (40, 105 and 74)
+     - 220
+     - ``scripts/mutants.sh run DIR 'M3|M23|M36'``
+
+The steps add up to about 2,080 CPU seconds, against about 2,670 for the same steps
+before the proofs and tests of this version (701 for the three proofs run one at a
+time), and the run's share of the CI budget is 1,500. The builds are most of what is
+left. Verilator takes about 36 s of each slice block's build and about 6 s of each unit
+row's, and the fault of M8 changes the model's declarations, so its whole bench is
+compiled again. The reference top-level bench compiles the 175 files of the bench
+classes one by one, and each loads the 110 MB precompiled header (1.1 s of CPU time
+for a file of 174 bytes). Those files do not change between mutants and could be
+joined into groups, but the runner gives the slice block the same ``--output-groups``,
+and the block's files must stay apart so that a mutant recompiles only its own. The
+runner was left unchanged.
+
+For the unit benches we built the data array reference and M1 with three other
+Verilator options (``dv/run_tests.sh`` with ``LGN_BUILD_ONLY=1`` and the mutant run's
+flags, under ``/usr/bin/time``). None saved time over a run: ``--output-split 5000``
+gave 83 and 15 s, ``-fno-inline`` 137 and 13 s and ``--no-decoration`` 80 and 17 s,
+against 82 and 16 s without them.
 
 The proof of M3 compares the tracker CAM with its mutant under eqy. The CAM's line-entry
 and victim valid inputs come from registers cleared by the same reset
 (``dv/eqy/lgn_tracker_cam_env.sv``), which is how the tracker entries drive them, and
 both designs start from their reset state (Yosys ``sim``), so the proof covers every
 run after a reset. The registers of the lookup address and tracker are matched, the
-other CAM signals are left unmatched, and the SAT strategy proves each output by
-induction of depth 3. As a check of the setup, a mutant that loads the lookup valid
-register with 1 in every cycle fails the same proof on all 15 response bits.
+other CAM signals are left unmatched, and ABC's PDR proves every partition. The 16 bits
+of the lookup response form one partition, which costs one run of the solver instead of
+16. As a check of the setup, a mutant that loads the lookup valid register with 1 in
+every cycle fails the same proof on the lookup response.
 
 The proof of M36 compares one tracker entry with its mutant. The outcome kind is given
 one-hot, as ``lgn_tracker`` registers it, and every other input of the entry is free,
@@ -1413,8 +1469,10 @@ read served from a victim line). The CAM is the only reader of the tail bit in
 sets the line entry again sets the tail bit too. ``dv/eqy/lgn_tracker_entry_env.sv``
 wires the entry as tracker 0 of the CAM, with the other 63 CAM entries free, and
 compares the entry's other outputs and the CAM's outputs. The entry register that
-holds the two bits is left unmatched, and the partitions that read it are proved by
-ABC's PDR after SAT induction leaves them open. As a check of the setup, a mutant
+holds the two bits is left unmatched. The environment's output and the register behind
+it form one partition. It goes straight to ABC's PDR, as do the entry's state register
+and two bits of the CAM's response register, which SAT induction of depth 2 cannot
+prove. SAT induction proves the other partitions. As a check of the setup, a mutant
 that keeps the tail bit when another request joins behind the entry fails the same
 proof at the CAM's response register.
 
@@ -1425,8 +1483,15 @@ compared as outputs, so the proof holds for any RAM behind those pins. After a s
 reset every input, the reset included, is free, so nothing is assumed about how the
 slice drives the bank. Registers are matched by name apart from ``c_valid_q`` and
 ``c_log_ue_q``, which lets the induction see that stage C is never valid while the
-reset value is held. As a check of the setup, the same proof fails on a bank whose
+reset value is held. SAT induction of depth 3 proves most partitions. The ten that it
+cannot prove, among them the storage of the hit and victim queues, are proved by
+k-induction of depth 2 with yices, and ABC's PDR stays behind it for a partition that
+k-induction leaves open. As a check of the setup, the same proof fails on a bank whose
 ``c_valid_q`` resets to one and on one whose ``c_log_ue_q`` loads the correctable flags.
+
+The three setup checks that fail a non-equivalent change (the lookup valid register of
+M3 loaded with 1, the tail bit of M36 kept when a request joins, ``c_valid_q`` of M23
+reset to one) were run again with these partitions and engines and still fail.
 
 Earlier versions of the table broke that rule. Rows whose lines had been rewritten were
 removed and new rows drawn in their place: M31 to M33 for M4, M5 and M8 (data bank), M34
@@ -1477,7 +1542,10 @@ The results below come from the ``make mutants`` run of ``.ci/run`` on this vers
 ``MUTANT_JOBS`` of 2 beside the proofs and the tests on the 8-core build machine. It took
 1,102 s and 2,914 CPU seconds. All 40 rows ran: 34 were killed, 3 proved equivalent by
 eqy (M3, M23 and M36), 3 are retired (M21, M31 and M34), and none survived, was waived,
-gone or without a test.
+gone or without a test. The table gives the tests of that run. Since then M2, M13 and
+M17 name ``smoke_write_miss``, M14 ``req_credit``, M20 ``line_buffer_err_priority``, and
+M28 and M38 ``ecc_tag_busy_join_alone``. Each of these killed its row in the runs of the
+cost table above, M13, M28 and M38 by a bound assertion and the others by the verdict.
 
 .. list-table::
    :header-rows: 1
