@@ -9,9 +9,8 @@ master per slice and APB4 registers, on one 450 MHz clock. The specification is
 
 This is release 1.0. Every unit is built in its final microarchitecture and the
 regression passes in full. None of the known issues loses or corrupts data or hangs. The release misses some of its targets, each listed with its
-best figure under Known issues. One slice meets 450 MHz in the buffered run before
-placement, with its reset release timed, but the eight slices under the top level were
-not timed on this version. The data bank's layout stopped in clock tree synthesis in both
+best figure under Known issues. One slice and the eight slices under the top level meet 450 MHz in the
+buffered runs before placement, with the reset release timed. The data bank's layout stopped in clock tree synthesis in both
 of its attempts, the line buffer's did not finish in either of its two, one laid-out unit
 misses setup by 32.9 ps, the tag pipeline was not laid out, and the units whose RTL
 changed in this version were not laid out again.
@@ -324,29 +323,32 @@ changes, with the unit port budgets, so they do not bound the paths that cross u
 | `lgn_slice_resp_ctrl`, before the source turns | +111.6 / +192.6 | +26.0 |
 | `lgn_data_bank`, 512 sets, 16 ways | +520.5 / +555.0 | -9.6 buffered, -18.6 unbuffered (ideal clocks) |
 
-The eight slices under the top level (`make synth-sta-top`) were last timed in the
-previous version, with an older slice netlist in all eight instances and before the reset
-release was timed. Each of its four runs needs 17.4 to 19.1 GB with nothing else on the
-machine (about 9 minutes each), and it was not run on this version. The buffered runs
-link the buffered slice under the top level's logic as synthesized, and every report
-counts the register pins that see no clock, none in these runs. The table is that run:
+The eight slices under the top level (`make synth-sta-top`) were timed on this version,
+with this version's slice netlist in all eight instances. Each of the four runs needs 18
+to 20 GB with nothing else on the machine (about 10 minutes each). Before buffering, the
+top level's own logic hangs every reset pin of `u_dist` and `u_regs` and the eight
+slices' `rst_ni` on one net from `u_rst_sync` (12,027 sinks). The buffered runs therefore
+link three buffered parts under the top level's wiring: the slice, `u_dist` (106,073 cells
+before buffering, 133,939 after) and `u_regs` (44,602 before, 53,936 after), each buffered
+from its inputs by `syn/buffer.tcl` as the slice is. The nets left at the `lgn_llc` level
+are then point to point or drive a few buffered inputs (the synchronized reset reaches
+ten). `u_rst_sync` is timed as synthesized. Every report counts the register pins that
+see no clock.
 
 | Measure (top level, eight slices, 450 MHz) | Result | Make target |
 |---|---|---|
-| Setup WNS, slow corner, buffered | -106.1 ps on 7,992 endpoints, eight times the second round's slice (999 each), none in the top level's logic or between slices | `make synth-sta-top` |
-| Setup WNS, slow corner, unbuffered | -73.1 ps on 7,168 endpoints, eight times the slice's 896, none outside the slices | `make synth-sta-top` |
+| Setup WNS, slow corner, buffered | +180.9 ps, no failing endpoint (worst path inside each slice, from the ingress head valid flop into a tracker entry) | `make synth-sta-top` |
+| Recovery, slow corner, buffered | +1,787.5 ps, no failing endpoint (worst at `u_regs`) | `make synth-sta-top` |
+| Setup WNS, slow corner, unbuffered | -73.1 ps on 7,168 endpoints, eight times the slice's 896 (replacement RAM address fanout), none outside the slices | `make synth-sta-top` |
 | Hold WNS, fast corner, ideal clocks, buffered | -7.6 ps on 176 endpoints, eight times the slice's 22 (tag RAM address pins) | `make synth-sta-top` |
-| Hold WNS, fast corner, ideal clocks, unbuffered | -1.0 ps on 76,440 endpoints, all inside the slices | `make synth-sta-top` |
+| Removal, fast corner, buffered | +75.2 ps, no failing endpoint (worst at `u_dist`) | `make synth-sta-top` |
+| Hold WNS, fast corner, ideal clocks, unbuffered | -1.0 ps on 76,440 endpoints, all at macro write-data pins inside the slices | `make synth-sta-top` |
 | Register pins without a clock | 0 in every run | `make synth-sta-top` |
 
-`syn/report.py` checks every failing endpoint of the buffered runs, recovery and
-removal included, against `syn/known_issues.txt`, where each line names the run (`slice`
-or `top`) that it applies to. It reads the slice and top reports of one build, and the
-top level was not timed on this version, so `make synth-report` was not run. The known
-issues list the tag RAM address pins for hold in both runs and, for the top-level run
-only, the trackers' pop path of the older slice netlist. In the buffered top-level run
-the top level's own nets have no buffer trees, so the synchronizer's net to the top logic
-and the eight slices stays one net there, and its recovery figure will be pessimistic.
+`syn/report.py` (`make synth-report`) checks every failing endpoint of the buffered runs,
+recovery and removal included, against `syn/known_issues.txt`, where each line names the
+run (`slice` or `top`) that it applies to. On this version it passes, with the tag RAM
+address pins for hold as the only known issue in both runs.
 
 ## Layout
 
@@ -528,11 +530,11 @@ check, on which RTL it was run.
 | Lint, elaboration, proofs, mutants, tests with coverage | `.ci/run` | this version, before its last README and known-issue list changes |
 | Plain regression, 252 tests | `make test` | this version, before its last documentation changes |
 | Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version |
-| Eight slices under the top level | `make synth-top`, `make synth-sta-top` | the previous version, with an older slice netlist and the reset release untimed |
+| Eight slices under the top level | `make synth-top`, `make synth-sta-top` | this version |
 | Netlist tests | `make netlist-test` | a slice netlist of the previous version |
 | Unit layouts | `make pnr-<unit>` | this version for `lgn_tracker`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished), older RTL for `lgn_maint`, `lgn_axi_master`, `lgn_ingress`, `lgn_slice_resp_ctrl` and `lgn_slice_resp_queue`; `lgn_tag_pipe` not run |
 | Protocol models | `make model` | the credit model of this version's claim rule (10 runs, each alone on a loaded machine), the tag pipeline model of the previous version |
-| Synthesis report | `make synth-report` | not run (no top-level run on this version) |
+| Synthesis report | `make synth-report` | this version |
 
 ## Known issues
 
@@ -540,12 +542,11 @@ Each line is a failing test, a missed or unmeasured target, a check that is weak
 asked, or a feature not built, with its reason. Tests named here are marked `known` in
 their list.
 
-- Timing: the eight slices under the top level (`make synth-sta-top`) were not timed on
-  this version. The last run, of the previous version with an older slice netlist, had
-  every failing path inside a slice (-106.1 ps buffered) and none in the top level's logic
-  or between slices, and it did not time the reset release. One slice meets 450 MHz in
-  this version's buffered run (+106.2 ps). The unbuffered run misses by 73.1 ps on the
-  replacement RAM's address fanout, which the buffering repairs.
+- Timing is judged before placement, on the buffered runs of one slice (+106.2 ps) and
+  of the eight slices under the top level (+180.9 ps). The unbuffered runs miss by
+  73.1 ps on the replacement RAM's address fanout, which the buffering repairs. The whole
+  slice and the top level are not laid out, so no figure after placement covers the paths
+  between units.
 - CI misses both of its limits on this version: `.ci/run` took 2,059 s on eight cores
   (limit 30 minutes) and 15,934 CPU seconds (limit 11,000), against 1,976 s and 13,637
   on the previous version. The proofs grew from 3,973 to 4,897 CPU seconds, mostly
