@@ -1300,6 +1300,81 @@ These engines were tried and were slower than the ones in use, so none was taken
   ``flow_credit_cover`` 203 s against 116 s, ``flow_grant`` 233 s against 132 s,
   ``flow_grant_cover`` 169 s against 101 s and ``resp_cover`` 191 s against 111 s.
 
+The cover tasks write their traces as Yosys witness files only (``vcd off``). With a VCD,
+``smtbmc`` reads back every signal of every step of each trace from the solver, which
+took about 290 s of the 487 s of wall time of the engine of ``flush_cover`` in the last
+``.ci/run``.
+A VCD can be made from a witness file afterwards with Yosys's ``sim -r``. The solver
+queries and the covers reached are the same. ``credit_bounded`` moved from ``smtbmc``
+with bitwuzla to ``abc bmc3`` at the same 10 cycles. Each pair below was run as single
+SymbiYosys tasks under ``/usr/bin/time`` on the shared 8-core machine at a load average
+of about 8 to 20, and then the new form once more through ``formal/run_formal.sh BUILD
+PATTERN`` with two jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Task
+     - Before, CPU s
+     - After, CPU s
+     - Second run of the new form, CPU s
+   * - ``slice_cover``
+     - 222
+     - 147
+     - 164
+   * - ``slice_busy_cover``
+     - 193
+     - 127
+     - 142
+   * - ``flow_credit_cover``
+     - 226
+     - 154
+     - 172
+   * - ``flow_grant_cover``
+     - 136 (side by side with the new form)
+     - 115
+     - 120
+   * - ``resp_cover``
+     - 143
+     - 92
+     - 122
+   * - ``maint_walk_cover``
+     - 14
+     - 12
+     - 14
+   * - ``credit_bounded``
+     - 115
+     - 70
+     - 70
+   * - ``flush_cover``
+     - 477 (last ``.ci/run``)
+     - 292
+     - not run
+
+``flush_cover`` reaches about 3.7 GB in ``smtbmc``, so it was not run again beside the
+top-level timing runs, and its figure before the change is the one of the last
+``.ci/run``. The covers are reached at the same steps as before (7, 19, 24 and 24).
+Together the changes save about 500 CPU seconds, so the 27 tasks come to about 4,400
+against the 4,897 of the last ``.ci/run``, still above the share of 3,000 for the proofs.
+In ``slice_busy``, Yosys takes about 200 of the 215 s: about 80 s to elaborate the slice
+and 117 s to write the AIG, while ``bmc3`` solves the 10 cycles in under 3 s.
+``repl_part`` alone took 1,337 CPU seconds and 1,725 s of wall time in that run, which
+sets the wall time of ``make formal``.
+
+These engines were also tried and were stopped, or failed, without a result:
+
+- ``repl_part``: ABC's PDR (2 of about 250 outputs proved after 340 s), ``scorr`` before
+  PDR (no result from ``scorr`` in 4.8 minutes), the induction step with z3 (19 minutes)
+  and ``smtbmc --syn`` with yices (the model's synthesis alone took over 4 minutes).
+- ``repl_least``: PDR, alone and after ``scorr`` (every output but ``victim == least_q``
+  proved within a minute, then no progress in 2.5 to 5 minutes), and the base case alone
+  with yices (5 minutes on step 3, where bitwuzla takes about 5 minutes in CI) and with
+  boolector (2.5 minutes).
+- ``flush_data``: ``smtbmc`` with bitwuzla (step 6 after a minute).
+- ``slice_busy``: the BTOR engine with ``btormc``, whose model fails an internal
+  assertion of the Yosys BTOR backend on this design.
+
 We profiled two load tests (``maint_load_mix`` and ``part_exact_pressure``) on the mutant
 reference bench (``-O0``) with ``perf record``. The functions of the bench's classes took
 1.6% and 1.3% of the samples and the slice model nearly all the rest, so no bench code
@@ -2100,8 +2175,8 @@ credit cancelled by any request of its pair (``credit_owed``).
 The SECDED proofs use z3, whose rewriting cancels the two parity trees of the encoder
 and decoder. In a one-step bounded run, bitwuzla proved the 64-bit and 32-bit sizes in
 35 s and 178 s, and none of bitwuzla, yices (ten minutes each) and boolector (seven
-minutes) finished the 41-bit size. The other tasks use bitwuzla. It was also the
-cheapest engine for the replacement proofs. With two tasks of ``make formal`` at a time,
+minutes) finished the 41-bit size. The other proofs use bitwuzla, and ``credit_bounded``
+uses ABC's ``bmc3``. Bitwuzla was also the cheapest engine for the replacement proofs. With two tasks of ``make formal`` at a time,
 ``repl_least`` took 222 s of CPU time with bitwuzla, 243 s with ``smtbmc --unroll`` and
 289 s with ``smtbmc --stbv``, while yices, boolector and ABC's PDR were stopped without
 a result after 490 s, 300 s and 243 s. On ``repl_part`` (40 s with bitwuzla), yices took
@@ -3127,14 +3202,12 @@ Processor time of the slice tasks
 
 The last ``.ci/run`` of this version ran ``make formal`` with three jobs on the 8-core
 build machine beside the tests and the mutant run. Every one of the 27 tasks passed, in
-1,561 s of wall time and 3,973 CPU seconds (3,893 user, 80 system), which is far above
-the budget of 2,000 CPU seconds for the run. The longest tasks were ``flush_cover``
-(1,152 s of wall time), ``flush_data`` (670 s), ``repl_part`` (667 s), ``repl_least``
-(356 s) and ``slice_own`` (338 s); the eleven slice tasks of the task table took 1,565 s
-together. The previous version's run took 2,055 CPU seconds. The rise comes from the two
-new tasks of memory after a clean of every line, the slice environment's changes (the
-scrubber free in ``slice_own`` and ``slice_cover``, the rules checked on the fixed
-traffic) and ``repl_part``, whose removed-line count moved to T5.
+1,886 s of wall time and 4,897 CPU seconds (4,793 user, 103 system), which is far above
+the budget of 2,000 CPU seconds for the run. The longest tasks were ``repl_part``
+(1,725 s of wall time), ``flush_data`` (767 s), ``flush_cover`` (570 s), ``repl_least``
+(331 s) and ``slice_own`` (314 s), and the eleven slice tasks of the task table took 1,876
+CPU seconds together. These figures are from before the cover tasks dropped their VCD
+traces and ``credit_bounded`` moved to ``abc bmc3``.
 
 Not tested yet
 --------------

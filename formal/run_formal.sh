@@ -36,10 +36,10 @@ mkdir -p "$build"
 # Each line names the .sby file, its task and what a pass means for the results table. The
 # longest tasks come first, so that none of them starts last on a machine of few cores.
 all_tasks=(
-  "formal/slice/flush.sby cover covered"
-  "formal/repl/repl.sby least proved"
   "formal/repl/repl.sby part proved"
   "formal/slice/flush.sby data bounded"
+  "formal/repl/repl.sby least proved"
+  "formal/slice/flush.sby cover covered"
   "formal/slice/slice.sby own bounded"
   "formal/secded/secded.sby data proved"
   "formal/secded/secded.sby strobe proved"

@@ -12,7 +12,9 @@ bounded: mode bmc
 bounded: depth 10
 
 [engines]
-smtbmc bitwuzla
+owed: smtbmc bitwuzla
+reserve: smtbmc bitwuzla
+bounded: abc bmc3
 
 [script]
 owed: read_slang -D LGN_FV_OWED lgn_pkg.sv lgn_rr_arb.sv lgn_ingress_credit.sv lgn_ingress_credit_fv.sv --top lgn_ingress_credit_fv

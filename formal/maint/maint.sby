@@ -10,6 +10,7 @@ walk_full: mode prove
 walk_full: depth 4
 walk_cover: mode cover
 walk_cover: depth 36
+walk_cover: vcd off
 
 [engines]
 walk: smtbmc bitwuzla

@@ -13,6 +13,8 @@ grant_cover: mode cover
 grant_cover: depth 12
 grant: mode bmc
 grant: depth 11
+credit_cover: vcd off
+grant_cover: vcd off
 
 [engines]
 credit: smtbmc yices

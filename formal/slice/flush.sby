@@ -7,6 +7,7 @@ data: mode bmc
 data: depth 26
 cover: mode cover
 cover: depth 28
+cover: vcd off
 
 [engines]
 data: abc bmc3

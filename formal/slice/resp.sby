@@ -7,6 +7,7 @@ once: mode bmc
 once: depth 10
 cover: mode cover
 cover: depth 12
+cover: vcd off
 
 [engines]
 once: smtbmc yices

@@ -16,6 +16,8 @@ busy: mode bmc
 busy: depth 10
 busy_cover: mode cover
 busy_cover: depth 10
+cover: vcd off
+busy_cover: vcd off
 
 [engines]
 own: smtbmc yices
