@@ -11,7 +11,7 @@ TOP_F := rtl/lgn_llc.f
 SIM_F := rtl/lgn_sim.f
 LINT_VLT := rtl/lint/verilator.vlt
 
-.PHONY: all ci lint lint-llc lint-sim lint-small lint-small-sim lint-slang lint-slang-llc lint-slang-sim lint-slang-small test elab model synth pnr mutants coverage formal clean
+.PHONY: all ci lint lint-llc lint-sim lint-small lint-small-sim lint-slang lint-slang-llc lint-slang-sim lint-slang-small test elab model synth pnr mutants coverage formal formal-deep clean
 
 all: ci
 
@@ -76,6 +76,16 @@ coverage:
 # FORMAL
 formal:
 	bash formal/run_formal.sh $(BUILD)/formal
+
+# DEEPER SLICE PROOFS (outside CI)
+# Each task is stopped after 45 minutes and at 3 GiB of memory a process.
+# FORMAL_DEEP_TASKS selects tasks by name, as the pattern of run_formal.sh does.
+FORMAL_DEEP_JOBS ?= 2
+FORMAL_DEEP_TASKS ?= .
+
+formal-deep:
+	ulimit -v 3145728; LGN_FORMAL_LIST=deep LGN_FORMAL_JOBS=$(FORMAL_DEEP_JOBS) \
+		LGN_FORMAL_TIMEOUT=2700 bash formal/run_formal.sh $(BUILD)/formal_deep '$(FORMAL_DEEP_TASKS)'
 
 # ELABORATION CHECK
 elab:

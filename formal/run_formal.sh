@@ -64,6 +64,21 @@ all_tasks=(
   "formal/maint/maint.sby walk_full proved"
   "formal/maint/maint.sby walk_cover covered"
 )
+
+# LGN_FORMAL_LIST=deep runs the deeper slice proofs of formal/deep instead (make formal-deep)
+deep_tasks=(
+  "formal/deep/deep_resp.sby once bounded"
+  "formal/deep/deep_resp.sby cover covered"
+  "formal/deep/deep_flow.sby once bounded"
+  "formal/deep/deep_flow.sby cover covered"
+  "formal/deep/deep_slice.sby quota bounded"
+  "formal/deep/deep_slice.sby quota_cover covered"
+)
+case ${LGN_FORMAL_LIST:-ci} in
+  ci) ;;
+  deep) all_tasks=("${deep_tasks[@]}") ;;
+  *) echo "FORMAL FAILED: unknown task list ${LGN_FORMAL_LIST}"; exit 2 ;;
+esac
 selected=()
 for line in "${all_tasks[@]}"; do
   read -r file task _ <<<"$line"

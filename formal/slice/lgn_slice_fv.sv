@@ -8,7 +8,8 @@ module lgn_slice_fv
     parameter int unsigned TAG_BITS = 3,  // free low tag bits with LGN_FV_LINES
     parameter int unsigned PART_BITS = 2,  // free low partition bits with LGN_FV_LINES
     parameter int unsigned PORT_BITS = 1,  // free low port bits with LGN_FV_LINES
-    parameter int unsigned BUSY_STEPS = 66  // cycles of fixed traffic with LGN_FV_BUSY
+    parameter int unsigned BUSY_STEPS = 66,  // cycles of fixed traffic with LGN_FV_BUSY
+    parameter int unsigned FREE_HEADERS = 2  // request headers after the start with LGN_FV_FEW_REQUESTS
 ) (
     input logic clk_i,
 
@@ -72,6 +73,37 @@ module lgn_slice_fv
   assign open = warm_q == 7'(WARM_CYCLES);
 `else
   assign open = 1'b1;
+`endif
+
+  // FIXED NEIGHBOURS
+  // With LGN_FV_FIXED_MEM the memory model of the script keeps answering after the
+  // neighbours open, at its latency of one cycle, and with LGN_FV_FIXED_REGS the registers
+  // keep the script's configuration and send no boundary, command or scrub step. The
+  // deeper proofs use them to reach responses within their bound. The script's clock then
+  // runs on past the warm cycles, because the memory model times its answers by it.
+  logic [6:0] script_cycle;
+  logic       fixed_mem;
+  logic       fixed_regs;
+
+`ifdef LGN_FV_FIXED_MEM
+  logic [6:0] script_cycle_q = '0;
+
+  always_ff @(posedge clk_i) begin
+    if (script_cycle_q != '1) begin
+      script_cycle_q <= script_cycle_q + 7'd1;
+    end
+  end
+
+  assign script_cycle = script_cycle_q;
+  assign fixed_mem    = 1'b1;
+`else
+  assign script_cycle = warm_q;
+  assign fixed_mem    = 1'b0;
+`endif
+`ifdef LGN_FV_FIXED_REGS
+  assign fixed_regs = 1'b1;
+`else
+  assign fixed_regs = 1'b0;
 `endif
 
   // REDUCED STIMULUS
@@ -207,12 +239,27 @@ module lgn_slice_fv
       end
 `endif
     end
+`ifdef LGN_FV_BUSY
+    if (open && fixed_mem) begin
+      mem_r_valid = script_r_valid;
+      mem_r       = script_r;
+      mem_b_valid = script_b_valid;
+      mem_b       = script_b;
+    end
+    if (open && fixed_regs) begin
+      cfg          = script_cfg;
+      end_interval = 1'b0;
+      scrub_period = '0;
+      mt_valid     = 1'b0;
+      cnt_valid    = 1'b0;
+    end
+`endif
   end
 
 `ifdef LGN_FV_BUSY
-  assign ar_ready = open ? mem_slice_ar_ready_i : script_ready;
-  assign aw_ready = open ? mem_slice_aw_ready_i : script_ready;
-  assign w_ready  = open ? mem_slice_w_ready_i : script_ready;
+  assign ar_ready = open && !fixed_mem ? mem_slice_ar_ready_i : script_ready;
+  assign aw_ready = open && !fixed_mem ? mem_slice_aw_ready_i : script_ready;
+  assign w_ready  = open && !fixed_mem ? mem_slice_w_ready_i : script_ready;
 `else
   assign ar_ready = mem_slice_ar_ready_i;
   assign aw_ready = mem_slice_aw_ready_i;
@@ -282,6 +329,32 @@ module lgn_slice_fv
       .slice_regs_err_o         (slice_regs_err)
   );
 
+  // FEW REQUESTS
+  // With LGN_FV_FEW_REQUESTS the distributor sends at most FREE_HEADERS request headers
+  // once the neighbours open. Their content, timing, claims and pops stay free.
+`ifdef LGN_FV_FEW_REQUESTS
+  logic       free_second_q;
+  logic [3:0] free_headers_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_second_q  <= 1'b0;
+      free_headers_q <= '0;
+    end else if (open && dist_req_valid && slice_dist_req_ready) begin
+      free_second_q <= !free_second_q && !dist_req.req.last;
+      if (!free_second_q) begin
+        free_headers_q <= free_headers_q + 4'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (open && free_headers_q == 4'(FREE_HEADERS) && !free_second_q) begin
+      assume (!dist_req_valid);
+    end
+  end
+`endif
+
   // FIXED TRAFFIC
 `ifdef LGN_FV_BUSY
   lgn_slice_script_fv #(
@@ -290,18 +363,18 @@ module lgn_slice_fv
   ) u_script (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .cycle_i    (warm_q),
+      .cycle_i    (script_cycle),
       .req_valid_o(script_req_valid),
       .req_ready_i(slice_dist_req_ready),
       .req_o      (script_req),
       .rsp_valid_i(slice_dist_rsp_valid),
       .rsp_pop_o  (script_rsp_pop),
       .claim_o    (script_claim),
-      .ar_valid_i (slice_mem_ar_valid && !open),
+      .ar_valid_i (slice_mem_ar_valid && (!open || fixed_mem)),
       .ar_i       (slice_mem_ar),
-      .aw_valid_i (slice_mem_aw_valid && !open),
+      .aw_valid_i (slice_mem_aw_valid && (!open || fixed_mem)),
       .aw_i       (slice_mem_aw),
-      .w_valid_i  (slice_mem_w_valid && !open),
+      .w_valid_i  (slice_mem_w_valid && (!open || fixed_mem)),
       .w_i        (slice_mem_w),
       .ready_o    (script_ready),
       .r_valid_o  (script_r_valid),
