@@ -3136,6 +3136,158 @@ new tasks of memory after a clean of every line, the slice environment's changes
 scrubber free in ``slice_own`` and ``slice_cover``, the rules checked on the fixed
 traffic) and ``repl_part``, whose removed-line count moved to T5.
 
+Deeper slice proofs
+~~~~~~~~~~~~~~~~~~~
+
+The slice tasks of ``make formal`` stop after 10 to 13 cycles of traffic, which is too
+short for a request sent after the busy start to get its DATA or ACK. ``make
+formal-deep`` runs deeper tasks from ``formal/deep`` outside CI. It calls
+``formal/run_formal.sh`` with ``LGN_FORMAL_LIST=deep``, two tasks at a time
+(``FORMAL_DEEP_JOBS``), and ``FORMAL_DEEP_TASKS`` selects tasks by name. Each task is
+stopped after 2,700 s of wall time, which holds its processor time within the limit of 45
+minutes because one solver process runs a task, and every process is limited to 3 GiB of
+virtual memory (``ulimit -v``). A task passes only as in ``make formal``, so a time-out, an
+error or an unreached cover fails the target.
+
+The tasks instance the harness of ``formal/slice`` (``lgn_slice_fv``,
+``lgn_slice_env_fv``, ``lgn_slice_script_fv`` and the checkers) and add
+``lgn_slice_deep_fv``, which holds the covers and the clean-read assumption below. The
+harness top takes four options for them, each off by default, so the CI tasks build the
+same model as before:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Option
+     - Effect once the neighbours open
+   * - ``LGN_FV_FIXED_MEM``
+     - The memory model of the script keeps answering: AR, AW and W always ready, two R
+       beats one cycle after each AR and a B one cycle after the last W beat, in order,
+       with SLVERR for reads of tag 7. It holds 8 reads and 8 writes in flight. The
+       script's clock runs on past the warm cycles to time the answers.
+   * - ``LGN_FV_FIXED_REGS``
+     - The registers keep the script's configuration and send no interval end, command,
+       scrub step or counter read.
+   * - ``LGN_FV_FEW_REQUESTS``
+     - At most ``FREE_HEADERS`` request headers are taken (1 in these tasks). Their
+       content and timing, the claims and the pops stay free within E1 to E11.
+   * - ``LGN_FV_DEEP_CLEAN`` (in ``lgn_slice_deep_fv``)
+     - No decoder of the data array or line buffer flags a correctable or uncorrectable
+       error. Formal flips no bit and every stored word passes its encoder, so only the
+       cut reads could give one.
+
+These are narrowings of the proof, not rules of the interface. Without them each further
+cycle cost about twice the one before, and depth 22 was out of reach. We measured this on
+``deep_resp_once`` from the early busy start with ``abc bmc3``:
+
+- with the narrowed stimulus of the slice tasks alone, frames 10, 11 and 12 ended after
+  14 s, 39 s and 83 s;
+- with fixed memory and registers, frame 11 ended after 25 s;
+- adding at most two free headers, frames 14, 15 and 16 ended after 77 s, 153 s and
+  271 s;
+- with one free header and clean reads, all 22 frames ended after 309 s.
+
+The stopped runs are not part of the table.
+
+The response tasks start from an early busy start, the first 44 cycles of the fixed
+traffic (``BUSY_STEPS=44``, ``sim -n 56``). It leaves three lines of partition 0 (a
+dirty one in set 0 and clean ones in sets 1 and 2) and the read miss of partition 1 (port
+0, rid 0) in flight, taken in the last cycle of the script with its AR still to come. The
+flow tasks start from the busy start of ``make formal`` (66 cycles), where a grant and a
+reservation's use fall within the bound. The quota tasks start from the symbolic idle
+start of ``slice_quota``, with no option above and the stimulus of ``slice_quota``.
+
+``lgn_slice_deep_fv`` marks the symbolic pair of ``lgn_slice_resp_fv`` fresh once a header
+of the pair is taken with the neighbours free. By rule R1 every later response of the
+pair then answers a request sent after the start, and the covers ask for DATA in two beats
+and for an ACK to such a request. The drain cover asks for a drain step that lowers an
+occupancy, seen where ``slice_quota`` checks the drain property.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 24 7 25 20
+
+   * - Task
+     - Start
+     - Assumptions
+     - Depth
+     - Covers
+     - Result
+   * - ``deep_resp_once``
+     - early busy
+     - as ``resp_once``, with fixed memory and registers, one free header and clean
+       reads
+     - 22
+     - in ``deep_resp_cover``
+     - passed with ``abc bmc3``, 365 CPU s
+   * - ``deep_resp_cover``
+     - early busy
+     - as ``deep_resp_once``
+     - 22
+     - DATA in two beats to a fresh request at step 13, ACK to a fresh request at
+       step 18
+     - both covers reached, 899 CPU s
+   * - ``deep_flow_once``
+     - busy
+     - E1 to E11, also asserted on the fixed traffic, narrowed, fixed memory and
+       registers, one free header, clean reads
+     - 22
+     - in ``deep_flow_cover``
+     - passed with ``abc bmc3``, 221 CPU s
+   * - ``deep_flow_cover``
+     - busy
+     - as ``deep_flow_once``, with R1
+     - 22
+     - a credited request without a reservation at step 2, a tracker allocated again
+       at step 7, a grant, one after a due cycle without an allocation and one after an
+       allocation went ahead of it at step 9, an admission with a reservation at
+       step 12, and an ACK to a fresh request at step 19
+     - every cover reached, 1,223 CPU s
+   * - ``deep_slice_quota``
+     - symbolic idle
+     - as ``slice_quota``
+     - 14
+     - in ``deep_slice_quota_cover``
+     - passed with ``abc bmc3``, 778 CPU s
+   * - ``deep_slice_quota_cover``
+     - symbolic idle
+     - as ``slice_quota``
+     - 14
+     - an allocation to a nonzero quota at step 9, and a drain step that lowers an
+       occupancy at step 12
+     - both covers reached, 152 CPU s
+
+``deep_resp_once`` and ``deep_resp_cover`` were run with ``sby -f -d BUILD
+formal/deep/resp.sby TASK`` under ``/usr/bin/time``, side by side, before the file took
+its present name, and not yet by ``make formal-deep``. Their peak resident memory was
+1.06 GB and 1.15 GB. The four other tasks were
+measured by one run of ``make formal-deep FORMAL_DEEP_TASKS='flow|quota'`` (the
+runner's processor time, user and system), two at a time beside other work on the 8-core
+machine, in 1,277 s of wall time for the longest. Their peak memory was not recorded.
+Within the 14 cycles of ``deep_slice_quota`` the drain property of ``slice_quota`` is
+now exercised on a drain step that evicts a line.
+
+``deep_resp_once`` checks the properties of ``resp_once`` for 22 cycles, and the covers
+show that a request sent after the start gets its DATA and its ACK within them, so the
+assertions see those responses. The flow tasks carry the flow properties to the same
+depth. What the deeper tasks do not show:
+
+- memory that answers late, out of order, with stray beats or with errors other than
+  the SLVERR of tag 7, which the tasks of ``make formal`` keep free;
+- a configuration change, interval end, maintenance command or scrub step during the
+  free cycles;
+- more than one request sent after the start, so no second fresh request meets the
+  first, and no RETRY of a fresh request in the response tasks, because one header
+  cannot fill a class;
+- errors in data array or line buffer reads;
+- DATA to a fresh request from the busy start of ``make formal``. Reads there are
+  retried until the owed credits are granted, and in a simulation of that start a
+  credited read could use its reservation only from cycle 11, so its DATA lies beyond
+  22 cycles;
+- anything after 22 cycles, or after 14 in the quota tasks. No ``slice_busy`` task from
+  another start was built.
+
 Not tested yet
 --------------
 
