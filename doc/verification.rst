@@ -143,6 +143,25 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        port. A read whose handshake is at most 4095 cycles after the pulse claims the
        reservation and must get DATA with nothing logged, and a later one must get
        ERROR with ``ERR_REQ_RSV_TIMEOUT`` and ``ERR_REQ_CREDIT`` logged.
+       ``claim_port_*``: one port is owed two READ credits of a slice whose READ share
+       is held by 58 stashes without allocation (B held) and 4 held fills, and each
+       grant follows a released fill. The test runs the claim rule itself from the
+       pulses and credited handshakes seen at the port (oldest reservation whose pulse
+       is 0 to 4095 cycles before the handshake, return 4097 cycles after the pulse) and
+       expects DATA for a claim, ERROR for none, and exactly those time-outs and
+       ``ERR_REQ_CREDIT`` events in the request record. In ``claim_port_wait`` the
+       first credited read is sent 60 to 120 cycles after its pulse and in
+       ``claim_port_edge`` 4088 to 4095 cycles after it. Another port then holds its
+       response ready low for 300 cycles with 24 ERRORs due from the slice, the second
+       grant comes while the first read waits, and the second credited read follows it
+       (in ``claim_port_edge`` the second grant comes after the first reservation would
+       have been returned). A third credited read must then find no reservation, and
+       the wait variant also checks that nothing times out 4097 cycles after the second
+       pulse. The case counts as reached when the first read's AR comes later after the
+       second pulse than an unloaded read takes from handshake to AR. In
+       ``claim_port_returned`` the second grant comes 200 to 400 cycles after the first
+       and the first credited read is sent 4098 to 4110 cycles after the first pulse, so
+       it claims the second reservation and the read behind it gets ERROR.
    * - Response time
      - ``rsp_fairness_full_line``: three ports in turn, each into a slice of its own,
        keep 8 to 16 full-line read hits of 32 resident lines outstanding (12 on the
@@ -157,6 +176,19 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        among them. While the stream holds four trackers or more, a WRITE is retried
        only when no READ can be admitted either, and every READ is retried while the
        slice owes a READ credit, so a RETRY would stop the stream.
+       ``rsp_retry_cross_slice``: four ports, the probe port among them, each keep 8
+       to 16 read hits of a slice of their own outstanding, with response ready at
+       100, 90 or 75%, while the probed slice has every tracker of one class held (58
+       held fills or 58 stashes without allocation behind held B). In three rounds the
+       probe port sends the slice an illegal request (opcode, range or partition) and
+       an uncredited request of the held class, which must get ERROR and RETRY within
+       64 + S + P cycles. The test counts S and P itself at the ports over each
+       probe's handshake-to-answer window, P from the slice of the request that each
+       response transfer answers. ``rsp_retry_same_slice`` probes a WRITE RETRY
+       and an ERROR beside the probe port's own stream of read hits of the same
+       slice, with 58 stashes holding the WRITE share. The stream keeps only two reads
+       outstanding, because a WRITE is retried for want of a tracker only while READ
+       holds fewer than its reserve of four, and no stream read may be retried.
    * - Hazards
      - ``writeback_hit``, ``chains``, ``chains_evict``, ``same_cycle_miss``,
        ``hot_line``, ``one_way_wait``, ``read_write_one_port``, and the tag

@@ -28,6 +28,8 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_maint_slow_b maint_slow_b;
   lgn_test_rsp_fairness rsp_fairness;
   lgn_test_rsv_timeout rsv_timeout;
+  lgn_test_claim_port claim_port;
+  lgn_test_rsp_retry rsp_retry;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -183,6 +185,14 @@ function automatic lgn_test lgn_select_test(string name);
     "rsv_timeout_port": begin
       rsv_timeout = new(name);
       test = rsv_timeout;
+    end
+    "claim_port_wait", "claim_port_edge", "claim_port_returned": begin
+      claim_port = new(name, name.substr(11, name.len() - 1));
+      test = claim_port;
+    end
+    "rsp_retry_cross_slice", "rsp_retry_same_slice": begin
+      rsp_retry = new(name, name.substr(10, name.len() - 1));
+      test = rsp_retry;
     end
     default: test = null;
   endcase

@@ -31,6 +31,8 @@ package lgn_tests_pkg;
   `include "lgn_test_maint_slow_b.svh"
   `include "lgn_test_rsp_fairness.svh"
   `include "lgn_test_rsv_timeout.svh"
+  `include "lgn_test_claim_port.svh"
+  `include "lgn_test_rsp_retry.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
