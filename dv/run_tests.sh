@@ -75,8 +75,11 @@ top_dfg=-fno-dfg
 opt_global=-O2
 
 # The unit tests take seconds, so their benches are compiled without optimization, which
-# halves their build time.
+# halves their build time. Verilator's data-flow optimizer is left out as well, because
+# it makes the generated C++ of the data array and slice benches two to three times
+# larger.
 unit_opt=${LGN_UNIT_OPT:--O0}
+unit_dfg=-fno-dfg
 
 # Fault-injection store shared by every RAM model
 fault_store=rtl/lib/lgn_sim_dpi.cpp
@@ -122,7 +125,7 @@ build_top() {
   bench_files+=(dv/tb/lgn_tb_pkg.sv dv/tests/lgn_tests_pkg.sv dv/tb/lgn_tb_top.sv)
   [ -f dv/tests/perf/lgn_perf_select.svh ] && defines="$defines +define+LGN_PERF_TESTS"
   # shellcheck disable=SC2046
-  MAKEFLAGS="VM_HIER_VERILATOR=$root/dv/verilate_block.sh OPT_FAST=$opt_fast OPT_GLOBAL=$opt_global" \
+  MAKEFLAGS="${MAKEFLAGS:-} VM_HIER_VERILATOR=$root/dv/verilate_block.sh OPT_FAST=$opt_fast OPT_GLOBAL=$opt_global" \
     LGN_BENCH_FILES="${bench_files[*]}" \
     verilator --binary --timing --assert -j "$top_jobs" --x-assign unique --x-initial unique \
     --hierarchical dv/lgn_sim.vlt --output-groups 4 $top_dfg \
@@ -145,7 +148,7 @@ build_unit() {
   # Library modules that a bench's file list leaves out are found by name in rtl/lib
   MAKEFLAGS="${MAKEFLAGS:-} OPT_FAST=$unit_opt OPT_GLOBAL=$unit_opt" \
     verilator --binary --timing --assert -j "$unit_jobs" --x-assign unique --x-initial unique \
-    --top-module "$top" -GSETS="$sets" -Idv/unit/"$unit" -y rtl/lib --Mdir "$dir" -o Vtop \
+    $unit_dfg --top-module "$top" -GSETS="$sets" -Idv/unit/"$unit" -y rtl/lib --Mdir "$dir" -o Vtop \
     ${LGN_UNIT_FLAGS:-} $coverage_flags -f "dv/unit/$unit/files.f" $unit_cover $fault_store \
     >"$build/logs/build_unit_${unit}_$sets.log" 2>&1
 }
@@ -199,11 +202,11 @@ done < <(cat $lists)
 
 # BUILDS
 # The top-level benches build first, one after another with every compiler job, the
-# largest first because its tests are the longest. Verilator's runtime library is then
-# compiled once and the second bench takes it from the compiler cache. The unit benches
-# are small and build after them, as many at once as there are jobs, beside the
-# top-level tests. Each build leaves ok or fail in logs/build_KEY.result for the test
-# feed below.
+# bench with the most tests first so that most of the tests can start early. Verilator's
+# runtime library is then compiled once and the second bench takes it from the compiler
+# cache. The unit benches are small and build after them, as many at once as there are
+# jobs, beside the top-level tests. Each build leaves ok or fail in logs/build_KEY.result
+# for the test feed below.
 top_keys=()
 unit_keys=()
 for key in "${build_keys[@]}"; do
@@ -213,7 +216,11 @@ for key in "${build_keys[@]}"; do
     *) unit_keys+=("$key") ;;
   esac
 done
-[ ${#top_keys[@]} -eq 0 ] || mapfile -t top_keys < <(printf '%s\n' "${top_keys[@]}" | sort -t_ -k2,2nr)
+if [ ${#top_keys[@]} -ne 0 ]; then
+  mapfile -t top_keys < <(for key in "${top_keys[@]}"; do
+    printf '%s %s\n' "$(printf '%s\n' "${keys[@]}" | grep -cx "$key")" "$key"
+  done | sort -k1,1nr -k2,2 | awk '{ print $2 }')
+fi
 unit_builds=$((${#unit_keys[@]} > 0 ? ${#unit_keys[@]} : 1))
 unit_jobs=${LGN_UNIT_JOBS:-$(((jobs + unit_builds - 1) / unit_builds))}
 
