@@ -76,8 +76,8 @@ opt_global=-O2
 
 # The unit tests take seconds, so their benches are compiled without optimization, which
 # halves their build time. Verilator's data-flow optimizer is left out as well, because
-# it makes the generated C++ of the data array and slice benches two to three times
-# larger.
+# the compiler takes two to three times longer on the code that it generates for the
+# data array and slice benches.
 unit_opt=${LGN_UNIT_OPT:--O0}
 unit_dfg=-fno-dfg
 
