@@ -1098,9 +1098,10 @@ the data array completions in the tracker about 3%.
 
 The lint of ``lgn_llc`` runs Verilator's whole optimizer over the eight inlined slices,
 and its data-flow stages take about 140 s of the 388 s, so ``make lint`` leaves them out
-(``-fno-dfg``). The elaboration check flattens the eight slices, and ``read_slang``
-already lowers the processes that the script's ``proc`` then scans again for about
-40 s.
+(``-fno-dfg``). The elaboration check flattens the eight slices. ``read_slang`` lowers
+every process itself, so the script only asserts that none is left, and ``check`` runs
+on the netlist before any ``opt_clean``, which covers dead logic as well. A
+combinational loop and a latch in a small test module are still reported that way.
 
 The behavioural RAM models in ``rtl/lib`` do no work in a cycle without a read or a
 write. A RAM without ``HOLD_RDATA`` still shows random data after a cycle without a
@@ -1177,10 +1178,66 @@ as those checks end, and one core stays with lint and the elaboration check whil
 run. The tests, which finish last, then use the whole machine for their tail instead of
 half of it. On two or three cores the checks run one after another, each on every core,
 so the run takes about its CPU time divided by the cores, plus lint and the elaboration
-check, which are mostly serial. ``dv/test_times.txt`` has no time yet for 32 of the 177
-top-level tests (among them the load, quota, flood and credit-lag tests), and the runner
-starts a test without a time first, so these start ahead of ``rand_long`` and the long
-performance tests.
+check, which are mostly serial. ``dv/test_times.txt`` holds the time of every test on
+the coverage benches, taken from the last CI run, and the runner starts the longest
+first. The top-level benches build one after another, the 512-set bench first because
+175 of the 183 top-level tests use it.
+
+The tests' share of the CPU time splits as follows. The figures come from the last CI
+run (eight cores, alone) and from single builds and runs on the shared machine at a load
+average of about 10 to 15, all with ``/usr/bin/time`` (user plus system) and a compiler
+cache that starts empty for each measurement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Item
+     - CPU seconds
+     - Measured with
+   * - Tests with their coverage builds in the last CI run
+     - 7,809
+     - ``make test COVERAGE=1`` under ``.ci/run``
+   * - The tests' own times (183 top-level, 69 unit)
+     - 5,042
+     - the sum of ``dv/test_times.txt``
+   * - Build of the 512-set coverage bench, 3 jobs
+     - 788
+     - ``dv/run_tests.sh`` with ``LGN_BUILD_ONLY=1``
+   * - Build of the eleven coverage unit benches, before and after ``-fno-dfg``
+     - 1,072 and 755
+     - the same
+   * - The 69 unit tests on those benches, before and after
+     - 255 and 276
+     - ``dv/run_tests.sh`` with ``LGN_SKIP_BUILD=1``
+   * - ``make elab``, before and after
+     - 397 and 229
+     - ``yosys`` with ``syn/elab.ys``
+
+The 512-set build splits into 314 s for the fast code of the slice block at ``-O1``, 92 s
+for its slow code at ``-O0``, 241 s for the fast code of the top-level model and the
+test classes, 25 s for their slow code, 36 s for Verilator's runtime library and about
+60 s for Verilator itself. The 2048-set bench was not timed alone. Its CI build took
+about as long, and it runs only 8 tests (682 s). The test classes are the same C++ in both benches, but the precompiled header
+includes the model's root, which depends on the set count, so the compiler cache cannot
+share them.
+
+The CPU time that Verilator reports at the end of a test, which ``dv/test_times.txt``
+records, is about 1 s below the process's own. On the 512-set bench a short test
+(``smoke_read_miss``) takes 3.6 s, of which roughly 0.7 s registers the coverage points
+of the eight slices and 1.0 s writes the database. In the long tests the slice model
+takes about 81% of the samples (``perf record`` over the first 60 s of ``rand_long``),
+the top-level model and distributor about 10% and the bench classes about 2%, so the
+bench is not the cost. Most cycles of the long tests go to the end-of-test flush. In
+the 25 tests that clean and invalidate every line, the two walks take 918,504 of
+2,041,590 cycles (``rand_long`` 131,256 of 147,369 at 2048 sets).
+
+These were tried and not taken. Keeping the unit benches at ``-O0`` is cheaper than
+``-O1``, whose build took 1,442 s. Verilator's lint stays as it is: ``--hierarchical``
+does not apply to ``--lint-only``, turning off the optimizations after scheduling made
+the emitted code larger and the run no faster (91 s against about 90 s for ``lgn_llc``
+at 2048 sets), and ``-fno-reorder`` saved nothing. Keeping the hierarchy in ``read_slang``
+(``--keep-hierarchy``) makes one module per slice instance, so it shares no work.
 
 We timed the largest items of the run as single tasks and rows, a few at a time, on the
 shared 8-core machine while a layout and other builds kept it at a load average of about
@@ -1207,12 +1264,6 @@ from an earlier ``make test COVERAGE=1`` and were not measured again.
    * - The three equivalence rows (M3, M23, M36)
      - 788
      - ``scripts/mutants.sh run DIR 'M3|M23|M36'``
-   * - ``rand_long``
-     - 467
-     - ``dv/test_times.txt``
-   * - ``perf_isolation_pause``
-     - 466
-     - ``dv/test_times.txt``
    * - ``repl_part``
      - 430
      - ``formal/run_formal.sh``
@@ -1225,11 +1276,14 @@ from an earlier ``make test COVERAGE=1`` and were not measured again.
    * - ``slice_own`` with ``abc bmc3``
      - 225
      - ``formal/run_formal.sh``
-   * - ``perf_isolation``
-     - 196
+   * - ``rand_long``
+     - 205
+     - ``dv/test_times.txt``
+   * - ``perf_isolation_pause``
+     - 202
      - ``dv/test_times.txt``
 
-The 27 proof tasks took 3,783 CPU seconds in these runs. After the ten items above come
+The 27 proof tasks took 3,783 CPU seconds in these runs. After the nine items above come
 ``slice_busy`` (179), ``slice_quota`` (177), ``slice_cover`` (176) and the other slice
 tasks at about 90 to 140 each. About 80 s of every slice task goes to Yosys before the
 solver starts, and the AIG that ``abc bmc3`` needs costs another 60 to 90 s. The builds of
