@@ -595,6 +595,14 @@ their list.
   are cut, the scrubber runs only in `slice_own` and `slice_cover`, and the stimulus is
   narrowed to 8 tags, 4 partitions and 2 ports. `slice_quota` does not reach a drain
   eviction. No invariant set for k-induction of the whole slice exists.
+- `make formal-deep` (outside CI) goes deeper on a narrowed environment: `deep_resp_once`
+  and `deep_flow_once` hold for 22 cycles and their covers reach DATA and ACK of a request
+  sent after the busy start, and `deep_slice_quota` holds for 14 cycles from the symbolic
+  idle state with a drain eviction reached. After the start these tasks allow one new
+  request header, a memory that answers in one cycle, fixed registers and no data read
+  error, so they do not cover late or failing memory answers, configuration changes, two
+  new requests meeting or a RETRY of a new request. DATA of a new request is not reached
+  from the CI busy start. `slice_busy` has no second busy start.
 - The response time bound of the specification is checked in every simulation by
   `lgn_slice_answer_chk` (`a_within_bound`), not proved.
 - The P term of the RETRY and ERROR bound (64 + S + P cycles, cycles in which a port
@@ -604,12 +612,15 @@ their list.
   one port holds the RETRY and ERROR of the others, which is why P and S count the cycles
   of any port. Under load on several ports P grows with almost every cycle, so the bound
   is then weak. Per-port answer queues in the ingress would tighten it and are not built.
-- The `rsp_fairness_*` tests probe ERROR, ACK and DATA beside a read-hit stream but no
-  RETRY, because a RETRY of a READ would stop the stream that the test keeps up. RETRY
-  leaves through the same ingress path as the ERROR.
-- A credited request whose claim result differs from the reservation it would have found
-  on arrival (a grant between two credited requests of one port and class) is reached
-  neither by a top-level test nor by a cover of the slice proofs.
+  `rsp_retry_cross_slice` loads four ports with hits from other slices, but every probe
+  was answered within 10 cycles, so P reached only 5 to 7 there.
+- `rsp_retry_same_slice` probes a WRITE RETRY beside the port's own read-hit stream, but
+  that stream keeps only two reads outstanding, because by the admission rule a deeper
+  stream would have its own reads retried.
+- `claim_port_wait` and `claim_port_edge` reach a grant between two credited requests of
+  one port and class, judged from the port: the first request's AR comes 238 and 276
+  cycles after the second grant pulse, against 12 cycles for an unloaded read. The
+  request's arrival at the slice is not visible at the top level.
 - The top-level bench runs at 64 trackers, where one held B cannot stop the maintenance
   walk, so `maint_clean_slow_b` does not reach the case that `a_walk_progress` once
   failed on. `slice_small_clean_slow_b` and `slice_small_clean_slow_r` reach it on one
