@@ -57,10 +57,11 @@ trackers. The layout slice has 512 sets, and the slice proofs run at 4 sets, 4 w
 | `make test COVERAGE=1` | the same tests on benches built with line, branch and covergroup coverage, in `build/test_cov`, one database a test |
 | `make coverage` | merges the databases of `make test COVERAGE=1` and fails below 90% of lines or branches of the shipped RTL, on a missing database, or on a cover bin that is neither hit nor listed with its reason in `dv/coverage/exclusions.txt` |
 | `make formal` | the SymbiYosys proofs in `formal/`: unit proofs (SECDED pairs, partition bookkeeping, victim choice, credit state) and bounded proofs on one whole slice at 4 sets, 4 ways and 9 trackers (line ownership, occupancy, quota, credits, grants, no phantom or duplicate response), and memory after a clean of every line as the maintenance engine's walk and one line's clean step in the slice; fails on a counterexample, an undecided proof, a cover not reached or a time-out |
+| `make formal-deep` | the deeper slice proofs of `formal/deep/` on a narrowed environment: response and flow properties for 22 cycles from a busy start, the quota properties for 14 cycles from the idle state, and their covers (outside CI, two tasks at a time) |
 | `make elab` | Yosys (`read_slang`) elaborates the full top and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | applies each row of `dv/mutants.tsv` (deliberate test bugs) to a copy of the design and runs the unit test, top-level test or equivalence proof that the row names; a top-level row rebuilds only the slice block, and two rows that are the same mutant with the same check run once; prints the count of killed, proved, surviving, waived, retired and gone rows, and fails when a row survives, is gone or names no check, or more than two are waived |
 | `make synth-slice`, `make synth-sta-slice` | ASAP7 synthesis of one slice at 2048 sets with the stock OpenROAD flow, then its timing at the slow (setup) and fast (hold) corners twice: on the netlist as synthesized, and after the flow's `repair_design -pre_placement` has buffered the high-fanout nets (outside CI) |
-| `make synth` | the above, the top level synthesized with the slice as a black box, the top timed with the slice netlist in all eight instances (as synthesized, and with the buffered slice under the top level's own logic), and `syn/report.py`, which fails on a missing section, an unparsed line or a failing path that `syn/known_issues.txt` does not list (outside CI) |
+| `make synth` | the above, the top level synthesized with the slice as a black box, the top timed with the slice netlist in all eight instances (as synthesized, and with the buffered slice, `u_dist` and `u_regs` under the top level's wiring), and `syn/report.py`, which fails on a missing section, an unparsed line or a failing path that `syn/known_issues.txt` does not list (outside CI) |
 | `make synth-unit-<unit>` | one unit of the slice synthesized alone at its layout size (or at `LGN_PARAMS_<unit>` given on the command line), buffered, and timed at both corners with the unit SDC of the layout flow (outside CI) |
 | `make pnr` | unit-by-unit layout of the 512-set slice with the stock flow from one `syn/pnr/config.mk` and one `syn/pnr/lgn_unit.sdc`, setup and hold of the routed design at both corners, and `syn/pnr/report.py`; `make pnr-<unit>` lays out one unit (outside CI) |
 | `make netlist-test` | the slice netlist of `make synth-slice` (2048 sets) and the maintenance engine and AXI master netlists started from unknown state in Icarus with every control output checked after reset, the checks of the folded netlist, and `make netlist-top`, one top-level test on the 2048-set bench with the slice netlist in all eight slices (outside CI) |
