@@ -12,8 +12,8 @@ regression passes in full. None of the known issues loses or corrupts data or ha
 best figure under Known issues. One slice and the eight slices under the top level meet 450 MHz in the
 buffered runs before placement, with the reset release timed. The data bank's layout stopped in clock tree synthesis in both
 of its attempts, the line buffer's did not finish in either of its two, one laid-out unit
-misses setup by 32.9 ps, the tag pipeline was not laid out, and the units whose RTL
-changed in this version were not laid out again.
+misses setup by 32.9 ps, the tag pipeline was not laid out, and three units whose RTL
+changed were not laid out again.
 The Release 1.0 section below lists what was run on this version and what was not.
 
 The slice takes three parameters, passed down from `lgn_llc`: `SETS` (a power of two, 4
@@ -392,13 +392,13 @@ smallest legal size is laid out as its parts, and the logic around them as a run
 | Unit (`make pnr-<unit>`) | Size as laid out | Cells | Macros | Die area (um2) | Utilization | Routed nets, DRC | Setup WC / BC (ps) | Hold WC / BC (ps) |
 |---|---|---|---|---|---|---|---|---|
 | `lgn_maint` | 512 sets, 16 ways, 64 trackers | 4,543 | 0 | 1,642 | 44.8% | all 4,764, 0 | +343.8 / +581.8 | +10.9 / +10.0 |
-| `lgn_axi_master` | 64 trackers | 11,065 | 0 | 3,715 | 45.9% | all 11,660, 0 | +604.9 / +988.6 | +18.5 / +17.8 |
+| `lgn_axi_master` | 64 trackers | 11,274 | 0 | 3,618 | 47.1% | all 11,869, 0 | +631.6 / +1,005.5 | +11.1 / +18.9 |
 | `lgn_ingress` | 9 trackers | 17,550 | 0 | 5,128 | 46.4% | all 17,946, 0 | +75.4 / +415.6 | +30.2 / +18.3 |
 | `lgn_tracker` | 512 sets, 9 trackers | 26,853 | 0 | 8,049 | 43.1% | all 27,144, 0 | +108.8 / +415.9 | +37.9 / +17.4 |
 | `lgn_tag_pipe` | 512 sets, 4 ways | not run | | | | | | |
 | `lgn_line_buffer` | 64 trackers | 43,717 placed | 24 | 28,763 | 42% (core) | not routed: stopped in detailed routing after its first pass (13,791 violations) | +4.2 / not timed (after global routing) | -7.0 / not timed (after global routing) |
 | `lgn_slice_resp_ctrl` | 8 ports, at 20% utilization | 18,216 | 0 | 8,934 | 23.6% | all, 0 | -32.9 / +302.6 | +47.2 / +27.3 |
-| `lgn_slice_resp_queue` | 10 entries | 21,152 | 0 | 7,027 | 42.6% | all 21,578, 0 | +319.9 / +826.8 | +40.5 / +31.9 |
+| `lgn_slice_resp_queue` | 10 entries | 21,434 | 0 | 7,051 | 42.8% | all 21,850, 0 | +217.3 / +736.1 | +40.1 / +24.1 |
 | `lgn_data_bank` | 512 sets, 16 ways | 26,175 placed | 16 | 146,768 | 40% (core) | not routed: stopped in clock tree synthesis, twice | +0.2 / not timed (after clock tree synthesis) | -560.8 / not timed (after clock tree synthesis) |
 
 Cells count every standard cell after the flow's buffering and clock tree, without fill
@@ -453,21 +453,23 @@ synthesis, 24 register-file macros), and neither run finished:
   detailed routing left 13,791 violations, and we stopped the run there because the
   machine was needed for the slice synthesis. The table gives the second attempt.
 
-The `lgn_slice_resp_queue` and `lgn_slice_resp_ctrl` layouts are of the RTL before the
-source turns at each port and the withhold of reservations, which add a state of two
-flops, a wait counter and a gate in front of the reservation answer's flop to each queue,
-and a round-robin pointer per port to the selection. The `lgn_ingress` layout is of the
-RTL before the claim of reservations at the port, which adds the claim slots and a claim
-result queue per port and class to the credit block, and before the previous version's
-change to the credit view. The `lgn_axi_master` layout is of the RTL before its readies
-were gated in reset (one flop and an AND per ready), and it and `lgn_maint` were laid out
-from the RTL before the way and tracker parameters were added. The maintenance engine has
-since gained the revisit mark of drain steps. The `lgn_tracker` layout is of this
-version's RTL and took 48 minutes, and the data bank's attempts are of this version's RTL.
-`lgn_tag_pipe` (40,479 cells at its layout size in an older version) was not laid out,
-because each layout and each synthesis of the whole slice runs alone on the machine, and
-its RTL changed in this version (the interval miss count, the quota differences and the
-replayed lookup behind an install).
+The `lgn_axi_master` and `lgn_slice_resp_queue` layouts are of this version's RTL and
+time the reset release: recovery is met by +1,273.9 and +1,315.2 ps and removal by +37.5
+and +52.7 ps at the slow corner (+1,359.7 / +46.7 and +1,404.3 / +52.7 ps at the fast
+one). They took 42 and 36 minutes with other work on the machine. The `lgn_tracker`
+layout is also of this version's RTL and took 48 minutes, and the data bank's and line
+buffer's attempts are of this version's RTL.
+
+The other rows are of older RTL and did not time the release. The `lgn_slice_resp_ctrl`
+layout is of the RTL before the source turns, which add a round-robin pointer per port to
+the selection. The `lgn_ingress` layout is of the RTL before the claim of reservations at
+the port, which adds the claim slots and a claim result queue per port and class to the
+credit block, and before the previous version's change to the credit view. `lgn_maint`
+was laid out from the RTL before the way and tracker parameters were added, and the
+engine has since gained the revisit mark of drain steps. `lgn_tag_pipe` (40,479 cells at
+its layout size in an older version) has not been laid out. Each layout and each
+full-size synthesis runs alone on the machine, and after the top-level timing and these
+two layouts the machine was needed for CI.
 
 ## Netlist tests
 
@@ -533,7 +535,7 @@ check, on which RTL it was run.
 | Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version |
 | Eight slices under the top level | `make synth-top`, `make synth-sta-top` | this version |
 | Netlist tests | `make netlist-test` | a slice netlist of the previous version |
-| Unit layouts | `make pnr-<unit>` | this version for `lgn_tracker`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished), older RTL for `lgn_maint`, `lgn_axi_master`, `lgn_ingress`, `lgn_slice_resp_ctrl` and `lgn_slice_resp_queue`; `lgn_tag_pipe` not run |
+| Unit layouts | `make pnr-<unit>` | this version for `lgn_axi_master`, `lgn_slice_resp_queue`, `lgn_tracker`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished), older RTL for `lgn_maint`, `lgn_ingress` and `lgn_slice_resp_ctrl`; `lgn_tag_pipe` not run |
 | Protocol models | `make model` | the credit model of this version's claim rule (10 runs, each alone on a loaded machine), the tag pipeline model of the previous version |
 | Synthesis report | `make synth-report` | this version |
 
@@ -560,20 +562,21 @@ their list.
   RAM address pins (-7.6 ps in the slice) and the data bank's write data into its macros
   (-9.6 ps buffered, `make synth-unit-lgn_data_bank`). Hold repair by the flow has closed
   in the unit layouts that finished, but not in the data bank's (next item).
-- Layout: `lgn_maint`, `lgn_axi_master`, `lgn_ingress`, `lgn_tracker`,
-  `lgn_slice_resp_queue` and `lgn_slice_resp_ctrl` are placed and routed with every net
-  routed and no DRC violation, all but `lgn_tracker` from older RTL, and none of them with
-  the reset release timed. `lgn_slice_resp_ctrl` misses setup by 32.9 ps at the slow
-  corner on input-to-output paths that take the budget of both ports (one attempt, at 20%
-  utilization; the second attempt's settings are in `syn/pnr/config.mk` and were not
-  run). `lgn_data_bank` stopped in clock tree synthesis in both of its attempts, on hold
-  at its macros' write-data pins: the best figures are -550.6 ps after hold repair in the
-  first attempt and, in the second, setup met (+0.2 ps) with hold at -560.8 ps.
-  `lgn_line_buffer` did not finish in either of its two attempts: the best figures are
-  setup +4.2 ps and hold -7.0 ps after global routing in the second, which was stopped
-  after the first pass of detailed routing with 13,791 violations. `lgn_tag_pipe` was
-  not laid out. The data array's logic around its banks is not a module of its own, so it
-  has no layout run. No layout was made of the units whose RTL changed in this version.
+- Layout: `lgn_axi_master`, `lgn_slice_resp_queue` and `lgn_tracker` are laid out from
+  this version's RTL, and `lgn_maint`, `lgn_ingress` and `lgn_slice_resp_ctrl` from older
+  RTL, each with every net routed and no DRC violation. Only the first two time the reset
+  release. `lgn_ingress`, `lgn_slice_resp_ctrl` and `lgn_maint` changed since their
+  layouts and were not laid out again, and `lgn_tag_pipe` has never been laid out.
+  `lgn_slice_resp_ctrl` misses setup by 32.9 ps at the slow corner on input-to-output
+  paths that take the budget of both ports (one attempt, at 20% utilization; the second
+  attempt's settings are in `syn/pnr/config.mk` and were not run). `lgn_data_bank`
+  stopped in clock tree synthesis in both of its attempts, on hold at its macros'
+  write-data pins: the best figures are -550.6 ps after hold repair in the first attempt
+  and, in the second, setup met (+0.2 ps) with hold at -560.8 ps. `lgn_line_buffer` did
+  not finish in either of its two attempts: the best figures are setup +4.2 ps and hold
+  -7.0 ps after global routing in the second, which was stopped after the first pass of
+  detailed routing with 13,791 violations. The data array's logic around its banks is
+  not a module of its own, so it has no layout run.
 - Only the six smoke tests have run with the slice netlist at the top level. The bench
   reads the netlist folded: the folded combinational cells are proved equal to the
   platform's models, but the folded flops are only compared with the flop models in
