@@ -229,12 +229,12 @@ each was at its quota in 280 to 439 of 500 samples and below it in the rest.
 |---|---|---|
 | Lint | passed: Verilator `-Wall` and slang on the full top, the 512-set simulation build and the 4-set, 4-way, 9-tracker slice, no warning outside the listed waivers | `make lint` |
 | Elaboration | passed: no latch, combinational loop, undriven or multiply driven net in the full top | `make elab` |
-| Tests | 252 of 252 pass: top level 172 of 172 (at 512 sets, `rand_long` at 2048), performance 11 of 11 (2048 sets, four at 512), unit benches 69 of 69 (replacement 19, trackers 19 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 5 at 4 ways, SECDED 1, one slice at 9 trackers 2) | `make test` (run as `make test COVERAGE=1`) |
-| Code coverage of the shipped RTL (target 90%) | 99.1% of lines (1,971 of 1,989) and 99.3% of branches (1,120 of 1,128) over all 252 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
+| Tests | 257 of 257 pass: top level 177 of 177 (at 512 sets, `rand_long` at 2048), performance 11 of 11 (2048 sets, four at 512), unit benches 69 of 69 (replacement 19, trackers 19 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 5 at 4 ways, SECDED 1, one slice at 9 trackers 2) | `make test` (run as `make test COVERAGE=1`) |
+| Code coverage of the shipped RTL (target 90%) | 99.1% of lines (1,971 of 1,989) and 99.3% of branches (1,120 of 1,128) over all 257 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
 | Cover points (covergroups) | every bin hit | `make test COVERAGE=1`, `make coverage` |
-| Mutants (deliberate test bugs), 40 rows | 34 killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in their row), 3 retired because their lines left the design (M21, M31 and M34), none surviving, waived, gone or without a check; 1,185 s beside the tests and proofs | `make mutants` |
-| Proofs | 27 tasks passed in 1,886 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4), and the maintenance engine's walk of a clean of every line at 4 sets and 2 ways and at 2048 sets, 16 ways and 64 trackers (depth 4). Bounded: credit totals (10 cycles), slice line ownership and quota (11 cycles from a symbolic idle state), ownership, occupancy and quota (10 cycles from a busy start, with installs, failed fills, a dirty eviction and drain steps reached), slice credits with the claim at the port (13 cycles from the busy start, an admission on a claimed reservation reached) and grant timing (11 cycles, grants reached), no phantom or duplicate response (10 cycles from the busy start, with ERROR, RETRY, ACK and DATA reached), and one dirty line's clean step to memory (26 cycles from a symbolic start in a walk). Every cover of the cover tasks reached | `make formal` |
-| CI (limits: 30 minutes on eight cores, 11,000 CPU seconds) | run on a fresh clone with an unwritable HOME and nothing else running: lint, elaboration, proofs, mutants, tests and coverage passed, but in 2,059 s (34 min 19 s) on this eight-core machine and 15,934 CPU seconds (15,364 user, 571 system; tests with their coverage builds 7,809, proofs 4,897, mutants 2,594, elaboration 374, lint 252, coverage 7), so both limits are missed | `.ci/run` |
+| Mutants (deliberate test bugs), 40 rows | 34 killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in their row), 3 retired because their lines left the design (M21, M31 and M34), none surviving, waived, gone or without a check; 1,021 s and 2,519 CPU seconds beside the tests and proofs | `make mutants` |
+| Proofs | 27 tasks passed in 1,680 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4), and the maintenance engine's walk of a clean of every line at 4 sets and 2 ways and at 2048 sets, 16 ways and 64 trackers (depth 4). Bounded: credit totals (10 cycles), slice line ownership and quota (11 cycles from a symbolic idle state), ownership, occupancy and quota (10 cycles from a busy start, with installs, failed fills, a dirty eviction and drain steps reached), slice credits with the claim at the port (13 cycles from the busy start, an admission on a claimed reservation reached) and grant timing (11 cycles, grants reached), no phantom or duplicate response (10 cycles from the busy start, with ERROR, RETRY, ACK and DATA reached), and one dirty line's clean step to memory (26 cycles from a symbolic start in a walk). Every cover of the cover tasks reached | `make formal` |
+| CI (limits: 30 minutes on eight cores, 11,000 CPU seconds) | run on a fresh clone with an unwritable HOME and nothing else running: lint, elaboration, proofs, mutants, tests and coverage passed, but in 1,952 s of checks (32 min 32 s for the whole script) on this eight-core machine and 15,241 CPU seconds (14,692 user, 549 system; tests with their coverage builds 7,805, proofs 4,445, mutants 2,519, lint 260, elaboration 204, coverage 7), so both limits are missed | `.ci/run` |
 | Protocol models | 16 runs in one `make model`, every one passing (no lost credit, no starvation, no error): the credit model of this version's ingress and credit block, with the ingress deciding from the owed counts and reservations of the start of the cycle and a maintenance step taking a tracker only in a cycle without a request (10 runs, the longest 271 s), and the tag pipeline model with the quota replay bound (6 runs, the longest 211 s); 1,530 s and 1,913 CPU seconds on a loaded machine. No run gave a counterexample, so none became a top-level test (`doc/models.rst`) | `make model` |
 
 The proofs are listed task by task, with their start state, assumptions, depth and
@@ -531,7 +531,7 @@ check, on which RTL it was run.
 | Check | Make target | Run on |
 |---|---|---|
 | Lint, elaboration, proofs, mutants, tests with coverage | `.ci/run` | this version, before its last README and known-issue list changes |
-| Plain regression, 252 tests | `make test` | this version, before its last documentation changes |
+| Regression, 257 tests | `make test COVERAGE=1` in `.ci/run` | this version, before its last documentation changes |
 | Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version |
 | Eight slices under the top level | `make synth-top`, `make synth-sta-top` | this version |
 | Netlist tests | `make netlist-test` | a slice netlist of the previous version |
@@ -550,14 +550,18 @@ their list.
   73.1 ps on the replacement RAM's address fanout, which the buffering repairs. The whole
   slice and the top level are not laid out, so no figure after placement covers the paths
   between units.
-- CI misses both of its limits on this version: `.ci/run` took 2,059 s on eight cores
-  (limit 30 minutes) and 15,934 CPU seconds (limit 11,000), against 1,976 s and 13,637
-  on the previous version. The proofs grew from 3,973 to 4,897 CPU seconds, mostly
-  `repl_part` (1,337 s in this run), though five tasks moved to cheaper engines. The
-  tests with their coverage builds grew from 6,534 to 7,809 (eight new tests, the small
-  slice bench and the check of every output in reset). The tests now take over the cores
-  of the proofs and the mutant run as those end, which was not enough to bring the wall
-  time under 30 minutes.
+- CI misses both of its limits: `.ci/run` took 1,952 s on eight cores (limit 30 minutes)
+  and 15,241 CPU seconds (limit 11,000), against 2,059 s and 15,934 on the previous
+  version. Cover tasks without VCD traces, `abc bmc3` for `credit_bounded`, cheaper eqy
+  strategies and killing tests for the mutant rows, unit benches without Verilator's
+  data-flow optimizer and an elaboration without a redundant `proc` step saved about
+  1,000 CPU seconds, and five new tests added about 30. What is left is mostly the slice
+  model simulating cycles (81% of `rand_long` in a profile, and the end-of-test clean and
+  invalidate of every line take 918,504 of the 2,041,590 cycles of the 25 tests that run
+  them), the top-level bench builds (about 600 CPU seconds each with coverage), and the
+  proofs `repl_part` (1,316 s) and `repl_least` (462 s), for which no engine tried
+  (PDR, `scorr`, z3, yices) gave a result. `repl_part` sets the wall time of the proofs
+  (1,636 s).
 - Hold before clock-tree synthesis misses at a few macro pins with ideal clocks: the tag
   RAM address pins (-7.6 ps in the slice) and the data bank's write data into its macros
   (-9.6 ps buffered, `make synth-unit-lgn_data_bank`). Hold repair by the flow has closed
