@@ -554,8 +554,8 @@ their list.
   and 15,241 CPU seconds (limit 11,000), against 2,059 s and 15,934 on the previous
   version. Cover tasks without VCD traces, `abc bmc3` for `credit_bounded`, cheaper eqy
   strategies and killing tests for the mutant rows, unit benches without Verilator's
-  data-flow optimizer and an elaboration without a redundant `proc` step saved about
-  1,000 CPU seconds, and five new tests added about 30. What is left is mostly the slice
+  data-flow optimizer and an elaboration without a redundant `proc` step took 693 CPU
+  seconds off the run, with five new tests added. What is left is mostly the slice
   model simulating cycles (81% of `rand_long` in a profile, and the end-of-test clean and
   invalidate of every line take 918,504 of the 2,041,590 cycles of the 25 tests that run
   them), the top-level bench builds (about 600 CPU seconds each with coverage), and the
