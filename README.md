@@ -7,14 +7,15 @@ master per slice and APB4 registers, on one 450 MHz clock. The specification is
 `doc/interface.rst`, the microarchitecture is `doc/architecture.rst`, and the test plan is
 `doc/verification.rst`.
 
-This is release 1.0. Every unit is built in its final microarchitecture and the
-regression passes in full. None of the known issues loses or corrupts data or hangs. The release misses some of its targets, each listed with its
-best figure under Known issues. One slice and the eight slices under the top level meet 450 MHz in the
-buffered runs before placement, with the reset release timed. The data bank's layout stopped in clock tree synthesis in both
-of its attempts, the line buffer's did not finish in either of its two, one laid-out unit
-misses setup by 32.9 ps, the tag pipeline was not laid out, and three units whose RTL
-changed were not laid out again.
-The Release 1.0 section below lists what was run on this version and what was not.
+This is release 1.0. Every unit is built in its final microarchitecture and the regression
+passes in full. None of the known issues loses or corrupts data or hangs. The release
+misses some of its targets, each listed with its best figure under Known issues. One slice
+and the eight slices under the top level meet 450 MHz in the buffered runs before
+placement, with the reset release timed. The data bank's layout stopped in clock tree
+synthesis in both of its attempts, the line buffer's did not finish in either of its two,
+one laid-out unit misses setup by 32.9 ps, the tag pipeline was not laid out, and three
+units whose RTL changed were not laid out again. The Release 1.0 section below lists what
+was run on this version and what was not.
 
 The slice takes three parameters, passed down from `lgn_llc`: `SETS` (a power of two, 4
 or more), `WAYS` (a power of two, 2 to 16) and `TRACKERS` (9 to 64, with three quarters
