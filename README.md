@@ -507,20 +507,19 @@ have our own behavioural models (`dv/netlist/lgn_macro_models.v`).
 
 | Netlist | Result | Make target |
 |---|---|---|
-| `lgn_slice`, 2048 sets, 681,505 cells (71,913 flops) and 364 macros | every control output known (11), 4 of 6 data outputs unknown in the last cycle (the response, AR, AW and W payloads), 243 to 309 s and 7.5 GB in Icarus | `make netlist-xcheck-lgn_slice` |
+| `lgn_slice`, 2048 sets, 708,490 cells and 364 macros (this version) | every control output known (11), 4 of 6 data outputs unknown in the last cycle (the response, AR, AW and W payloads), 200 s and 7.8 GB in Icarus | `make netlist-xcheck-lgn_slice` |
 | `lgn_maint`, 512 sets, 4,027 cells | every control output known, no data output unknown | `make netlist-xcheck-lgn_maint` |
 | `lgn_axi_master`, 64 trackers, 9,628 cells | every control output known, 5 data outputs unknown in the last cycle (line buffer read and fill, AR, AW and W payloads) | `make netlist-xcheck-lgn_axi_master` |
 | Folded cells | 169 combinational cells proved equal to their models, 9 flop cells (10 forms) matched over 20,000 steps | `make netlist-fold-check` |
 | Folded netlists | `lgn_maint` and `lgn_axi_master` matched their netlists over 4,000 cycles, `lgn_slice` over 200 cycles (452 s, 11.5 GB) | `make netlist-fold-compare-<unit>` |
-| `smoke_read_miss` with the slice netlist in all eight slices (2048 sets) | passed, in 164.6 and 206.4 s of CPU time in two runs. The bench build took 15 min 11 s and its largest process 5.1 GB, with the top-level and slice Verilator runs holding 5.0 and 4.5 GB at the same time | `make netlist-top` |
+| `smoke_read_miss` with the slice netlist in all eight slices (2048 sets, this version) | passed in 227 s of CPU time. The bench build took 13 min 17 s and its largest process 5.3 GB | `make netlist-top` |
 
-The other five smoke tests (`smoke_read_hit`, `smoke_write_hit`, `smoke_write_miss`,
-`smoke_partial_write`, `smoke_two_beat_read`) also passed on that bench, each in 168 to
-222 s of CPU time (`make netlist-top NETLIST_TOP_TEST=<test>`).
-
-The slice netlist of these runs is of this version's RTL before its last two timing
-changes (the interval miss count and the wake port's attributes), which were made after
-the netlist tests had run.
+The slice netlist of these two runs is this version's (`make synth-slice`). The other five
+smoke tests (`smoke_read_hit`, `smoke_write_hit`, `smoke_write_miss`,
+`smoke_partial_write`, `smoke_two_beat_read`) passed on the previous version's slice
+netlist, each in 168 to 222 s of CPU time, and were not run on this one. The folded
+netlist checks and the maintenance engine and AXI master netlists are also of the
+previous version.
 
 ## Release 1.0
 
@@ -535,7 +534,7 @@ check, on which RTL it was run.
 | Regression, 257 tests | `make test COVERAGE=1` in `.ci/run` | this version, before its last documentation changes |
 | Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version |
 | Eight slices under the top level | `make synth-top`, `make synth-sta-top` | this version |
-| Netlist tests | `make netlist-test` | a slice netlist of the previous version |
+| Netlist tests | `make netlist-xcheck-lgn_slice`, `make netlist-top` | this version's slice netlist; the other netlist checks and five smoke tests on the previous version |
 | Unit layouts | `make pnr-<unit>` | this version for `lgn_axi_master`, `lgn_slice_resp_queue`, `lgn_tracker`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished), older RTL for `lgn_maint`, `lgn_ingress` and `lgn_slice_resp_ctrl`; `lgn_tag_pipe` not run |
 | Protocol models | `make model` | the credit model of this version's claim rule (10 runs, each alone on a loaded machine), the tag pipeline model of the previous version |
 | Synthesis report | `make synth-report` | this version |
@@ -582,7 +581,7 @@ their list.
   -7.0 ps after global routing in the second, which was stopped after the first pass of
   detailed routing with 13,791 violations. The data array's logic around its banks is
   not a module of its own, so it has no layout run.
-- Only the six smoke tests have run with the slice netlist at the top level. The bench
+- Only `smoke_read_miss` has run with this version's slice netlist at the top level (the six smoke tests with the previous version's). The bench
   reads the netlist folded: the folded combinational cells are proved equal to the
   platform's models, but the folded flops are only compared with the flop models in
   simulation, and the folded slice was compared with its netlist for 200 cycles of random
