@@ -23,6 +23,9 @@ module lgn_dist
     input  logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rsp_valid_i,
     input  lgn_rsp_t       [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rsp_i,
     output logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  dist_slice_rsp_pop_o,
+    input  logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rej_valid_i,
+    input  lgn_rej_t       [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rej_i,
+    output logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  dist_slice_rej_pop_o,
     input  logic           [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_i,
     output logic           [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_o,
     input  logic           [NUM_SLICES-1:0]                                 slice_dist_sweep_done_i
@@ -267,6 +270,9 @@ module lgn_dist
       .slice_dist_rsp_valid_i(slice_dist_rsp_valid_i),
       .slice_dist_rsp_i      (slice_dist_rsp_i),
       .dist_slice_rsp_pop_o  (dist_slice_rsp_pop_o),
+      .slice_dist_rej_valid_i(slice_dist_rej_valid_i),
+      .slice_dist_rej_i      (slice_dist_rej_i),
+      .dist_slice_rej_pop_o  (dist_slice_rej_pop_o),
       .dist_port_rsp_valid_o (dist_port_rsp_valid_o),
       .port_dist_rsp_ready_i (port_dist_rsp_ready_i),
       .dist_port_rsp_o       (dist_port_rsp_o)

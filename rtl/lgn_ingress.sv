@@ -43,11 +43,11 @@ module lgn_ingress
     output logic [NUM_CLASSES-1:0][TRK_W-1:0] ing_tp_head_trk_o,
     input  logic [NUM_CLASSES-1:0]            tp_ing_head_pop_i,
 
-    // RESPONSES AND ERRORS
-    output logic           ing_rsp_valid_o,
-    input  logic           rsp_ing_ready_i,
-    output lgn_slice_rsp_t ing_rsp_o,
-    output lgn_err_evt_t   ing_err_o
+    // REFUSALS AND ERRORS
+    output logic         [NUM_PORTS-1:0] ing_rej_valid_o,
+    output lgn_rej_t     [NUM_PORTS-1:0] ing_rej_o,
+    input  logic         [NUM_PORTS-1:0] dist_ing_rej_pop_i,
+    output lgn_err_evt_t                 ing_err_o
 );
 
   // SIZE LIMITS
@@ -55,8 +55,10 @@ module lgn_ingress
     $error("%s", size_problem(DEFAULT_SETS, NUM_WAYS, TRACKERS));
   end
 
-  localparam int unsigned RSP_DEPTH = 4;
-  localparam int unsigned RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
+  // Three entries let a port take a RETRY or ERROR every cycle while ready stays high, with
+  // room counted from the registered fill alone.
+  localparam int unsigned REJ_DEPTH = 3;
+  localparam int unsigned REJ_COUNT_W = $clog2(REJ_DEPTH + 1);
   localparam int unsigned LINE_BYTES = 1 << OFFSET_W;
   localparam int unsigned BEAT_BYTES = STRB_W;
   localparam int unsigned PICK_SIZE = 1 << TRK_W;
@@ -130,11 +132,13 @@ module lgn_ingress
   logic timeout_cls;
   logic req_err;
 
-  // RESPONSES
-  logic rsp_push;
-  lgn_slice_rsp_t rsp_entry;
-  logic [RSP_COUNT_W-1:0] rsp_count;
-  logic rsp_fifo_ready;
+  // REFUSALS
+  logic rej_push;
+  lgn_rej_t rej_entry;
+  logic [NUM_PORTS-1:0] rej_push_port;
+  logic [NUM_PORTS-1:0][REJ_COUNT_W-1:0] rej_count;
+  logic [NUM_PORTS-1:0] rej_fifo_ready;
+  logic [NUM_PORTS-1:0] rej_room;
 
   // LINE BUFFER WRITES
   logic slot0_valid_q;
@@ -411,46 +415,50 @@ module lgn_ingress
     end
   end
 
-  // RESPONSES
-  assign rsp_push = complete && (outcome != OUT_ADMIT);
+  // REFUSALS
+  // RETRY and ERROR leave the slice beside its response queues, one queue per port, so
+  // they wait neither for the port's other responses nor for another port's refusals.
+  assign rej_push = complete && (outcome != OUT_ADMIT);
 
   always_comb begin
-    rsp_entry = '0;
-    rsp_entry.port = port;
-    rsp_entry.rsp.rtype = (outcome == OUT_ERROR) ? RSP_ERROR : RSP_RETRY;
-    rsp_entry.rsp.rid = header.req.rid;
-    rsp_entry.rsp.last = 1'b1;
-    rsp_entry.rsp.slice = '0;  // stamped at the top level
-    rsp_entry.rsp.cls = cls;
+    rej_entry = '0;
+    rej_entry.rtype = (outcome == OUT_ERROR) ? RSP_ERROR : RSP_RETRY;
+    rej_entry.rid = header.req.rid;
+    rej_entry.cls = cls;
   end
 
-  lgn_fifo #(
-      .WIDTH($bits(lgn_slice_rsp_t)),
-      .DEPTH(RSP_DEPTH)
-  ) u_rsp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rsp_push),
-      .in_ready_o (rsp_fifo_ready),
-      .in_data_i  (rsp_entry),
-      .out_valid_o(ing_rsp_valid_o),
-      .out_ready_i(rsp_ing_ready_i),
-      .out_data_o (ing_rsp_o),
-      .count_o    (rsp_count)
-  );
+  for (genvar port_index = 0; port_index < NUM_PORTS; port_index++) begin : g_rej
+    assign rej_push_port[port_index] = rej_push && port == PORT_W'(port_index);
+    assign rej_room[port_index] = (REJ_COUNT_W + 1)'(rej_count[port_index]) +
+        (REJ_COUNT_W + 1)'(rej_push_port[port_index]) < (REJ_COUNT_W + 1)'(REJ_DEPTH);
+
+    lgn_fifo #(
+        .WIDTH($bits(lgn_rej_t)),
+        .DEPTH(REJ_DEPTH)
+    ) u_rej_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (rej_push_port[port_index]),
+        .in_ready_o (rej_fifo_ready[port_index]),
+        .in_data_i  (rej_entry),
+        .out_valid_o(ing_rej_valid_o[port_index]),
+        .out_ready_i(dist_ing_rej_pop_i[port_index]),
+        .out_data_o (ing_rej_o[port_index]),
+        .count_o    (rej_count[port_index])
+    );
+  end
 
   // READY
-  // Ready is a flop. It drops while the response queue could not take one more entry, in
-  // the cycle after a two-beat write is admitted (its second line buffer write is pending)
-  // and in the cycle after maintenance was kept from the allocation port.
+  // Ready is a flop. It drops while a refusal queue could not take one more entry (the
+  // next request's port is not known yet), in the cycle after a two-beat write is admitted
+  // (its second line buffer write is pending) and in the cycle after maintenance was kept
+  // from the allocation port.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= mt_ing_sweep_done_i &&
-          ((RSP_COUNT_W + 1)'(rsp_count) + (RSP_COUNT_W + 1)'(rsp_push) <
-           (RSP_COUNT_W + 1)'(RSP_DEPTH)) &&
-          !(alloc_req && two_writes) && !mt_blocked;
+      ready_q <= mt_ing_sweep_done_i && (&rej_room) && !(alloc_req && two_writes) &&
+          !mt_blocked;
     end
   end
 
@@ -544,8 +552,8 @@ module lgn_ingress
   assign ing_tp_head_valid_o = head_valid_q;
   assign ing_tp_head_trk_o   = head_trk_q;
 
-  // Checked by the bound checker: the response queue and the class queues never refuse.
+  // Checked by the bound checker: the refusal queues and the class queues never refuse.
   logic unused_ready;
-  assign unused_ready = rsp_fifo_ready ^ (^queue_ready) ^ (^body_count);
+  assign unused_ready = (^rej_fifo_ready) ^ (^queue_ready) ^ (^body_count);
 
 endmodule

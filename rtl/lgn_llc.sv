@@ -65,8 +65,10 @@ module lgn_llc
   lgn_slice_req_t [NUM_SLICES-1:0]                                   dist_slice_req;
   logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  slice_dist_rsp_valid;
   lgn_rsp_t       [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  slice_dist_rsp;
-  lgn_rsp_t       [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  slice_rsp_unstamped;
   logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  dist_slice_rsp_pop;
+  logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  slice_dist_rej_valid;
+  lgn_rej_t       [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  slice_dist_rej;
+  logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  dist_slice_rej_pop;
   logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant;
   logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim;
 
@@ -108,6 +110,9 @@ module lgn_llc
       .slice_dist_rsp_valid_i (slice_dist_rsp_valid),
       .slice_dist_rsp_i       (slice_dist_rsp),
       .dist_slice_rsp_pop_o   (dist_slice_rsp_pop),
+      .slice_dist_rej_valid_i (slice_dist_rej_valid),
+      .slice_dist_rej_i       (slice_dist_rej),
+      .dist_slice_rej_pop_o   (dist_slice_rej_pop),
       .slice_dist_grant_i     (slice_dist_grant),
       .dist_slice_claim_o     (dist_slice_claim),
       .slice_dist_sweep_done_i(slice_regs_sweep_done)
@@ -148,15 +153,6 @@ module lgn_llc
 
   // SLICES
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-    // Every slice is built from one specialization, so the slice index of a RETRY is
-    // stamped here rather than by a per-slice parameter.
-    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_stamp
-      always_comb begin
-        slice_dist_rsp[slice][port] = slice_rsp_unstamped[slice][port];
-        slice_dist_rsp[slice][port].slice = SLICE_W'(slice);
-      end
-    end
-
     lgn_slice #(
         .SETS    (SETS),
         .WAYS    (WAYS),
@@ -168,8 +164,11 @@ module lgn_llc
         .slice_dist_req_ready_o   (slice_dist_req_ready[slice]),
         .dist_slice_req_i         (dist_slice_req[slice]),
         .slice_dist_rsp_valid_o   (slice_dist_rsp_valid[slice]),
-        .slice_dist_rsp_o         (slice_rsp_unstamped[slice]),
+        .slice_dist_rsp_o         (slice_dist_rsp[slice]),
         .dist_slice_rsp_pop_i     (dist_slice_rsp_pop[slice]),
+        .slice_dist_rej_valid_o   (slice_dist_rej_valid[slice]),
+        .slice_dist_rej_o         (slice_dist_rej[slice]),
+        .dist_slice_rej_pop_i     (dist_slice_rej_pop[slice]),
         .slice_dist_grant_o       (slice_dist_grant[slice]),
         .dist_slice_claim_i       (dist_slice_claim[slice]),
         .slice_mem_ar_valid_o     (llc_mem_ar_valid_o[slice]),

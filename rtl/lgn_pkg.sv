@@ -264,6 +264,13 @@ package lgn_pkg;
     lgn_rsp_t rsp;
   } lgn_slice_rsp_t;
 
+  // A RETRY, or an ERROR of an illegal or badly framed request, answered by the ingress
+  typedef struct packed {
+    lgn_rsp_type_e rtype;
+    logic [RID_W-1:0] rid;
+    logic cls;
+  } lgn_rej_t;
+
   // TRACKER ATTRIBUTES
   typedef enum logic [1:0] {
     KIND_READ  = 2'd0,

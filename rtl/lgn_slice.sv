@@ -16,6 +16,9 @@ module lgn_slice
     output logic           [NUM_PORTS-1:0]                  slice_dist_rsp_valid_o,
     output lgn_rsp_t       [NUM_PORTS-1:0]                  slice_dist_rsp_o,
     input  logic           [NUM_PORTS-1:0]                  dist_slice_rsp_pop_i,
+    output logic           [NUM_PORTS-1:0]                  slice_dist_rej_valid_o,
+    output lgn_rej_t       [NUM_PORTS-1:0]                  slice_dist_rej_o,
+    input  logic           [NUM_PORTS-1:0]                  dist_slice_rej_pop_i,
     output logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_o,
     input  logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_i,
 
@@ -67,9 +70,6 @@ module lgn_slice
   logic              [NUM_CLASSES-1:0]            ing_tp_head_valid;
   logic              [NUM_CLASSES-1:0][TRK_W-1:0] ing_tp_head_trk;
   logic              [NUM_CLASSES-1:0]            tp_ing_head_pop;
-  logic                                           ing_rsp_valid;
-  logic                                           rsp_ing_ready;
-  lgn_slice_rsp_t                                 ing_rsp;
   logic                                           ing_mt_alloc_gnt;
   logic              [      TRK_W-1:0]            ing_mt_alloc_trk;
 
@@ -215,9 +215,9 @@ module lgn_slice
       .ing_tp_head_valid_o   (ing_tp_head_valid),
       .ing_tp_head_trk_o     (ing_tp_head_trk),
       .tp_ing_head_pop_i     (tp_ing_head_pop),
-      .ing_rsp_valid_o       (ing_rsp_valid),
-      .rsp_ing_ready_i       (rsp_ing_ready),
-      .ing_rsp_o             (ing_rsp),
+      .ing_rej_valid_o       (slice_dist_rej_valid_o),
+      .ing_rej_o             (slice_dist_rej_o),
+      .dist_ing_rej_pop_i    (dist_slice_rej_pop_i),
       .ing_err_o             (slice_regs_err_o[ERR_SRC_ING])
   );
 
@@ -466,9 +466,6 @@ module lgn_slice
       .trk_rsp_valid_i   (trk_rsp_valid),
       .rsp_trk_ready_o   (rsp_trk_ready),
       .trk_rsp_i         (trk_rsp),
-      .ing_rsp_valid_i   (ing_rsp_valid),
-      .rsp_ing_ready_o   (rsp_ing_ready),
-      .ing_rsp_i         (ing_rsp),
       .tp_rsp_rsv_valid_i(tp_rsp_rsv_valid),
       .tp_rsp_rsv_port_i (tp_rsp_rsv_port),
       .tp_rsp_rel_valid_i(tp_rsp_rel_valid),

@@ -18,9 +18,6 @@ module lgn_slice_resp
     input  logic           trk_rsp_valid_i,
     output logic           rsp_trk_ready_o,
     input  lgn_slice_rsp_t trk_rsp_i,
-    input  logic           ing_rsp_valid_i,
-    output logic           rsp_ing_ready_o,
-    input  lgn_slice_rsp_t ing_rsp_i,
 
     // TAG PIPELINE RESERVATIONS
     input  logic                 tp_rsp_rsv_valid_i,
@@ -36,7 +33,7 @@ module lgn_slice_resp
     input  logic     [NUM_PORTS-1:0] dist_rsp_pop_i
 );
 
-  localparam int unsigned NUM_SOURCES = 3;  // line buffer, trackers and ingress
+  localparam int unsigned NUM_SOURCES = 2;  // line buffer and trackers
 
   logic     [NUM_PORTS-1:0]                  queue_write_one;
   logic     [NUM_PORTS-1:0]                  queue_write_two;
@@ -61,9 +58,6 @@ module lgn_slice_resp
       .trk_rsp_valid_i     (trk_rsp_valid_i),
       .rsp_trk_ready_o     (rsp_trk_ready_o),
       .trk_rsp_i           (trk_rsp_i),
-      .ing_rsp_valid_i     (ing_rsp_valid_i),
-      .rsp_ing_ready_o     (rsp_ing_ready_o),
-      .ing_rsp_i           (ing_rsp_i),
       .tp_rsp_rsv_valid_i  (tp_rsp_rsv_valid_i),
       .tp_rsp_rsv_port_i   (tp_rsp_rsv_port_i),
       .tp_rsp_rel_valid_i  (tp_rsp_rel_valid_i),

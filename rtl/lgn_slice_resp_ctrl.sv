@@ -2,7 +2,7 @@
 module lgn_slice_resp_ctrl
   import lgn_pkg::*;
 #(
-    localparam int unsigned NUM_SOURCES = 3  // line buffer, trackers and ingress
+    localparam int unsigned NUM_SOURCES = 2  // line buffer and trackers
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,9 +16,6 @@ module lgn_slice_resp_ctrl
     input  logic           trk_rsp_valid_i,
     output logic           rsp_trk_ready_o,
     input  lgn_slice_rsp_t trk_rsp_i,
-    input  logic           ing_rsp_valid_i,
-    output logic           rsp_ing_ready_o,
-    input  lgn_slice_rsp_t ing_rsp_i,
 
     // TAG PIPELINE RESERVATIONS
     input logic              tp_rsp_rsv_valid_i,
@@ -44,7 +41,6 @@ module lgn_slice_resp_ctrl
   localparam int unsigned SRC_W = $clog2(NUM_SOURCES);
   localparam logic [SRC_W-1:0] SRC_LBUF = SRC_W'(0);
   localparam logic [SRC_W-1:0] SRC_TRK = SRC_W'(1);
-  localparam logic [SRC_W-1:0] SRC_ING = SRC_W'(2);
 
   // DELAYED RELEASE
   logic rel_valid_q;
@@ -66,7 +62,6 @@ module lgn_slice_resp_ctrl
   logic [NUM_PORTS-1:0] da_sel;
   logic [NUM_PORTS-1:0] lbuf_sel;
   logic [NUM_PORTS-1:0] trk_sel;
-  logic [NUM_PORTS-1:0] ing_sel;
   logic [NUM_PORTS-1:0][NUM_SOURCES-1:0] src_offer;
   logic [NUM_PORTS-1:0][NUM_SOURCES-1:0] src_pick;
   logic [NUM_PORTS-1:0][NUM_SOURCES-1:0] src_fit;
@@ -114,13 +109,12 @@ module lgn_slice_resp_ctrl
   assign lbuf_offer = lbuf_rsp_valid_i && !lbuf_capture;
 
   // SOURCE TURNS
-  // The other sources take turns at each port by round-robin among those that offer a
-  // response for it. The pick ignores room, so that one-entry writes cannot keep a
-  // two-beat response out of the port for good.
+  // The line buffer and the trackers take turns at each port when both offer a response
+  // for it. The pick ignores room, so that one-entry writes cannot keep a two-beat
+  // response out of the port for good.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_turn
     assign src_offer[port][SRC_LBUF] = lbuf_offer && lbuf_port == PORT_W'(port);
     assign src_offer[port][SRC_TRK]  = trk_rsp_valid_i && trk_rsp_i.port == PORT_W'(port);
-    assign src_offer[port][SRC_ING]  = ing_rsp_valid_i && ing_rsp_i.port == PORT_W'(port);
 
     always_comb begin
       logic [SRC_W-1:0] src;
@@ -137,21 +131,19 @@ module lgn_slice_resp_ctrl
     assign src_fit[port][SRC_LBUF] = port_open[port] &&
         (lbuf_pair ? queue_room_two_i[port] : queue_room_one_i[port]);
     assign src_fit[port][SRC_TRK] = port_open[port] && queue_room_one_i[port];
-    assign src_fit[port][SRC_ING] = port_open[port] && queue_room_one_i[port];
     assign src_gnt[port] = src_pick[port] & src_fit[port];
     assign queue_src_wait_o[port] = src_offer[port] & ~src_gnt[port];
 
     assign da_sel[port] = da_rsp_valid_i && da_rsp_i.port == PORT_W'(port);
     assign lbuf_sel[port] = src_gnt[port][SRC_LBUF];
     assign trk_sel[port] = src_gnt[port][SRC_TRK];
-    assign ing_sel[port] = src_gnt[port][SRC_ING];
 
-    // Reset to the ingress, so the line buffer has the first turn
+    // Reset to the trackers, so the line buffer has the first turn
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        last_src_q[port] <= SRC_ING;
+        last_src_q[port] <= SRC_TRK;
       end else if (src_gnt[port] != '0) begin
-        last_src_q[port] <= lbuf_sel[port] ? SRC_LBUF : (trk_sel[port] ? SRC_TRK : SRC_ING);
+        last_src_q[port] <= lbuf_sel[port] ? SRC_LBUF : SRC_TRK;
       end
     end
   end
@@ -159,7 +151,6 @@ module lgn_slice_resp_ctrl
   assign lbuf_write_ok = |lbuf_sel;
   assign rsp_lbuf_ready_o = lbuf_capture || lbuf_write_ok;
   assign rsp_trk_ready_o = |trk_sel;
-  assign rsp_ing_ready_o = |ing_sel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,17 +172,15 @@ module lgn_slice_resp_ctrl
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_write
     assign queue_write_two_o[port] = lbuf_sel[port] && lbuf_pair;
     assign queue_write_one_o[port] = da_sel[port] || (lbuf_sel[port] && !lbuf_pair) ||
-        trk_sel[port] || ing_sel[port];
+        trk_sel[port];
 
     always_comb begin
       if (da_sel[port]) begin
         queue_write_first_o[port] = da_rsp_i.rsp;
       end else if (lbuf_sel[port]) begin
         queue_write_first_o[port] = lbuf_pair ? hold_q.rsp : lbuf_rsp_i.rsp;
-      end else if (trk_sel[port]) begin
-        queue_write_first_o[port] = trk_rsp_i.rsp;
       end else begin
-        queue_write_first_o[port] = ing_rsp_i.rsp;
+        queue_write_first_o[port] = trk_rsp_i.rsp;
       end
     end
 

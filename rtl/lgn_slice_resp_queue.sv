@@ -3,7 +3,7 @@ module lgn_slice_resp_queue
   import lgn_pkg::*;
 #(
     parameter  int unsigned DEPTH       = 10,
-    parameter  int unsigned NUM_SOURCES = 3,
+    parameter  int unsigned NUM_SOURCES = 2,
     localparam int unsigned PTR_W       = $clog2(DEPTH),
     localparam int unsigned COUNT_W     = $clog2(DEPTH + 1)
 ) (
@@ -144,8 +144,8 @@ module lgn_slice_resp_queue
 
   // WITHHOLD
   // A response that has waited for this port stops new reservations until the line
-  // buffer, the trackers or the ingress has written. The reads then get one reservation before
-  // the next withhold, so neither side can keep the other out.
+  // buffer or the trackers have written. The reads then get one reservation before the next
+  // withhold, so neither side can keep the other out.
   assign src_write = write && !write_da_i;
   assign src_waiting = src_wait_i != '0;
   assign src_waited = src_waiting && grace_q == GRACE_W'(WAIT_GRACE - 1);

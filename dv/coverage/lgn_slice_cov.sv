@@ -4,9 +4,9 @@ module lgn_slice_cov
 (
     input logic                                            clk_i,
     input logic                                            rst_ni,
-    input logic                                            ing_rsp_valid,
-    input logic                                            rsp_ing_ready,
-    input lgn_slice_rsp_t                                  ing_rsp,
+    input logic           [NUM_PORTS-1:0]                  rej_valid,
+    input logic           [NUM_PORTS-1:0]                  rej_pop,
+    input lgn_rej_t       [NUM_PORTS-1:0]                  rej,
     input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] ing_dist_grant,
     input logic                                            credit_timeout,
     input logic           [  NUM_TRK-1:0]                  trk_free,
@@ -23,7 +23,12 @@ module lgn_slice_cov
   logic [  MIN_SET_W-1:0] set;
   logic                   set_seen;
 
-  assign retry = ing_rsp_valid && rsp_ing_ready && ing_rsp.rsp.rtype == RSP_RETRY;
+  always_comb begin
+    retry = 1'b0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (rej_valid[port] && rej_pop[port] && rej[port].rtype == RSP_RETRY) retry = 1'b1;
+    end
+  end
 
   // Every busy tracker on one set, compared on the set bits that every build has
   always_comb begin
@@ -62,9 +67,9 @@ endmodule
 bind lgn_slice lgn_slice_cov u_lgn_slice_cov (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .ing_rsp_valid (ing_rsp_valid),
-    .rsp_ing_ready (rsp_ing_ready),
-    .ing_rsp       (ing_rsp),
+    .rej_valid     (slice_dist_rej_valid_o),
+    .rej_pop       (dist_slice_rej_pop_i),
+    .rej           (slice_dist_rej_o),
     .ing_dist_grant(u_ingress.ing_dist_grant_o),
     .credit_timeout(u_ingress.u_credit.timeout_valid_o),
     .trk_free      (u_tracker.free),

@@ -97,8 +97,8 @@ module lgn_slice_flow_fv
   logic [NUM_PAIRS-1:0]                  claim_pop;
   logic [NUM_PAIRS-1:0]                  held;  // the pair's next credited request has one
 
-  assign retry_decided = u_ingress.rsp_push && (u_ingress.rsp_entry.rsp.rtype == RSP_RETRY);
-  assign error_decided = u_ingress.rsp_push && (u_ingress.rsp_entry.rsp.rtype == RSP_ERROR);
+  assign retry_decided = u_ingress.rej_push && (u_ingress.rej_entry.rtype == RSP_RETRY);
+  assign error_decided = u_ingress.rej_push && (u_ingress.rej_entry.rtype == RSP_ERROR);
   assign req_pair = {header.port, hdr_cls};
   assign fire = u_ingress.u_credit.fire_gnt;
 

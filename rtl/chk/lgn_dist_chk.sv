@@ -23,10 +23,21 @@ module lgn_dist_chk
     input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rsp_valid_i,
     input lgn_rsp_t       [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rsp_i,
     input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  dist_slice_rsp_pop_o,
+    input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rej_valid_i,
+    input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  dist_slice_rej_pop_o,
     input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_i,
     input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_o,
-    input logic           [NUM_SLICES-1:0]                                 slice_dist_sweep_done_i
+    input logic           [NUM_SLICES-1:0]                                 slice_dist_sweep_done_i,
+
+    // INTERNAL STATE
+    input logic           [ NUM_PORTS-1:0]                                 port_fifo_ready
 );
+
+  // A refusal at the head of its slice's queue waits for at most the heads of the other
+  // seven slices, two data responses let in after four refusals each (two beats and a
+  // cycle for a late second beat) and the rest of the response the port is in.
+  localparam int unsigned REJ_WAIT_LIMIT = 16;
+  localparam int unsigned REJ_WAIT_W = $clog2(REJ_WAIT_LIMIT + 1);
 
   logic [NUM_SLICES-1:0] slice_fire;
   logic [NUM_PORTS-1:0] port_rsp_fire;
@@ -154,18 +165,49 @@ module lgn_dist_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (dist_slice_rsp_pop_o[slice] & ~slice_dist_rsp_valid_i[slice]) == '0);
 
+    a_rej_pop_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (dist_slice_rej_pop_o[slice] & ~slice_dist_rej_valid_i[slice]) == '0);
+
+    // REFUSAL WAIT
+    // Counted in the cycles in which the port's output buffer has room
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rej_wait
+      logic [REJ_WAIT_W-1:0] wait_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          wait_q <= '0;
+        end else if (!slice_dist_rej_valid_i[slice][port] || dist_slice_rej_pop_o[slice][port]) begin
+          wait_q <= '0;
+        end else if (port_fifo_ready[port] && wait_q != '1) begin
+          wait_q <= wait_q + 1'b1;
+        end
+      end
+
+      a_rej_wait :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          wait_q <= REJ_WAIT_W'(REJ_WAIT_LIMIT));
+    end
+
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic [NUM_SLICES-1:0] port_pops;
+    logic [NUM_SLICES-1:0] port_rej_pops;
     always_comb begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         port_pops[slice] = dist_slice_rsp_pop_o[slice][port];
+        port_rej_pops[slice] = dist_slice_rej_pop_o[slice][port];
       end
     end
 
     a_pop_one_per_port :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(port_pops));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({port_pops, port_rej_pops}));
+
+    // A refusal never splits the beats of a response
+    a_rej_between :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        port_pop_open_q[port] |-> port_rej_pops == '0);
 
     // A port takes every beat of a response from the slice that gave its first beat.
     a_pop_same_slice :
@@ -223,7 +265,10 @@ bind lgn_dist lgn_dist_chk u_lgn_dist_chk (
     .slice_dist_rsp_valid_i (slice_dist_rsp_valid_i),
     .slice_dist_rsp_i       (slice_dist_rsp_i),
     .dist_slice_rsp_pop_o   (dist_slice_rsp_pop_o),
+    .slice_dist_rej_valid_i (slice_dist_rej_valid_i),
+    .dist_slice_rej_pop_o   (dist_slice_rej_pop_o),
     .slice_dist_grant_i     (slice_dist_grant_i),
     .dist_slice_claim_o     (dist_slice_claim_o),
-    .slice_dist_sweep_done_i(slice_dist_sweep_done_i)
+    .slice_dist_sweep_done_i(slice_dist_sweep_done_i),
+    .port_fifo_ready        (u_rsp.port_fifo_ready)
 );

@@ -24,9 +24,9 @@ module lgn_ingress_chk
     input lgn_trk_attr_t                                     ing_trk_alloc_attr_o,
     input logic                                              mt_ing_alloc_req_i,
     input logic                                              ing_mt_alloc_gnt_o,
-    input logic                                              ing_rsp_valid_o,
-    input logic                                              rsp_ing_ready_i,
-    input lgn_slice_rsp_t                                    ing_rsp_o,
+    input logic           [  NUM_PORTS-1:0]                  ing_rej_valid_o,
+    input lgn_rej_t       [  NUM_PORTS-1:0]                  ing_rej_o,
+    input logic           [  NUM_PORTS-1:0]                  dist_ing_rej_pop_i,
     input logic           [NUM_CLASSES-1:0]                  ing_tp_head_valid_o,
     input logic           [NUM_CLASSES-1:0]                  tp_ing_head_pop_i,
     input logic           [NUM_CLASSES-1:0][      TRK_W-1:0] ing_tp_head_trk_o,
@@ -37,8 +37,9 @@ module lgn_ingress_chk
     input logic                                                   retried,
     input logic           [NUM_PORTS*NUM_CLASSES-1:0]             pair_retry,
     input logic                                                   alloc_req,
-    input logic                                                   rsp_push,
-    input logic                                                   rsp_fifo_ready,
+    input logic                                                   rej_push,
+    input logic           [            NUM_PORTS-1:0]             rej_push_port,
+    input logic           [            NUM_PORTS-1:0]             rej_fifo_ready,
     input logic           [          NUM_CLASSES-1:0]             queue_push,
     input logic           [          NUM_CLASSES-1:0][ TRK_W-1:0] queue_trk,
     input logic           [          NUM_CLASSES-1:0]             queue_ready,
@@ -93,12 +94,12 @@ module lgn_ingress_chk
 
   // One outcome for every request: a tracker or exactly one response.
   a_one_outcome :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) complete |-> alloc_req != rsp_push);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) complete |-> alloc_req != rej_push);
 
   // A request with the wrong number of transfers gets ERROR.
   a_count_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      complete && !count_ok |-> rsp_push && !alloc_req);
+      complete && !count_ok |-> rej_push && !alloc_req);
 
   // The credit block's own view of a retry agrees with the response.
   a_retry_same :
@@ -114,8 +115,11 @@ module lgn_ingress_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) ing_mt_alloc_gnt_o |-> maint_ok);
 
   // QUEUES NEVER REFUSE
-  a_rsp_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_push |-> rsp_fifo_ready);
+  a_rej_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rej_push_port & ~rej_fifo_ready) == '0);
+
+  a_rej_one_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rej_push == (rej_push_port != '0));
 
   // A class queue is its head register and the FIFO behind it.
   a_class_room :
@@ -174,11 +178,21 @@ module lgn_ingress_chk
         ing_tp_head_valid_o[queue] |-> ing_tp_head_trk_o[queue] == ref_entry_q[ref_rd_q]);
   end
 
-  a_rsp_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ing_rsp_valid_o && !rsp_ing_ready_i |=> ing_rsp_valid_o && $stable(
-      ing_rsp_o
-  ));
+  // REFUSAL QUEUES
+  a_rej_pop_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (dist_ing_rej_pop_i & ~ing_rej_valid_o) == '0);
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rej
+    a_rej_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ing_rej_valid_o[port] && !dist_ing_rej_pop_i[port] |=> ing_rej_valid_o[port] && $stable(
+        ing_rej_o[port]
+    ));
+
+    a_rej_type :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ing_rej_valid_o[port] |-> ing_rej_o[port].rtype inside {RSP_ERROR, RSP_RETRY});
+  end
 
   // TRACKER ALLOCATION
   a_alloc_free :
@@ -279,9 +293,9 @@ bind lgn_ingress lgn_ingress_chk #(
     .ing_trk_alloc_attr_o (ing_trk_alloc_attr_o),
     .mt_ing_alloc_req_i   (mt_ing_alloc_req_i),
     .ing_mt_alloc_gnt_o   (ing_mt_alloc_gnt_o),
-    .ing_rsp_valid_o      (ing_rsp_valid_o),
-    .rsp_ing_ready_i      (rsp_ing_ready_i),
-    .ing_rsp_o            (ing_rsp_o),
+    .ing_rej_valid_o      (ing_rej_valid_o),
+    .ing_rej_o            (ing_rej_o),
+    .dist_ing_rej_pop_i   (dist_ing_rej_pop_i),
     .ing_tp_head_valid_o  (ing_tp_head_valid_o),
     .tp_ing_head_pop_i    (tp_ing_head_pop_i),
     .ing_tp_head_trk_o    (ing_tp_head_trk_o),
@@ -290,8 +304,9 @@ bind lgn_ingress lgn_ingress_chk #(
     .retried              (complete && (outcome == OUT_RETRY)),
     .pair_retry           (u_credit.retry),
     .alloc_req            (alloc_req),
-    .rsp_push             (rsp_push),
-    .rsp_fifo_ready       (rsp_fifo_ready),
+    .rej_push             (rej_push),
+    .rej_push_port        (rej_push_port),
+    .rej_fifo_ready       (rej_fifo_ready),
     .queue_push           (queue_push),
     .queue_trk            (queue_trk),
     .queue_ready          (queue_ready),

@@ -16,6 +16,9 @@ module lgn_slice_answer_chk
     input logic           [NUM_PORTS-1:0] slice_dist_rsp_valid_o,
     input lgn_rsp_t       [NUM_PORTS-1:0] slice_dist_rsp_o,
     input logic           [NUM_PORTS-1:0] dist_slice_rsp_pop_i,
+    input logic           [NUM_PORTS-1:0] slice_dist_rej_valid_o,
+    input lgn_rej_t       [NUM_PORTS-1:0] slice_dist_rej_o,
+    input logic           [NUM_PORTS-1:0] dist_slice_rej_pop_i,
 
     // AXI4 MEMORY
     input logic        slice_mem_ar_valid_o,
@@ -57,12 +60,14 @@ module lgn_slice_answer_chk
 
   // TIME
   // cycle_q counts every cycle and live_q only those in which no port of the slice leaves
-  // an offered beat in its queue, so a wait in live cycles leaves out the stall term.
+  // an offered beat or refusal in its queue, so a wait in live cycles leaves out the stall
+  // term.
   logic [TIME_W-1:0] cycle_q;
   logic [TIME_W-1:0] live_q;
   logic              stalled;
 
-  assign stalled = |(slice_dist_rsp_valid_o & ~dist_slice_rsp_pop_i);
+  assign stalled = |(slice_dist_rsp_valid_o & ~dist_slice_rsp_pop_i) ||
+      |(slice_dist_rej_valid_o & ~dist_slice_rej_pop_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,7 +167,9 @@ module lgn_slice_answer_chk
   logic [OPEN_W-1:0] open_q [NUM_PORTS][NUM_RIDS];
   logic [TIME_W-1:0] since_q[NUM_PORTS][NUM_RIDS];
 
-  logic [NUM_PORTS-1:0]                 rsp_fire;
+  logic [NUM_PORTS-1:0]                 data_fire;
+  logic [NUM_PORTS-1:0]                 rej_fire;
+  logic [NUM_PORTS-1:0][   RID_W-1:0] rsp_rid;
   logic [NUM_PORTS-1:0]                 rsp_done;
   logic [NUM_PORTS-1:0][  OPEN_W-1:0] open_rsp;
   logic [NUM_PORTS-1:0][  TIME_W-1:0] wait_rsp;
@@ -173,10 +180,12 @@ module lgn_slice_answer_chk
   assign open_req = open_q[dist_slice_req_i.port][dist_slice_req_i.req.rid];
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rsp
-    assign rsp_fire[port] = slice_dist_rsp_valid_o[port] && dist_slice_rsp_pop_i[port];
-    assign rsp_done[port] = rsp_fire[port] && slice_dist_rsp_o[port].last;
-    assign open_rsp[port] = open_q[port][slice_dist_rsp_o[port].rid];
-    assign wait_rsp[port] = live_q - since_q[port][slice_dist_rsp_o[port].rid];
+    assign data_fire[port] = slice_dist_rsp_valid_o[port] && dist_slice_rsp_pop_i[port];
+    assign rej_fire[port] = slice_dist_rej_valid_o[port] && dist_slice_rej_pop_i[port];
+    assign rsp_rid[port] = rej_fire[port] ? slice_dist_rej_o[port].rid : slice_dist_rsp_o[port].rid;
+    assign rsp_done[port] = rej_fire[port] || (data_fire[port] && slice_dist_rsp_o[port].last);
+    assign open_rsp[port] = open_q[port][rsp_rid[port]];
+    assign wait_rsp[port] = live_q - since_q[port][rsp_rid[port]];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,15 +199,15 @@ module lgn_slice_answer_chk
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (rsp_done[port] && open_rsp[port] != '0) begin
-          open_q[port][slice_dist_rsp_o[port].rid]  <= open_rsp[port] - 1'b1;
-          since_q[port][slice_dist_rsp_o[port].rid] <= live_q;
+          open_q[port][rsp_rid[port]]  <= open_rsp[port] - 1'b1;
+          since_q[port][rsp_rid[port]] <= live_q;
         end
       end
       // A header that meets a response of its own pair in one cycle leaves the count as
       // it was, and the response then answers an older request.
       if (header_fire) begin
         if (rsp_done[dist_slice_req_i.port] &&
-            slice_dist_rsp_o[dist_slice_req_i.port].rid == dist_slice_req_i.req.rid &&
+            rsp_rid[dist_slice_req_i.port] == dist_slice_req_i.req.rid &&
             open_req != '0) begin
           open_q[dist_slice_req_i.port][dist_slice_req_i.req.rid] <= open_req;
         end else begin
@@ -220,7 +229,15 @@ module lgn_slice_answer_chk
     // Every beat answers a request of its port and rid that has no response yet
     a_no_phantom :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        slice_dist_rsp_valid_o[port] |-> open_rsp[port] != '0);
+        slice_dist_rsp_valid_o[port] |-> open_q[port][slice_dist_rsp_o[port].rid] != '0);
+
+    a_no_phantom_rej :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slice_dist_rej_valid_o[port] |-> open_q[port][slice_dist_rej_o[port].rid] != '0);
+
+    // The distributor takes one response or refusal of a port a cycle
+    a_one_answer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(data_fire[port] && rej_fire[port]));
 
     // T = N * (2 * L + 128) + S, with S left out of the live time
     a_within_bound :
@@ -242,6 +259,9 @@ bind lgn_slice lgn_slice_answer_chk #(
     .slice_dist_rsp_valid_o(slice_dist_rsp_valid_o),
     .slice_dist_rsp_o      (slice_dist_rsp_o),
     .dist_slice_rsp_pop_i  (dist_slice_rsp_pop_i),
+    .slice_dist_rej_valid_o(slice_dist_rej_valid_o),
+    .slice_dist_rej_o      (slice_dist_rej_o),
+    .dist_slice_rej_pop_i  (dist_slice_rej_pop_i),
     .slice_mem_ar_valid_o  (slice_mem_ar_valid_o),
     .mem_slice_ar_ready_i  (mem_slice_ar_ready_i),
     .slice_mem_ar_o        (slice_mem_ar_o),

@@ -272,6 +272,11 @@ module lgn_slice_flow_chk
         rsp_fire[port] && slice_dist_rsp_o[port].rtype != RSP_DATA |->
         slice_dist_rsp_o[port].last);
 
+    // RETRY leaves by the refusal queues alone
+    a_no_retry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slice_dist_rsp_valid_o[port] |-> slice_dist_rsp_o[port].rtype != RSP_RETRY);
+
     a_data_together :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rsp_fire[port] && data_open_q[port] |->
@@ -300,8 +305,8 @@ bind lgn_slice lgn_slice_flow_chk #(
     .ing_trk_alloc_attr    (ing_trk_alloc_attr),
     .ing_mt_alloc_gnt      (ing_mt_alloc_gnt),
     .trk_ing_free          (trk_ing_free),
-    .retry_decided         (u_ingress.rsp_push && u_ingress.rsp_entry.rsp.rtype == RSP_RETRY),
-    .error_decided         (u_ingress.rsp_push && u_ingress.rsp_entry.rsp.rtype == RSP_ERROR),
+    .retry_decided         (u_ingress.rej_push && u_ingress.rej_entry.rtype == RSP_RETRY),
+    .error_decided         (u_ingress.rej_push && u_ingress.rej_entry.rtype == RSP_ERROR),
     .fire                  (u_ingress.u_credit.fire_gnt),
     .timeout_valid         (u_ingress.timeout_valid),
     .timeout_port          (u_ingress.timeout_port),

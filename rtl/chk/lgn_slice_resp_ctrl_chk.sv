@@ -4,7 +4,7 @@
 module lgn_slice_resp_ctrl_chk
   import lgn_pkg::*;
 #(
-    parameter int unsigned NUM_SOURCES = 3
+    parameter int unsigned NUM_SOURCES = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,9 +16,6 @@ module lgn_slice_resp_ctrl_chk
     input logic                                            trk_rsp_valid_i,
     input logic                                            rsp_trk_ready_o,
     input lgn_slice_rsp_t                                  trk_rsp_i,
-    input logic                                            ing_rsp_valid_i,
-    input logic                                            rsp_ing_ready_o,
-    input lgn_slice_rsp_t                                  ing_rsp_i,
     input logic           [NUM_PORTS-1:0][NUM_SOURCES-1:0] queue_src_wait_o,
 
     // INTERNAL STATE
@@ -44,12 +41,6 @@ module lgn_slice_resp_ctrl_chk
       trk_rsp_i
   ));
 
-  a_ing_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ing_rsp_valid_i && !rsp_ing_ready_o |=> ing_rsp_valid_i && $stable(
-      ing_rsp_i
-  ));
-
   // The second beat of a held line buffer response belongs to the same port.
   a_lbuf_pair :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -57,9 +48,6 @@ module lgn_slice_resp_ctrl_chk
 
   a_trk_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) trk_rsp_valid_i |-> trk_rsp_i.rsp.last);
-
-  a_ing_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ing_rsp_valid_i |-> ing_rsp_i.rsp.last);
 
   // SOURCE TURNS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -120,9 +108,6 @@ bind lgn_slice_resp_ctrl lgn_slice_resp_ctrl_chk #(
     .trk_rsp_valid_i (trk_rsp_valid_i),
     .rsp_trk_ready_o (rsp_trk_ready_o),
     .trk_rsp_i       (trk_rsp_i),
-    .ing_rsp_valid_i (ing_rsp_valid_i),
-    .rsp_ing_ready_o (rsp_ing_ready_o),
-    .ing_rsp_i       (ing_rsp_i),
     .queue_src_wait_o(queue_src_wait_o),
     .hold_valid_q    (hold_valid_q),
     .hold_q          (hold_q),

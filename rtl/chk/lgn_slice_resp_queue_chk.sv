@@ -5,7 +5,7 @@ module lgn_slice_resp_queue_chk
   import lgn_pkg::*;
 #(
     parameter  int unsigned DEPTH       = 10,
-    parameter  int unsigned NUM_SOURCES = 3,
+    parameter  int unsigned NUM_SOURCES = 2,
     parameter  int unsigned WAIT_GRACE  = 16,
     localparam int unsigned COUNT_W     = $clog2(DEPTH + 1)
 ) (
