@@ -30,7 +30,8 @@ Units
    * - Distributor
      - ``lgn_dist``, ``lgn_dist_rsp``
      - port registers, slice hash, per-slice round-robin over port heads, per-port
-       round-robin over the slices for responses, grant fan-out, reservation claims
+       round-robin over the slices for responses and for refusals, grant fan-out,
+       reservation claims
    * - Ingress
      - ``lgn_ingress``, ``lgn_ingress_credit``
      - legality checks, tracker admission, retry and credit, class queues, write beats
@@ -718,7 +719,7 @@ Slice response
 --------------
 
 Each slice keeps one response queue of ten entries per port (``lgn_slice_resp_queue``,
-in flops), and ``lgn_slice_resp_ctrl`` writes the queues from four sources:
+in flops), and ``lgn_slice_resp_ctrl`` writes the queues from three sources:
 
 .. list-table::
    :header-rows: 1
@@ -732,9 +733,6 @@ in flops), and ``lgn_slice_resp_ctrl`` writes the queues from four sources:
      - DATA of misses and of reads served from a victim line, one or two beats
    * - trackers
      - ACK, and ERROR of a request whose memory access failed
-   * - ingress
-     - RETRY, and ERROR of illegal and badly framed requests, from one FIFO of four
-       entries for all ports
 
 The data array never waits, because its hit beats leave in order and have nowhere to
 stop. A read therefore reserves two entries of its port's queue when it issues at T0,
@@ -746,8 +744,8 @@ stored one.
 
 The answer to the tag issue is a flop per port, computed a cycle ahead from the count,
 the reservations and every case of the cycle's change. It allows a reservation while the
-stored and reserved entries after the cycle's changes leave two free. The other three
-sources write n entries when the stored and reserved entries plus n leave two free, the
+stored and reserved entries after the cycle's changes leave two free. The line buffer
+and the trackers write n entries when the stored and reserved entries plus n leave two free, the
 slack for a reservation granted from the previous cycle's view. A two-beat line buffer
 response is held until both beats are in hand and then written in one cycle (n = 2). A
 port takes one write a cycle, and a data array beat of the port, or the cycle between
@@ -755,16 +753,15 @@ the two beats of its data array response, keeps the other sources out.
 
 A reservation may take a queue up to its last entry, while the other sources need two
 free entries beyond their own. A stream of read hits to one port would then keep them
-out for as long as it lasts, and the ingress FIFO would hold the ERROR and RETRY of
-every other port behind its head. Two rules per port bound the wait of every source:
+out for as long as it lasts. Two rules per port bound the wait of every source:
 
-- The line buffer, the trackers and the ingress take turns at each port, round-robin
-  among those that offer a response for it, whether or not the response fits. Only the
-  chosen source may write, so one-entry writes cannot keep a two-beat response out, and
-  a source waits for at most one response of each of the other two.
+- The line buffer and the trackers take turns at each port when both offer a response
+  for it, whether or not the response fits. Only the chosen source may write, so
+  one-entry writes cannot keep a two-beat response out, and a source waits for at most
+  one response of the other.
 - When one of them has offered a response for the port for 16 cycles in a row without
   being written, the port withholds reservations from the next cycle until one of the
-  three has written. The reads of the port then have a turn: the port does not withhold
+  two has written. The reads of the port then have a turn: the port does not withhold
   again until they have taken one reservation.
 
 .. list-table::
@@ -779,7 +776,7 @@ every other port behind its head. Two rules per port bound the wait of every sou
      - withheld when a source has waited 16 cycles
    * - withheld
      - none
-     - hit turn after a write of the line buffer, the trackers or the ingress
+     - hit turn after a write of the line buffer or the trackers
    * - hit turn
      - allowed when they fit
      - kept until a read of the port takes a reservation, then withheld when a source
@@ -801,12 +798,11 @@ writes.
 
 - A withhold ends within 10 counted cycles before the write that ends it. No entry is
   added while it lasts, so at most the ten entries in use when it began can pop.
-- A waiting source is written within 36 counted cycles. It waits at most 16 cycles
-  before the first withhold, and after that at most 18 entries can pop before it: the ten
-  in use when the withhold began, one reservation in each hit turn after a write of
-  another source (two of two entries), and the two responses of the other sources (two
-  entries each). Each of the other sources' writes can take one more counted cycle with
-  the queue empty.
+- A waiting source is written within 31 counted cycles. It waits at most 16 cycles
+  before the first withhold, and after that at most 14 entries can pop before it: the ten
+  in use when the withhold began, one reservation of two entries in the hit turn after a
+  write of the other source, and that source's response of up to two entries. The other
+  source's write can take one more counted cycle with the queue empty.
 - A read of the port waits for at most one withhold, because the hit turn that follows
   it allows the reservation whenever it fits. The other sources leave at most eight
   entries in use, so in that turn only the port's own earlier reads can make it wait.
@@ -816,6 +812,32 @@ that a port leaves the hit turn only in a cycle in which it takes a reservation.
 the counted bounds leave out is the port's own backpressure (the S term of the response
 bound), the distributor's round-robin over the slices and the data array's delay of the
 beats already reserved.
+
+Refusals
+--------
+
+RETRY, and ERROR of illegal and badly framed requests, need no tracker and do not go
+through the response queues. The ingress pushes each into a refusal FIFO of its port
+(three entries of type, rid and class), and the FIFO heads leave the slice on ports of
+their own beside the response queues. The ingress drops its ready while any refusal FIFO
+could not take one more entry after the cycle, because the port of the next request is
+not known in advance. Three entries keep ready high under a stream of refusals to one
+port while the distributor takes one a cycle.
+
+In ``lgn_dist_rsp`` each port has a refusal lane beside its data lane, each with its own
+round-robin over the slices. Between responses the refusal lane goes first, so a RETRY
+or ERROR waits for the rest of the response in progress and not for the data responses
+queued before it. After four refusals in a row a waiting data response has a turn, so a
+port that keeps sending refused requests cannot hold its own data back for good. The
+slice index of a RETRY is the refusal lane's grant.
+
+A refusal at the head of its FIFO is taken within 16 cycles in which the port's output
+buffer has room (``lgn_dist_chk``, ``a_rej_wait``): the heads of the other seven slices,
+at most two data responses let in after four refusals each, with a cycle for a late
+second beat, and the rest of the response in progress. A refusal behind two others of
+its slice waits at most three such rounds, in which the other slices give at most 21
+refusals and at most five data responses pass, 41 cycles with room in all. A port only
+fills the FIFOs of several slices that far by sending a stream of refused requests.
 
 Error events
 ------------

@@ -1850,10 +1850,10 @@ documents alone.
        leave out the cycles in which the distributor serves other slices, but the
        interface's 64 + S did not.
      - bound broken
-     - The interface bound is 64 + S + P, with P the cycles in which any port takes a
-       beat from another slice than the one answering. Any port counts, because the
-       ingress answers every port from one FIFO. The bound is therefore weak under load
-       on many ports. Reasoned from the counted bounds, not simulated with P above zero.
+     - RETRY and ERROR leave the slice through one refusal FIFO per port beside the
+       response queues, and the distributor takes a port's refusal ahead of its data
+       between responses, so neither waits for the port's other responses or for other
+       ports. The interface bound stays 64 + S.
      - ``rsp_fairness_full_line``, ``rsp_fairness_one_beat`` (P = 0)
    * - RC-4
      - The state table let a port leave the hit turn without a reservation when a

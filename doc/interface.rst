@@ -967,10 +967,7 @@ cycles. The bound covers the worst case in which all N trackers of a slice queue
 one line or one set and each in turn waits for a write-back and a fill. It is a design
 bound that the testbench watchdog checks, not a proved one. RETRY responses, and ERROR
 responses to illegal requests and to requests that break the framing, need no tracker
-and come back within 64 + S + P cycles. P is the number of cycles in that time in which
-any port of the block took a response beat from another slice than the one answering.
-A port takes one beat a cycle from all slices together, so the answering slice's queue
-for that port cannot drain in those cycles.
+and come back within 64 + S cycles.
 
 Performance targets
 -------------------

@@ -39,11 +39,10 @@ module lgn_slice_resp_queue_chk
 
   // A withhold adds no entry, so at most the DEPTH entries in use when it began can pop
   // before its write. A waiting source withholds after WAIT_GRACE cycles, and then sees at
-  // most DEPTH entries in use, two reservations of two entries and two writes of two
-  // entries of the other sources pop, and two cycles in which another source writes into
-  // an empty queue.
+  // most DEPTH entries in use pop, and for each other source one reservation of two
+  // entries, one write of two entries and one cycle in which it writes into an empty queue.
   localparam int unsigned WITHHOLD_LIMIT = DEPTH;
-  localparam int unsigned WAIT_LIMIT = WAIT_GRACE + DEPTH + 10;
+  localparam int unsigned WAIT_LIMIT = WAIT_GRACE + DEPTH + 5 * (NUM_SOURCES - 1);
   localparam int unsigned LIMIT_W = $clog2(WAIT_LIMIT + 2);
 
   logic pop_open_q;

@@ -392,10 +392,10 @@ smallest legal size is laid out as its parts, and the logic around them as a run
 
 | Unit (`make pnr-<unit>`) | Size as laid out | Cells | Macros | Die area (um2) | Utilization | Routed nets, DRC | Setup WC / BC (ps) | Hold WC / BC (ps) |
 |---|---|---|---|---|---|---|---|---|
-| `lgn_maint` | 512 sets, 16 ways, 64 trackers | 4,543 | 0 | 1,642 | 44.8% | all 4,764, 0 | +343.8 / +581.8 | +10.9 / +10.0 |
+| `lgn_maint` | 512 sets, 16 ways, 64 trackers | 4,694 | 0 | 1,654 | 44.8% | all 5,004, 0 | +189.5 / +535.2 | +11.1 / +12.2 |
 | `lgn_axi_master` | 64 trackers | 11,274 | 0 | 3,618 | 47.1% | all 11,869, 0 | +631.6 / +1,005.5 | +11.1 / +18.9 |
 | `lgn_ingress` | 9 trackers | 17,550 | 0 | 5,128 | 46.4% | all 17,946, 0 | +75.4 / +415.6 | +30.2 / +18.3 |
-| `lgn_tracker` | 512 sets, 9 trackers | 26,853 | 0 | 8,049 | 43.1% | all 27,144, 0 | +108.8 / +415.9 | +37.9 / +17.4 |
+| `lgn_tracker` | 512 sets, 9 trackers | 29,139 | 0 | 8,617 | 42.8% | all 29,475, 0 | +131.3 / +413.6 | +37.7 / +17.2 |
 | `lgn_tag_pipe` | 512 sets, 4 ways | not run | | | | | | |
 | `lgn_line_buffer` | 64 trackers | 43,717 placed | 24 | 28,763 | 42% (core) | not routed: stopped in detailed routing after its first pass (13,791 violations) | +4.2 / not timed (after global routing) | -7.0 / not timed (after global routing) |
 | `lgn_slice_resp_ctrl` | 8 ports, at 20% utilization | 18,216 | 0 | 8,934 | 23.6% | all, 0 | -32.9 / +302.6 | +47.2 / +27.3 |
@@ -454,23 +454,27 @@ synthesis, 24 register-file macros), and neither run finished:
   detailed routing left 13,791 violations, and we stopped the run there because the
   machine was needed for the slice synthesis. The table gives the second attempt.
 
-The `lgn_axi_master` and `lgn_slice_resp_queue` layouts are of this version's RTL and
-time the reset release: recovery is met by +1,273.9 and +1,315.2 ps and removal by +37.5
-and +52.7 ps at the slow corner (+1,359.7 / +46.7 and +1,404.3 / +52.7 ps at the fast
-one). They took 42 and 36 minutes with other work on the machine. The `lgn_tracker`
-layout is also of this version's RTL and took 48 minutes, and the data bank's and line
-buffer's attempts are of this version's RTL.
+The `lgn_maint`, `lgn_tracker` and `lgn_axi_master` layouts are of this version's RTL
+and time the reset release at both corners:
 
-The other rows are of older RTL and did not time the release. The `lgn_slice_resp_ctrl`
-layout is of the RTL before the source turns, which add a round-robin pointer per port to
-the selection. The `lgn_ingress` layout is of the RTL before the claim of reservations at
-the port, which adds the claim slots and a claim result queue per port and class to the
-credit block, and before the previous version's change to the credit view. `lgn_maint`
-was laid out from the RTL before the way and tracker parameters were added, and the
-engine has since gained the revisit mark of drain steps. `lgn_tag_pipe` (40,479 cells at
-its layout size in an older version) has not been laid out. Each layout and each
-full-size synthesis runs alone on the machine, and after the top-level timing and these
-two layouts the machine was needed for CI.
+| Unit | Recovery WC / BC (ps) | Removal WC / BC (ps) | Run time |
+|---|---|---|---|
+| `lgn_maint` | +1,305.6 / +1,373.3 | +17.1 / +46.4 | 5 min |
+| `lgn_tracker` | +995.8 / +1,202.5 | +66.8 / +52.1 | 38 min |
+| `lgn_axi_master` | +1,273.9 / +1,359.7 | +37.5 / +46.7 | 42 min |
+| `lgn_slice_resp_queue` (previous RTL) | +1,315.2 / +1,404.3 | +52.7 / +52.7 | 36 min |
+
+The data bank's and line buffer's attempts are of this version's RTL. The
+`lgn_slice_resp_queue` layout is of the RTL before the refusal queues, when the ingress
+was a third source of the queue (one more waiting input to its withhold). The
+`lgn_slice_resp_ctrl` layout is of the RTL before the source turns and before the
+ingress left its sources. The `lgn_ingress` layout is of the RTL before the claim of
+reservations at the port and before the refusal queues, which replace its one response
+FIFO by one FIFO of three entries per port. The last two did not time the release.
+None of the three was laid out again, because each layout and each full-size synthesis
+runs alone on the machine and the machine was needed for the slice and top-level timing
+of this version and for CI. `lgn_tag_pipe` (40,479 cells at its layout
+size in an older version) has not been laid out.
 
 ## Netlist tests
 
@@ -566,11 +570,12 @@ their list.
   RAM address pins (-7.6 ps in the slice) and the data bank's write data into its macros
   (-9.6 ps buffered, `make synth-unit-lgn_data_bank`). Hold repair by the flow has closed
   in the unit layouts that finished, but not in the data bank's (next item).
-- Layout: `lgn_axi_master`, `lgn_slice_resp_queue` and `lgn_tracker` are laid out from
-  this version's RTL, and `lgn_maint`, `lgn_ingress` and `lgn_slice_resp_ctrl` from older
-  RTL, each with every net routed and no DRC violation. Only the first two time the reset
-  release. `lgn_ingress`, `lgn_slice_resp_ctrl` and `lgn_maint` changed since their
-  layouts and were not laid out again, and `lgn_tag_pipe` has never been laid out.
+- Layout: `lgn_maint`, `lgn_tracker` and `lgn_axi_master` are laid out from this
+  version's RTL with the reset release timed, and `lgn_slice_resp_queue`, `lgn_ingress`
+  and `lgn_slice_resp_ctrl` from older RTL, each with every net routed and no DRC
+  violation. The refusal queues changed all three, and they were not laid out again
+  (the ingress and the response selection also changed before), so the refusal queues
+  and the source turns are in no layout, and `lgn_tag_pipe` has never been laid out.
   `lgn_slice_resp_ctrl` misses setup by 32.9 ps at the slow corner on input-to-output
   paths that take the budget of both ports (one attempt, at 20% utilization; the second
   attempt's settings are in `syn/pnr/config.mk` and were not run). `lgn_data_bank`
@@ -613,15 +618,12 @@ their list.
   from the CI busy start. `slice_busy` has no second busy start.
 - The response time bound of the specification is checked in every simulation by
   `lgn_slice_answer_chk` (`a_within_bound`), not proved.
-- The P term of the RETRY and ERROR bound (64 + S + P cycles, cycles in which a port
-  takes a beat from another slice) comes from the response queue's counted bounds in the
-  architecture and is reasoned, not simulated: the `rsp_fairness_*` tests keep P at zero.
-  The ingress answers every port from one FIFO of four entries, so a head that waits for
-  one port holds the RETRY and ERROR of the others, which is why P and S count the cycles
-  of any port. Under load on several ports P grows with almost every cycle, so the bound
-  is then weak. Per-port answer queues in the ingress would tighten it and are not built.
-  `rsp_retry_cross_slice` loads four ports with hits from other slices, but every probe
-  was answered within 10 cycles, so P reached only 5 to 7 there.
+- The RETRY and ERROR bound of 64 + S cycles is reasoned, not proved. The distributor's
+  part is asserted in every simulation (`a_rej_wait` in `lgn_dist_chk`: a refusal at the
+  head of its slice's FIFO is taken within 16 cycles in which its port's output buffer
+  has room). The wait from the port handshake to the ingress, and the wait of a refusal
+  behind others of its port when the port sends refused requests to several slices at
+  once, add to it. Their worst sum is not derived.
 - `rsp_retry_same_slice` probes a WRITE RETRY beside the port's own read-hit stream, but
   that stream keeps only two reads outstanding, because by the admission rule a deeper
   stream would have its own reads retried.
