@@ -49,6 +49,7 @@ all_tasks=(
   "formal/repl/repl.sby victim proved"
   "formal/credit/credit.sby owed proved"
   "formal/credit/credit.sby reserve proved"
+  "formal/dist/dist.sby rsp proved"
   "formal/credit/credit.sby bounded bounded"
   "formal/slice/slice.sby quota bounded"
   "formal/slice/slice.sby cover covered"
