@@ -831,13 +831,16 @@ queued before it. After four refusals in a row a waiting data response has a tur
 port that keeps sending refused requests cannot hold its own data back for good. The
 slice index of a RETRY is the refusal lane's grant.
 
-A refusal at the head of its FIFO is taken within 16 cycles in which the port's output
-buffer has room (``lgn_dist_chk``, ``a_rej_wait``): the heads of the other seven slices,
-at most two data responses let in after four refusals each, with a cycle for a late
-second beat, and the rest of the response in progress. A refusal behind two others of
-its slice waits at most three such rounds, in which the other slices give at most 21
-refusals and at most five data responses pass, 41 cycles with room in all. A port only
-fills the FIFOs of several slices that far by sending a stream of refused requests.
+A refusal at the head of its FIFO is taken within 13 cycles in which the port's output
+buffer has room: the heads of the other seven slices and two data turns of three cycles
+(two beats and a cycle for a late second beat). A refusal behind two others of its
+slice waits at most three such rounds, 39 cycles with room. A data response at the head
+of its queue waits at most 53 such cycles while refusals stream: four refusals and a
+three-cycle turn for each of the other seven slices, and four refusals more. Both head
+bounds are proved for ``lgn_dist_rsp`` alone by k-induction (``formal/dist``), and the
+refusal bound is also asserted in every simulation (``lgn_dist_chk``, ``a_rej_wait``).
+A port only fills the FIFOs of several slices that far by sending a stream of refused
+requests.
 
 Error events
 ------------

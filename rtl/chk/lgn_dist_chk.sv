@@ -34,9 +34,10 @@ module lgn_dist_chk
 );
 
   // A refusal at the head of its slice's queue waits for at most the heads of the other
-  // seven slices, two data responses let in after four refusals each (two beats and a
-  // cycle for a late second beat) and the rest of the response the port is in.
-  localparam int unsigned REJ_WAIT_LIMIT = 16;
+  // seven slices and two data turns of three cycles (two beats and a cycle for a late
+  // second beat). A response in progress at the start leaves the run of refusals at zero,
+  // so only one more data turn fits among the seven.
+  localparam int unsigned REJ_WAIT_LIMIT = 13;
   localparam int unsigned REJ_WAIT_W = $clog2(REJ_WAIT_LIMIT + 1);
 
   logic [NUM_SLICES-1:0] slice_fire;

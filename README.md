@@ -619,9 +619,9 @@ their list.
 - The response time bound of the specification is checked in every simulation by
   `lgn_slice_answer_chk` (`a_within_bound`), not proved.
 - The RETRY and ERROR bound of 64 + S cycles is reasoned, not proved. The distributor's
-  part is asserted in every simulation (`a_rej_wait` in `lgn_dist_chk`: a refusal at the
-  head of its slice's FIFO is taken within 16 cycles in which its port's output buffer
-  has room). The wait from the port handshake to the ingress, and the wait of a refusal
+  part is proved for `lgn_dist_rsp` alone by k-induction and asserted in every
+  simulation (`a_rej_wait` in `lgn_dist_chk`: a refusal at the head of its slice's FIFO
+  is taken within 13 cycles in which its port's output buffer has room). The wait from the port handshake to the ingress, and the wait of a refusal
   behind others of its port when the port sends refused requests to several slices at
   once, add to it. Their worst sum is not derived.
 - `rsp_retry_same_slice` probes a WRITE RETRY beside the port's own read-hit stream, but
