@@ -169,9 +169,8 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        stream the port sends its slice an illegal opcode, a full-line write hit, a
        read miss and a partial write miss, and another port sends an illegal opcode
        to the same slice just after the first. Every ERROR must come within
-       64 + S + P cycles of its handshake and every ACK and DATA within T, while the
-       stream goes on. The bench counts P from the slice of the request that each
-       response transfer answers.
+       64 + S cycles of its handshake and every ACK and DATA within T, while the
+       stream goes on.
        ``rsp_fairness_one_beat`` does the same with one-beat read hits. RETRY is not
        among them. While the stream holds four trackers or more, a WRITE is retried
        only when no READ can be admitted either, and every READ is retried while the
@@ -182,13 +181,27 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        held fills or 58 stashes without allocation behind held B). In three rounds the
        probe port sends the slice an illegal request (opcode, range or partition) and
        an uncredited request of the held class, which must get ERROR and RETRY within
-       64 + S + P cycles. The test counts S and P itself at the ports over each
-       probe's handshake-to-answer window, P from the slice of the request that each
-       response transfer answers. ``rsp_retry_same_slice`` probes a WRITE RETRY
+       64 + S cycles. The test counts S itself at the ports over each probe's
+       handshake-to-answer window. ``rsp_retry_same_slice`` probes a WRITE RETRY
        and an ERROR beside the probe port's own stream of read hits of the same
        slice, with 58 stashes holding the WRITE share. The stream keeps only two reads
        outstanding, because a WRITE is retried for want of a tracker only while READ
        holds fewer than its reserve of four, and no stream read may be retried.
+       ``rsp_reject_error`` runs at 2048 sets. Port 1 reads eight lines of every
+       slice, and port 0 then keeps six full-line read hits of one slice outstanding
+       and three of every other slice, so that it takes beats from all eight slices
+       in turn. 400 cycles into the stream port 0 sends that slice three requests with
+       opcode 5, and four cycles after the third handshake port 3, which has no other
+       traffic, sends it one with opcode 6. Every ERROR must come within 64 + S cycles
+       of its handshake. ``rsp_reject_retry`` holds the slice's WRITE share with 58
+       stashes without allocation behind held B and sends one-beat WRITEs in place of
+       the illegal requests, which must get RETRY within 64 + S cycles. Its stream
+       keeps three reads of that slice outstanding, because with the WRITE share held
+       a READ is admitted only while fewer than four READ trackers are in use.
+       ``rsp_reject_all_slices`` probes the eight slices in turn, the probed slice
+       taking six of the stream's reads, with an illegal opcode, a full-line write
+       sent as one transfer and a partition of 16 or above from port 0, and a range
+       across the line from port 3.
    * - Hazards
      - ``writeback_hit``, ``chains``, ``chains_evict``, ``same_cycle_miss``,
        ``hot_line``, ``one_way_wait``, ``read_write_one_port``, and the tag

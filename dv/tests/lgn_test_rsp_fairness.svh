@@ -5,14 +5,13 @@ class lgn_test_rsp_fairness extends lgn_test;
   localparam int unsigned STREAM_DEPTH = 12;
   localparam int unsigned STREAM_WARM_UP = 200;
   localparam int unsigned SET_BASE = 64;
-  localparam longint ILLEGAL_BOUND = 64;  // RETRY and ERROR to illegal requests, plus S and P
+  localparam longint ILLEGAL_BOUND = 64;  // RETRY and ERROR to illegal requests, plus S
   localparam int unsigned PROBES = 5;  // requests of each pair answered beside its stream
 
   typedef struct {
     lgn_tb_request request;
-    bit tracker;  // answered within T, else within 64 + S + P
+    bit tracker;  // answered within T, else within 64 + S
     string what;
-    longint other_at_accept;  // P so far for the request's slice when it was accepted
     bit judged;
   } probe_t;
 
@@ -26,10 +25,6 @@ class lgn_test_rsp_fairness extends lgn_test;
   lgn_tb_request stream[$];
   int unsigned stream_hits;
   probe_t probes[$];
-
-  // Cycles in which a port took a response transfer of a request to another slice, by
-  // slice, the P of the specification's RETRY and ERROR bound
-  longint other_slice_cycles[lgn_pkg::NUM_SLICES];
 
   function new(string name, string variant);
     super.new(name);
@@ -56,23 +51,7 @@ class lgn_test_rsp_fairness extends lgn_test;
 
   function longint bound_of(probe_t probe);
     if (probe.tracker) return tracker_bound(probe.request.stalls_at_accept);
-    return ILLEGAL_BOUND + (lgn_report::stall_cycles - probe.request.stalls_at_accept) +
-        (other_slice_cycles[probe.request.slice()] - probe.other_at_accept);
-  endfunction
-
-  // Called once a cycle, after the ports have sampled it
-  function void count_other_slices();
-    bit taken[lgn_pkg::NUM_SLICES];
-    foreach (env.port[port])
-    foreach (taken[slice]) if (env.port[port].taken_cycle[slice] == env.cycle) taken[slice] = 1'b1;
-    foreach (other_slice_cycles[answering]) begin
-      foreach (taken[slice]) begin
-        if (taken[slice] && slice != answering) begin
-          other_slice_cycles[answering]++;
-          break;
-        end
-      end
-    end
+    return ILLEGAL_BOUND + (lgn_report::stall_cycles - probe.request.stalls_at_accept);
   endfunction
 
   virtual task run();
@@ -125,7 +104,6 @@ class lgn_test_rsp_fairness extends lgn_test;
     join_none
     while (!probes_settled()) begin
       keep_stream(pair);
-      count_other_slices();
       judge_probes();
       env.wait_cycles(1);
     end
@@ -167,7 +145,6 @@ class lgn_test_rsp_fairness extends lgn_test;
     probe.request = request;
     probe.tracker = tracker;
     probe.what = $sformatf("%s of port %0d", what, port);
-    probe.other_at_accept = -1;
     probe.judged = 0;
     env.port[port].send(request);
     probes.push_back(probe);
@@ -210,8 +187,6 @@ class lgn_test_rsp_fairness extends lgn_test;
       longint bound;
       longint seen;
       if (probes[index].judged || request.accept_cycle < 0) continue;
-      if (probes[index].other_at_accept < 0)
-        probes[index].other_at_accept = other_slice_cycles[request.slice()];
       bound = bound_of(probes[index]);
       if (request.done && !request.dropped) begin
         seen = request.done_cycle - request.accept_cycle;

@@ -41,7 +41,7 @@ class lgn_test_rsp_retry extends lgn_test;
   localparam int unsigned FILLERS = 58;  // every tracker the retried class may take, held
   localparam int unsigned HOT_LINES = 24;
   localparam int unsigned SET_BASE = 64;
-  localparam longint ANSWER_BOUND = 64;  // plus S and P
+  localparam longint ANSWER_BOUND = 64;  // plus S
   localparam int unsigned ROUNDS = 3;  // one ERROR and one RETRY probe each
   localparam int unsigned CROSS_STREAMS = 4;  // the probe port and three more
   // The same-slice stream must stay below the READ class reserve of four trackers, because a
@@ -54,7 +54,6 @@ class lgn_test_rsp_retry extends lgn_test;
     string what;
     longint accepted;  // handshake of the probed attempt
     longint stalls;  // S since the handshake
-    longint others;  // P since the handshake
     bit judged;
   } probe_t;
 
@@ -233,7 +232,6 @@ class lgn_test_rsp_retry extends lgn_test;
     probe.what = what;
     probe.accepted = -1;
     probe.stalls = 0;
-    probe.others = 0;
     probe.judged = 0;
     env.port[probe_port].send(request);
     probes.push_back(probe);
@@ -254,18 +252,13 @@ class lgn_test_rsp_retry extends lgn_test;
     end
   endtask
 
-  // S and P of every open probe, from the cycle of its handshake to that of its answer,
-  // then the verdict. Called once a cycle after the ports have sampled it.
+  // S of every open probe, from the cycle of its handshake to that of its answer, then
+  // the verdict. Called once a cycle after the ports have sampled it.
   function void count_cycle();
     bit stalled = 0;
-    bit taken[lgn_pkg::NUM_SLICES];
-    foreach (env.port[port]) begin
-      if (env.port[port].stalled) stalled = 1'b1;
-      foreach (taken[index]) if (env.port[port].taken_cycle[index] == env.cycle) taken[index] = 1'b1;
-    end
+    foreach (env.port[port]) if (env.port[port].stalled) stalled = 1'b1;
     foreach (probes[index]) begin
       lgn_tb_request request = probes[index].request;
-      bit other = 0;
       longint answer = -1;
       longint bound;
       if (probes[index].judged) continue;
@@ -273,10 +266,8 @@ class lgn_test_rsp_retry extends lgn_test;
         if (request.accept_cycle < 0) continue;
         probes[index].accepted = request.accept_cycle;
       end
-      foreach (taken[answering]) if (taken[answering] && answering != slice) other = 1'b1;
       probes[index].stalls += stalled;
-      probes[index].others += other;
-      bound = ANSWER_BOUND + probes[index].stalls + probes[index].others;
+      bound = ANSWER_BOUND + probes[index].stalls;
 
       if (request.retries != 0) answer = request.retry_cycle;
       else if (request.done) answer = request.done_cycle;
@@ -288,20 +279,20 @@ class lgn_test_rsp_retry extends lgn_test;
                          probes[index].wanted.name()));
         if (answer - probes[index].accepted > bound)
           fail($sformatf(
-               "%s to slice %0d: answered %0d cycles after its handshake, bound %0d (S %0d, P %0d)",
+               "%s to slice %0d: answered %0d cycles after its handshake, bound %0d (S %0d)",
                probes[index].what, slice, answer - probes[index].accepted, bound,
-               probes[index].stalls, probes[index].others));
+               probes[index].stalls));
         else
           lgn_report::info($sformatf(
-                           "%s to slice %0d: answered %0d cycles after its handshake, bound %0d (S %0d, P %0d)",
+                           "%s to slice %0d: answered %0d cycles after its handshake, bound %0d (S %0d)",
                            probes[index].what, slice, answer - probes[index].accepted, bound,
-                           probes[index].stalls, probes[index].others));
+                           probes[index].stalls));
       end else if (env.cycle - probes[index].accepted > bound) begin
         probes[index].judged = 1'b1;
         fail($sformatf(
-             "%s to slice %0d: no answer %0d cycles after its handshake, bound %0d (S %0d, P %0d)",
+             "%s to slice %0d: no answer %0d cycles after its handshake, bound %0d (S %0d)",
              probes[index].what, slice, env.cycle - probes[index].accepted, bound,
-             probes[index].stalls, probes[index].others));
+             probes[index].stalls));
       end
     end
   endfunction

@@ -30,6 +30,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_rsv_timeout rsv_timeout;
   lgn_test_claim_port claim_port;
   lgn_test_rsp_retry rsp_retry;
+  lgn_test_rsp_reject rsp_reject;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -193,6 +194,10 @@ function automatic lgn_test lgn_select_test(string name);
     "rsp_retry_cross_slice", "rsp_retry_same_slice": begin
       rsp_retry = new(name, name.substr(10, name.len() - 1));
       test = rsp_retry;
+    end
+    "rsp_reject_error", "rsp_reject_retry", "rsp_reject_all_slices": begin
+      rsp_reject = new(name, name.substr(11, name.len() - 1));
+      test = rsp_reject;
     end
     default: test = null;
   endcase
