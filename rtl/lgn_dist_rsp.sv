@@ -59,10 +59,9 @@ module lgn_dist_rsp
 
   // Every port picks its own slices. A slice keeps one response queue and one refusal queue
   // per port, so it can hand beats to several ports in one cycle, and a port stays with one
-  // slice until the last beat of a response. Between responses a refusal goes first, so a
-  // RETRY or ERROR waits neither for the data responses queued before it nor for other
-  // ports. After REJ_RUN refusals in a row a waiting data response has a turn, so a stream
-  // of refusals cannot hold the port's data back for good.
+  // slice until the last beat of a response. Between responses a refusal goes first. After
+  // REJ_RUN refusals in a row a waiting data response has a turn, which keeps a stream of
+  // refusals from holding the port's data back for good.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     always_comb begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin

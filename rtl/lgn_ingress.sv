@@ -55,8 +55,8 @@ module lgn_ingress
     $error("%s", size_problem(DEFAULT_SETS, NUM_WAYS, TRACKERS));
   end
 
-  // Three entries let a port take a RETRY or ERROR every cycle while ready stays high, with
-  // room counted from the registered fill alone.
+  // Three entries let a port take a RETRY or ERROR every cycle while the distributor takes
+  // one a cycle, without a drop of ready.
   localparam int unsigned REJ_DEPTH = 3;
   localparam int unsigned REJ_COUNT_W = $clog2(REJ_DEPTH + 1);
   localparam int unsigned LINE_BYTES = 1 << OFFSET_W;
@@ -416,8 +416,8 @@ module lgn_ingress
   end
 
   // REFUSALS
-  // RETRY and ERROR leave the slice beside its response queues, one queue per port, so
-  // they wait neither for the port's other responses nor for another port's refusals.
+  // RETRY and ERROR leave the slice beside its response queues, one queue per port, and
+  // wait for no response queued before them.
   assign rej_push = complete && (outcome != OUT_ADMIT);
 
   always_comb begin
