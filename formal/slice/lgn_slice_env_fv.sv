@@ -13,7 +13,10 @@ module lgn_slice_env_fv
     input logic                                            slice_dist_req_ready_o,
     input lgn_slice_req_t                                  dist_slice_req_i,
     input logic           [NUM_PORTS-1:0]                  slice_dist_rsp_valid_o,
+    input lgn_rsp_t       [NUM_PORTS-1:0]                  slice_dist_rsp_o,
     input logic           [NUM_PORTS-1:0]                  dist_slice_rsp_pop_i,
+    input logic           [NUM_PORTS-1:0]                  slice_dist_rej_valid_o,
+    input logic           [NUM_PORTS-1:0]                  dist_slice_rej_pop_i,
     input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_i,
 
     // AXI4 MEMORY
@@ -43,6 +46,7 @@ module lgn_slice_env_fv
   logic [PORT_W-1:0] second_port_q;
   logic [$clog2(NUM_PORTS*NUM_CLASSES)-1:0] credit_pair_q;  // pair and credit of the header
   logic           credited_q;
+  logic [NUM_PORTS-1:0] rsp_lock_q;  // the port has taken the first beat of a data response
   logic           r_wait_q;
   lgn_axi_r_t     r_q;
   logic           b_wait_q;
@@ -95,6 +99,7 @@ module lgn_slice_env_fv
       credit_pair_q <= '0;
       credited_q    <= 1'b0;
       claim_count_q <= '0;
+      rsp_lock_q    <= '0;
       r_wait_q      <= 1'b0;
       r_q           <= '0;
       b_wait_q      <= 1'b0;
@@ -118,6 +123,11 @@ module lgn_slice_env_fv
       end
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
         claim_count_q[pair] <= claim_kept[pair] + CLAIM_COUNT_W'(claim[pair]);
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (dist_slice_rsp_pop_i[port]) begin
+          rsp_lock_q[port] <= !slice_dist_rsp_o[port].last;
+        end
       end
       r_wait_q <= mem_slice_r_valid_i && !slice_mem_r_ready_o;
       r_q      <= mem_slice_r_i;
@@ -191,8 +201,13 @@ module lgn_slice_env_fv
           `LGN_RULE(claim_kept[pair] < CLAIM_COUNT_W'(CLAIM_DEPTH));
         end
       end
-      // A port takes a response beat only from a queue that offers one
+      // A port takes a response beat or a refusal only from a queue that offers one
       `LGN_RULE((dist_slice_rsp_pop_i & ~slice_dist_rsp_valid_o) == '0);
+      `LGN_RULE((dist_slice_rej_pop_i & ~slice_dist_rej_valid_o) == '0);
+      // A port takes one of its two lanes a cycle, and no refusal between the two beats
+      // of a data response
+      `LGN_RULE((dist_slice_rsp_pop_i & dist_slice_rej_pop_i) == '0);
+      `LGN_RULE((dist_slice_rej_pop_i & rsp_lock_q) == '0);
 
       // AXI4 MEMORY
       // R and B hold valid and payload until taken. Any ID, response and data may come,

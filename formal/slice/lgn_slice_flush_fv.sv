@@ -145,6 +145,8 @@ module lgn_slice_flush_fv
   logic                                            slice_dist_req_ready;
   logic         [  NUM_PORTS-1:0]                  slice_dist_rsp_valid;
   lgn_rsp_t     [  NUM_PORTS-1:0]                  slice_dist_rsp;
+  logic         [  NUM_PORTS-1:0]                  slice_dist_rej_valid;
+  lgn_rej_t     [  NUM_PORTS-1:0]                  slice_dist_rej;
   logic         [  NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant;
   logic                                            slice_mem_ar_valid;
   lgn_axi_ax_t                                     slice_mem_ar;
@@ -176,6 +178,9 @@ module lgn_slice_flush_fv
       .slice_dist_rsp_valid_o   (slice_dist_rsp_valid),
       .slice_dist_rsp_o         (slice_dist_rsp),
       .dist_slice_rsp_pop_i     ('0),
+      .slice_dist_rej_valid_o   (slice_dist_rej_valid),
+      .slice_dist_rej_o         (slice_dist_rej),
+      .dist_slice_rej_pop_i     ('0),
       .dist_slice_claim_i       ('0),
       .slice_dist_grant_o       (slice_dist_grant),
       .slice_mem_ar_valid_o     (slice_mem_ar_valid),

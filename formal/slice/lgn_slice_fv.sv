@@ -17,6 +17,7 @@ module lgn_slice_fv
     input logic                                 dist_slice_req_valid_i,
     input lgn_slice_req_t                       dist_slice_req_i,
     input logic           [NUM_PORTS-1:0]       dist_slice_rsp_pop_i,
+    input logic           [NUM_PORTS-1:0]       dist_slice_rej_pop_i,
     input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_i,
 
     // AXI4 MEMORY
@@ -131,6 +132,7 @@ module lgn_slice_fv
   lgn_slice_req_t dist_req;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_claim;
   logic [NUM_PORTS-1:0] rsp_pop;
+  logic [NUM_PORTS-1:0] rej_pop;
   logic           mem_r_valid;
   logic           mem_b_valid;
   logic           end_interval;
@@ -150,6 +152,7 @@ module lgn_slice_fv
   logic                 script_req_valid;
   lgn_slice_req_t       script_req;
   logic [NUM_PORTS-1:0] script_rsp_pop;
+  logic [NUM_PORTS-1:0] script_rej_pop;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] script_claim;
   logic                 script_ready;
   logic                 script_r_valid;
@@ -168,6 +171,7 @@ module lgn_slice_fv
     dist_req     = dist_slice_req_i;
     dist_claim   = dist_slice_claim_i;
     rsp_pop      = dist_slice_rsp_pop_i;
+    rej_pop      = dist_slice_rej_pop_i;
     mem_r_valid  = mem_slice_r_valid_i;
     mem_b_valid  = mem_slice_b_valid_i;
     end_interval = regs_slice_end_interval_i;
@@ -213,6 +217,7 @@ module lgn_slice_fv
       dist_req_valid   = 1'b0;
       dist_claim       = '0;
       rsp_pop          = '0;
+      rej_pop          = '0;
       mem_r_valid      = 1'b0;
       mem_b_valid      = 1'b0;
       cfg.aging_miss    = 1'b0;
@@ -230,6 +235,7 @@ module lgn_slice_fv
         dist_req       = script_req;
         dist_claim     = script_claim;
         rsp_pop        = script_rsp_pop;
+        rej_pop        = script_rej_pop;
         mem_r_valid    = script_r_valid;
         mem_r          = script_r;
         mem_b_valid    = script_b_valid;
@@ -270,6 +276,8 @@ module lgn_slice_fv
   logic                                            slice_dist_req_ready;
   logic           [NUM_PORTS-1:0]                  slice_dist_rsp_valid;
   lgn_rsp_t       [NUM_PORTS-1:0]                  slice_dist_rsp;
+  logic           [NUM_PORTS-1:0]                  slice_dist_rej_valid;
+  lgn_rej_t       [NUM_PORTS-1:0]                  slice_dist_rej;
   logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant;
   logic                                            slice_mem_ar_valid;
   lgn_axi_ax_t                                     slice_mem_ar;
@@ -298,6 +306,9 @@ module lgn_slice_fv
       .slice_dist_rsp_valid_o   (slice_dist_rsp_valid),
       .slice_dist_rsp_o         (slice_dist_rsp),
       .dist_slice_rsp_pop_i     (rsp_pop),
+      .slice_dist_rej_valid_o   (slice_dist_rej_valid),
+      .slice_dist_rej_o         (slice_dist_rej),
+      .dist_slice_rej_pop_i     (rej_pop),
       .slice_dist_grant_o       (slice_dist_grant),
       .dist_slice_claim_i       (dist_claim),
       .slice_mem_ar_valid_o     (slice_mem_ar_valid),
@@ -368,7 +379,10 @@ module lgn_slice_fv
       .req_ready_i(slice_dist_req_ready),
       .req_o      (script_req),
       .rsp_valid_i(slice_dist_rsp_valid),
+      .rsp_i      (slice_dist_rsp),
       .rsp_pop_o  (script_rsp_pop),
+      .rej_valid_i(slice_dist_rej_valid),
+      .rej_pop_o  (script_rej_pop),
       .claim_o    (script_claim),
       .ar_valid_i (slice_mem_ar_valid && (!open || fixed_mem)),
       .ar_i       (slice_mem_ar),
@@ -390,6 +404,7 @@ module lgn_slice_fv
   assign script_req_valid = 1'b0;
   assign script_req       = '0;
   assign script_rsp_pop   = '0;
+  assign script_rej_pop   = '0;
   assign script_claim     = '0;
   assign script_ready     = 1'b0;
   assign script_r_valid   = 1'b0;
@@ -411,7 +426,10 @@ module lgn_slice_fv
       .slice_dist_req_ready_o   (slice_dist_req_ready),
       .dist_slice_req_i         (dist_req),
       .slice_dist_rsp_valid_o   (slice_dist_rsp_valid),
+      .slice_dist_rsp_o         (slice_dist_rsp),
       .dist_slice_rsp_pop_i     (rsp_pop),
+      .slice_dist_rej_valid_o   (slice_dist_rej_valid),
+      .dist_slice_rej_pop_i     (rej_pop),
       .dist_slice_claim_i       (dist_claim),
       .slice_mem_r_ready_o      (slice_mem_r_ready),
       .mem_slice_r_valid_i      (mem_r_valid),

@@ -12,7 +12,10 @@ module lgn_slice_resp_fv
     input lgn_slice_req_t                 dist_slice_req_i,
     input logic           [NUM_PORTS-1:0] slice_dist_rsp_valid_o,
     input lgn_rsp_t       [NUM_PORTS-1:0] slice_dist_rsp_o,
-    input logic           [NUM_PORTS-1:0] dist_slice_rsp_pop_i
+    input logic           [NUM_PORTS-1:0] dist_slice_rsp_pop_i,
+    input logic           [NUM_PORTS-1:0] slice_dist_rej_valid_o,
+    input lgn_rej_t       [NUM_PORTS-1:0] slice_dist_rej_o,
+    input logic           [NUM_PORTS-1:0] dist_slice_rej_pop_i
 );
 
   // SYMBOLIC REQUEST
@@ -65,31 +68,44 @@ module lgn_slice_resp_fv
 
   // RESPONSE TRACKING
   // For every tracked pair, open_q is set by a header and cleared when the beat with last
-  // is popped, and beats_q counts the popped beats of the open request. Only the symbolic
-  // pair is checked. Every pair is followed so that the state of the symbolic one is known
-  // after the fixed traffic of the busy start.
+  // or a refusal is popped, and beats_q counts the popped beats of the open request. Only
+  // the symbolic pair is checked. Every pair is followed so that the state of the symbolic
+  // one is known after the fixed traffic of the busy start.
   logic     [        PAIRS-1:0]      open_q;
   logic     [        PAIRS-1:0][1:0] beats_q;
   logic     [        PAIRS-1:0]      offer;
   logic     [        PAIRS-1:0]      pop;
   lgn_rsp_t [        PAIRS-1:0]      head;
+  logic     [        PAIRS-1:0]      rej_offer;
+  logic     [        PAIRS-1:0]      rej_pop;
+  lgn_rej_t [        PAIRS-1:0]      rej_head;
   logic     [$clog2(PAIRS)-1:0]      sym_pair;
   logic                              sym_offer;
   logic                              sym_pop;
   lgn_rsp_t                          sym_head;
+  logic                              sym_rej_offer;
+  logic                              sym_rej_pop;
+  lgn_rej_t                          sym_rej;
 
   always_comb begin
     for (int pair = 0; pair < PAIRS; pair++) begin
-      head[pair]  = slice_dist_rsp_o[pair/RIDS];
-      offer[pair] = slice_dist_rsp_valid_o[pair/RIDS] && head[pair].rid == RID_W'(pair % RIDS);
-      pop[pair]   = offer[pair] && dist_slice_rsp_pop_i[pair/RIDS];
+      head[pair]      = slice_dist_rsp_o[pair/RIDS];
+      offer[pair]     = slice_dist_rsp_valid_o[pair/RIDS] && head[pair].rid == RID_W'(pair % RIDS);
+      pop[pair]       = offer[pair] && dist_slice_rsp_pop_i[pair/RIDS];
+      rej_head[pair]  = slice_dist_rej_o[pair/RIDS];
+      rej_offer[pair] = slice_dist_rej_valid_o[pair/RIDS] &&
+          rej_head[pair].rid == RID_W'(pair % RIDS);
+      rej_pop[pair]   = rej_offer[pair] && dist_slice_rej_pop_i[pair/RIDS];
     end
   end
 
-  assign sym_pair  = {sym_port[$clog2(PORTS)-1:0], sym_rid[$clog2(RIDS)-1:0]};
-  assign sym_head  = head[sym_pair];
-  assign sym_offer = offer[sym_pair];
-  assign sym_pop   = pop[sym_pair];
+  assign sym_pair      = {sym_port[$clog2(PORTS)-1:0], sym_rid[$clog2(RIDS)-1:0]};
+  assign sym_head      = head[sym_pair];
+  assign sym_offer     = offer[sym_pair];
+  assign sym_pop       = pop[sym_pair];
+  assign sym_rej       = rej_head[sym_pair];
+  assign sym_rej_offer = rej_offer[sym_pair];
+  assign sym_rej_pop   = rej_pop[sym_pair];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,6 +119,9 @@ module lgn_slice_resp_fv
             open_q[pair] <= 1'b0;
           end
         end
+        if (rej_pop[pair]) begin
+          open_q[pair] <= 1'b0;
+        end
         if (header_fire && header_tracked && header_pair == pair) begin
           open_q[pair]  <= 1'b1;
           beats_q[pair] <= '0;
@@ -113,8 +132,8 @@ module lgn_slice_resp_fv
 
   // ENVIRONMENT
   // The symbolic port offers a request with the symbolic rid only when the last one with
-  // that pair has had its response, so every response beat on that port with that rid
-  // answers the open request. Other requests of the port stay free.
+  // that pair has had its response or refusal, so every beat or refusal on that port with
+  // that rid answers the open request. Other requests of the port stay free.
   always_comb begin
     if (open_i) begin
       assume (sym_port < PORT_W'(PORTS));
@@ -138,6 +157,14 @@ module lgn_slice_resp_fv
         assert (beats_q[sym_pair] != 2'd2 || sym_head.last);
         assert (sym_head.last || sym_head.rtype == RSP_DATA);
       end
+      // A refusal answers an open request that has had no beat, is a RETRY or an ERROR,
+      // and never comes beside a beat of the same request
+      if (sym_rej_offer) begin
+        assert (open_q[sym_pair]);
+        assert (beats_q[sym_pair] == 2'd0);
+        assert (sym_rej.rtype inside {RSP_RETRY, RSP_ERROR});
+        assert (!sym_offer);
+      end
 `endif
     end
   end
@@ -146,8 +173,8 @@ module lgn_slice_resp_fv
   always_ff @(posedge clk_i) begin
     if (open_i) begin
 `ifdef LGN_FV_RESP_COVER
-      cover (sym_pop && sym_head.last && sym_head.rtype == RSP_ERROR);
-      cover (sym_pop && sym_head.last && sym_head.rtype == RSP_RETRY);
+      cover (sym_rej_pop && sym_rej.rtype == RSP_ERROR);
+      cover (sym_rej_pop && sym_rej.rtype == RSP_RETRY);
 `ifdef LGN_FV_BUSY
       cover (sym_pop && sym_head.last && sym_head.rtype == RSP_DATA && beats_q[sym_pair] == 2'd1);
       cover (sym_pop && sym_head.last && sym_head.rtype == RSP_ACK);
@@ -167,5 +194,8 @@ bind lgn_slice_fv lgn_slice_resp_fv u_resp_fv (
     .dist_slice_req_i      (dist_req),
     .slice_dist_rsp_valid_o(slice_dist_rsp_valid),
     .slice_dist_rsp_o      (slice_dist_rsp),
-    .dist_slice_rsp_pop_i  (rsp_pop)
+    .dist_slice_rsp_pop_i  (rsp_pop),
+    .slice_dist_rej_valid_o(slice_dist_rej_valid),
+    .slice_dist_rej_o      (slice_dist_rej),
+    .dist_slice_rej_pop_i  (rej_pop)
 );

@@ -21,7 +21,10 @@ module lgn_slice_script_fv
     input  logic                           req_ready_i,
     output lgn_slice_req_t                 req_o,
     input  logic           [NUM_PORTS-1:0] rsp_valid_i,
+    input  lgn_rsp_t       [NUM_PORTS-1:0] rsp_i,
     output logic           [NUM_PORTS-1:0] rsp_pop_o,
+    input  logic           [NUM_PORTS-1:0] rej_valid_i,
+    output logic           [NUM_PORTS-1:0] rej_pop_o,
     output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] claim_o,
 
     // AXI4 MEMORY
@@ -142,7 +145,32 @@ module lgn_slice_script_fv
     end
   end
 
-  assign rsp_pop_o = rsp_valid_i;
+  // RESPONSES
+  // Every port takes one lane a cycle, as the distributor does: a refusal between data
+  // responses and ahead of a waiting one, except that after REJ_RUN refusals in a row the
+  // data response goes first.
+  localparam int unsigned REJ_RUN = 4;
+
+  logic [NUM_PORTS-1:0]      rsp_lock_q;
+  logic [NUM_PORTS-1:0][2:0] rej_run_q;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    assign rej_pop_o[port] = rej_valid_i[port] && !rsp_lock_q[port] &&
+        !(rsp_valid_i[port] && rej_run_q[port] == 3'(REJ_RUN));
+    assign rsp_pop_o[port] = rsp_valid_i[port] && !rej_pop_o[port];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rsp_lock_q[port] <= 1'b0;
+        rej_run_q[port]  <= '0;
+      end else if (rsp_pop_o[port]) begin
+        rsp_lock_q[port] <= !rsp_i[port].last;
+        rej_run_q[port]  <= '0;
+      end else if (rej_pop_o[port] && rej_run_q[port] != 3'(REJ_RUN)) begin
+        rej_run_q[port] <= rej_run_q[port] + 3'd1;
+      end
+    end
+  end
 
   // MEMORY
   // Reads and writes are answered in order, MEM_DELAY cycles after the AR or the last W
