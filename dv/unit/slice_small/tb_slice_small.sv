@@ -35,6 +35,10 @@ module tb_slice_small
   lgn_slice_req_t                                    request;
   logic           [  NUM_PORTS-1:0]                  response_valid;
   lgn_rsp_t       [  NUM_PORTS-1:0]                  response;
+  logic           [  NUM_PORTS-1:0]                  response_pop;
+  logic           [  NUM_PORTS-1:0]                  refusal_valid;
+  lgn_rej_t       [  NUM_PORTS-1:0]                  refusal;
+  logic           [  NUM_PORTS-1:0]                  refusal_pop;
   logic           [  NUM_PORTS-1:0][NUM_CLASSES-1:0] grant;
   logic                                              ar_valid;
   logic                                              ar_ready;
@@ -75,7 +79,10 @@ module tb_slice_small
       .dist_slice_req_i         (request),
       .slice_dist_rsp_valid_o   (response_valid),
       .slice_dist_rsp_o         (response),
-      .dist_slice_rsp_pop_i     (response_valid),
+      .dist_slice_rsp_pop_i     (response_pop),
+      .slice_dist_rej_valid_o   (refusal_valid),
+      .slice_dist_rej_o         (refusal),
+      .dist_slice_rej_pop_i     (refusal_pop),
       .slice_dist_grant_o       (grant),
       .dist_slice_claim_i       ('0),
       .slice_mem_ar_valid_o     (ar_valid),
@@ -262,23 +269,74 @@ module tb_slice_small
     end
   end
 
+  // DISTRIBUTOR LANES
+  // Every port takes one lane a cycle, as the distributor does: a refusal between data
+  // responses and ahead of a waiting one, except that after REJ_RUN refusals in a row the
+  // data response goes first.
+  localparam int unsigned REJ_RUN = 4;
+
+  logic [NUM_PORTS-1:0]      response_lock;
+  logic [NUM_PORTS-1:0][2:0] refusal_run;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      refusal_pop[port] = refusal_valid[port] && !response_lock[port] &&
+          !(response_valid[port] && refusal_run[port] == 3'(REJ_RUN));
+      response_pop[port] = response_valid[port] && !refusal_pop[port];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_lock <= '0;
+      refusal_run   <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (response_pop[port]) begin
+          response_lock[port] <= !response[port].last;
+          refusal_run[port]   <= '0;
+        end else if (refusal_pop[port] && refusal_run[port] != 3'(REJ_RUN)) begin
+          refusal_run[port] <= refusal_run[port] + 3'd1;
+        end
+      end
+    end
+  end
+
   // RESPONSES AND EVENTS
+  // A refusal is the whole answer of its request, so it is kept as a beat with last set
   lgn_rsp_t        response_queue [$];
   int unsigned     done_count = 0;
   longint unsigned done_cycle = 0;
   logic            swept = 1'b0;
+  lgn_err_code_e   ingress_errors [$];  // expected events of the ingress, in order
+
+  function automatic lgn_rsp_t answer_of_refusal(input lgn_rej_t entry);
+    lgn_rsp_t answer;
+    answer       = '0;
+    answer.rtype = entry.rtype;
+    answer.rid   = entry.rid;
+    answer.cls   = entry.cls;
+    answer.last  = 1'b1;
+    return answer;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (response_valid[0]) response_queue.push_back(response[0]);
-      if (response_valid[NUM_PORTS-1:1] != '0) fail("response on a port without requests");
+      if (response_pop[0]) response_queue.push_back(response[0]);
+      if (refusal_pop[0]) response_queue.push_back(answer_of_refusal(refusal[0]));
+      if ((response_valid[NUM_PORTS-1:1] | refusal_valid[NUM_PORTS-1:1]) != '0) begin
+        fail("response on a port without requests");
+      end
       if (command_done) begin
         done_count++;
         done_cycle = cycle;
       end
       if (sweep_done) swept = 1'b1;
       for (int source = 0; source < NUM_ERR_SRC; source++) begin
-        if (error_events[source].valid) begin
+        if (error_events[source].valid && source == ERR_SRC_ING &&
+            ingress_errors.size() != 0 && error_events[source].code == ingress_errors[0]) begin
+          void'(ingress_errors.pop_front());
+        end else if (error_events[source].valid) begin
           fail($sformatf(
                "error event %s at %h from source %0d",
                error_events[source].code.name(),
@@ -382,6 +440,35 @@ module tb_slice_small
         fail($sformatf(
              "DATA beat %0d of rid %0d is %h, expected %h", beat, rid, answer.data, data[beat]));
       end
+    end
+  endtask
+
+  task automatic expect_refusal(input int unsigned rid, input lgn_rsp_type_e rtype);
+    lgn_rsp_t answer;
+    while (response_queue.size() == 0) @(negedge clk);
+    answer = response_queue.pop_front();
+    if (answer.rtype != rtype || answer.rid != RID_W'(rid) || !answer.last) begin
+      fail($sformatf(
+           "expected %s of rid %0d, got %s of rid %0d last %b",
+           rtype.name(),
+           rid,
+           answer.rtype.name(),
+           answer.rid,
+           answer.last
+           ));
+    end
+  endtask
+
+  // The DATA beats of the read must stay together, with the ERROR before or after them
+  task automatic expect_error_and_data(input int unsigned error_rid, input int unsigned data_rid,
+                                       input logic [1:0][DATA_W-1:0] data);
+    while (response_queue.size() == 0) @(negedge clk);
+    if (response_queue[0].rtype == RSP_ERROR) begin
+      expect_refusal(error_rid, RSP_ERROR);
+      expect_data(data_rid, data);
+    end else begin
+      expect_data(data_rid, data);
+      expect_refusal(error_rid, RSP_ERROR);
     end
   endtask
 
@@ -535,6 +622,42 @@ module tb_slice_small
              last_r_cycle);
   endtask
 
+  // A request of an illegal partition is refused with ERROR, alone, while a read miss
+  // waits on the memory, and beside a read hit. The ERROR of the miss's neighbour must
+  // not wait for the miss's DATA.
+  task automatic refused_requests();
+    logic [LINE_ADDR_W-1:0]             line;
+    logic [            1:0][DATA_W-1:0] data;
+
+    line = make_line(6, 3);
+    data = {pattern_of(address_of(line, 1)), pattern_of(address_of(line, 0))};
+
+    step = "error alone";
+    ingress_errors.push_back(ERR_REQ_PART);
+    send_read(line, NUM_PARTS, 2);
+    expect_refusal(2, RSP_ERROR);
+
+    step = "error beside a miss";
+    ingress_errors.push_back(ERR_REQ_PART);
+    send_read(line, 0, 3);
+    send_read(line, NUM_PARTS, 4);
+    expect_refusal(4, RSP_ERROR);
+    expect_data(3, data);
+    if (reads_taken != 1) fail($sformatf("%0d memory reads, expected one", reads_taken));
+
+    step = "error beside a hit";
+    ingress_errors.push_back(ERR_REQ_PART);
+    send_read(line, 0, 5);
+    send_read(line, NUM_PARTS, 6);
+    expect_error_and_data(6, 5, data);
+    if (reads_taken != 1) fail("the read after the fill missed");
+
+    wait_cycles(10);
+    if (ingress_errors.size() != 0) begin
+      fail($sformatf("%0d ingress error events missing", ingress_errors.size()));
+    end
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "slice_small_clean_slow_b";
@@ -563,6 +686,7 @@ module tb_slice_small
     case (test_name)
       "slice_small_clean_slow_b": clean_slow_b();
       "slice_small_clean_slow_r": clean_slow_r();
+      "slice_small_refusal": refused_requests();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(20);
