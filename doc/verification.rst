@@ -666,7 +666,8 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``tracker_backpressure``, ``tracker_victim_window``, ``tracker_wakes``,
        ``tracker_set_order``, ``tracker_chain_heads``, described below.
    * - Slice at 9 trackers (``dv/unit/slice_small``)
-     - ``slice_small_clean_slow_b`` and ``slice_small_clean_slow_r`` drive one
+     - ``slice_small_clean_slow_b``, ``slice_small_clean_slow_r`` and
+       ``slice_small_refusal`` drive one
        ``lgn_slice`` at 4 sets, 2 ways and 9 trackers with the checkers of
        ``rtl/lgn_sim.f`` bound. Requests enter on port 0, and a memory model in the bench
        answers in order, 20 cycles after each AR or last W unless a test holds it longer.
@@ -681,8 +682,12 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        written data. In ``slice_small_clean_slow_r`` a read miss waits 32,000 cycles for
        its R while a clean of every line runs. The clean must be done after the R and
        write nothing, the read must return the memory's data, and a second read must
-       hit. Both tests fail on a RETRY or ERROR response, an error event, a checker
-       assertion or the bench's cycle budget of 50,000 cycles. The top-level bench builds
+       hit. ``slice_small_refusal`` sends an illegal partition alone, beside a waiting
+       read miss (its ERROR must come before the miss's DATA) and beside a read hit (the
+       hit's DATA beats must stay together), with the refusal lane popped as the
+       distributor does and the three ``ERR_REQ_PART`` events expected. The clean tests
+       fail on a RETRY or ERROR response, and all three on an unexpected error event, a
+       checker assertion or the bench's cycle budget of 50,000 cycles. The top-level bench builds
        its slices with 64 trackers, where maintenance keeps two trackers of its own and
        can take free ones, so one write-back does not stop the walk and the top-level
        tests cannot reach this case.
@@ -2955,9 +2960,14 @@ other pairs stay free, so several requests are in flight beside it.
    * - ``resp_once``
      - No beat of the pair is offered while no request of the pair is open, so none
        before its header is taken and none after its beat with ``last`` has been popped.
-       A response has at most two beats, and a beat without ``last`` is DATA.
+       A response has at most two beats, and a beat without ``last`` is DATA. A refusal
+       of the pair is offered only while its request is open with no beat taken, is
+       RETRY or ERROR, and has no data beat of the pair offered beside it, and its pop
+       closes the request. The environment pops a port's two lanes as the distributor
+       does.
    * - ``resp_cover``
-     - The request gets ERROR, RETRY, ACK, and DATA in two beats.
+     - The request gets ERROR and RETRY through the refusal lane, ACK, and DATA in two
+       beats.
 
 The symbolic pair is drawn when the neighbours open rather than in the reset cycle,
 because Yosys simulates the fixed traffic with an unknown value for it, and every pair is
