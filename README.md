@@ -233,7 +233,7 @@ each was at its quota in 280 to 439 of 500 samples and below it in the rest.
 | Tests | 257 of 257 pass: top level 177 of 177 (at 512 sets, `rand_long` at 2048), performance 11 of 11 (2048 sets, four at 512), unit benches 69 of 69 (replacement 19, trackers 19 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 5 at 4 ways, SECDED 1, one slice at 9 trackers 2) | `make test` (run as `make test COVERAGE=1`) |
 | Code coverage of the shipped RTL (target 90%) | 99.1% of lines (1,971 of 1,989) and 99.3% of branches (1,120 of 1,128) over all 257 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
 | Cover points (covergroups) | every bin hit | `make test COVERAGE=1`, `make coverage` |
-| Mutants (deliberate test bugs), 43 rows | On the version before the refusal queues, 34 of the 40 rows then in the table were killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in their row) and 3 retired because their lines left the design (M21, M31 and M34), none surviving, waived, gone or without a check, in 1,021 s and 2,519 CPU seconds beside the tests and proofs. On this version only the rows of the ingress and the new rows of the response distributor were run, each against the test in its row: M2, M13, M17, M43 and M44 killed, M42 a known survivor. The other 37 rows were not run on this version | `make mutants`, `scripts/mutants.sh run DIR 'M2\|M13\|M17\|M42\|M43\|M44'` |
+| Mutants (deliberate test bugs), 43 rows | On the version before the refusal queues, 34 of the 40 rows then in the table were killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in their row) and 3 retired because their lines left the design (M21, M31 and M34), none surviving, waived, gone or without a check, in 1,021 s and 2,519 CPU seconds beside the tests and proofs. On this version only the rows of the ingress and the new rows of the response distributor were run, each against the test in its row: M2, M13, M17, M43 and M44 killed, and M42 killed by `rsp_reject_error` (2048 sets) in a run beside the tests of the refusal lane. The other 37 rows were not run on this version | `make mutants`, `scripts/mutants.sh run DIR 'M2\|M13\|M17\|M42\|M43\|M44'` |
 | Proofs | 27 tasks passed in 1,680 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4), and the maintenance engine's walk of a clean of every line at 4 sets and 2 ways and at 2048 sets, 16 ways and 64 trackers (depth 4). Bounded: credit totals (10 cycles), slice line ownership and quota (11 cycles from a symbolic idle state), ownership, occupancy and quota (10 cycles from a busy start, with installs, failed fills, a dirty eviction and drain steps reached), slice credits with the claim at the port (13 cycles from the busy start, an admission on a claimed reservation reached) and grant timing (11 cycles, grants reached), no phantom or duplicate response (10 cycles from the busy start, with ERROR, RETRY, ACK and DATA reached), and one dirty line's clean step to memory (26 cycles from a symbolic start in a walk). Every cover of the cover tasks reached | `make formal` |
 | CI (limits: 30 minutes on eight cores, 11,000 CPU seconds) | run on a fresh clone with an unwritable HOME and nothing else running: lint, elaboration, proofs, mutants, tests and coverage passed, but in 1,952 s of checks (32 min 32 s for the whole script) on this eight-core machine and 15,241 CPU seconds (14,692 user, 549 system; tests with their coverage builds 7,805, proofs 4,445, mutants 2,519, lint 260, elaboration 204, coverage 7), so both limits are missed | `.ci/run` |
 | Protocol models | 16 runs in one `make model`, every one passing (no lost credit, no starvation, no error): the credit model of this version's ingress and credit block, with the ingress deciding from the owed counts and reservations of the start of the cycle and a maintenance step taking a tracker only in a cycle without a request (10 runs, the longest 271 s), and the tag pipeline model with the quota replay bound (6 runs, the longest 211 s); 1,530 s and 1,913 CPU seconds on a loaded machine. No run gave a counterexample, so none became a top-level test (`doc/models.rst`) | `make model` |
@@ -701,12 +701,6 @@ their list.
   on left the tracker entry, and M31 because the data bank's error queue was removed.
   M5 keeps its fault on the comparison it was drawn on, and the comparison added beside
   it later carries none.
-- Mutant M42 is not killed. It makes a refusal wait behind the data responses of its
-  port, and none of the nine tests run against it (both `rsp_retry` tests,
-  `rsp_fairness_one_beat`, `claim_port_wait`, `rsv_timeout_port`, `malformed`,
-  `rand_malformed`, `err_req_burst` and `faulty_port`) keeps data responses waiting on a
-  port long enough for the delay to break its answer bound or the bound assertion on the
-  refusal wait. It is marked known, so it is reported without failing `make mutants`.
 - `make elab` needs more than 5.3 GB, at which it was killed on a full machine.
 - The trackers' own-line write-back search (`mo_hit`) is never set in the tracker unit
   tests, because the tag pipeline answers a miss on a line in the write-back buffer with
