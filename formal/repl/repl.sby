@@ -7,7 +7,7 @@ least
 mode prove
 part: depth 2
 victim: depth 4
-least: depth 4
+least: depth 2
 
 [engines]
 smtbmc bitwuzla
