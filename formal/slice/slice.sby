@@ -23,7 +23,7 @@ busy_cover: vcd off
 own: smtbmc yices
 quota: smtbmc yices
 cover: smtbmc yices
-busy: abc bmc3
+busy: smtbmc yices
 busy_cover: smtbmc yices
 
 [script]
