@@ -36,11 +36,15 @@ mkdir -p "$build"
 # Each line names the .sby file, its task and what a pass means for the results table. The
 # longest tasks come first, so that none of them starts last on a machine of few cores.
 all_tasks=(
-  "formal/repl/repl.sby part proved"
   "formal/slice/flush.sby data bounded"
-  "formal/repl/repl.sby least proved"
   "formal/slice/flush.sby cover covered"
   "formal/slice/slice.sby own bounded"
+  "formal/repl/repl.sby least proved"
+  "formal/repl/repl.sby part_0_3 proved"
+  "formal/repl/repl.sby part_4_7 proved"
+  "formal/repl/repl.sby part_8_11 proved"
+  "formal/repl/repl.sby part_12_15 proved"
+  "formal/repl/repl.sby part_count proved"
   "formal/secded/secded.sby data proved"
   "formal/secded/secded.sby strobe proved"
   "formal/secded/secded.sby tag_large proved"
@@ -118,8 +122,10 @@ for line in "${tasks[@]}"; do
   read -r code seconds <"$build/$name.result" 2>/dev/null || { code=missing; seconds=-; }
   cpu=$(awk 'NF == 2 && $1 ~ /^[0-9.]+$/ { printf "%.0f", $1 + $2 }' "$build/$name.time" 2>/dev/null)
   status=$(cat "$build/$name/status" 2>/dev/null | awk '{print $1}')
-  mode=$(sed -n "s/^\(${task}: \)\{0,1\}mode \(.*\)/\2/p" "$file" | head -n1)
-  depth=$(sed -n "s/^\(${task}: \)\{0,1\}depth \(.*\)/\2/p" "$file" | head -n1)
+  # Task tags can set the options, so they are read from the task's own configuration
+  options=$(sby --dumpcfg "$file" "$task" 2>/dev/null | sed -n '/^\[options\]/,/^\[/p')
+  mode=$(sed -n 's/^mode \(.*\)/\1/p' <<<"$options" | head -n1)
+  depth=$(sed -n 's/^depth \(.*\)/\1/p' <<<"$options" | head -n1)
   if [ "$code" = 124 ]; then
     result="TIMEOUT"
   elif [ "$code" = 0 ] && [ "$status" = PASS ]; then

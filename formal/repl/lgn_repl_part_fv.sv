@@ -1,7 +1,10 @@
 // Partition state with free events and configuration.
 module lgn_repl_part_fv
   import lgn_pkg::*;
-(
+#(
+    parameter int unsigned FIRST_PART = 0,  // properties of partitions FIRST_PART to LAST_PART
+    parameter int unsigned LAST_PART  = NUM_PARTS - 1
+) (
     input logic clk_i,
 
     input lgn_part_cfg_t                            regs_repl_cfg_i,
@@ -154,6 +157,24 @@ module lgn_repl_part_fv
     end
   end
 
+  // REMOVED LINES PER PARTITION IN T5
+  // The count task asserts that the unit's count of removed lines matches the harness's
+  // count. The other tasks cut the unit's count and assume the match, which keeps its adder
+  // trees out of their induction.
+`ifdef LGN_FV_COUNT
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (u_part.removed_count == dec_count_q);
+    end
+  end
+`else
+  always_comb begin
+    if (rst_ni) begin
+      assume (u_part.removed_count == dec_count_q);
+    end
+  end
+`endif
+
   // Occupancy minus quota, saturated to the slack register's range
   function automatic logic signed [WAY_W+1:0] slack_of(input logic [OCC_W-1:0] occ,
                                                        input logic [QUOTA_W-1:0] quota);
@@ -239,17 +260,24 @@ module lgn_repl_part_fv
     assume (regs_repl_cfg_i.interval_log2 <= INTERVAL_LOG2_W'(INTERVAL_LOG2_MAX));
   end
 
+`ifndef LGN_FV_COUNT
   // PROPERTIES
+  // The invariants of one partition close by induction without those of the others, so
+  // each task checks a range of partitions.
   logic own_victim;
+
+  function automatic logic followed(input logic [PART_W-1:0] part);
+    return 32'(part) >= FIRST_PART && 32'(part) <= LAST_PART;
+  endfunction
 
   assign own_victim = occ_dec_valid_i && occ_dec_part_i == miss_part_i;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       // Allocation never raises a partition's occupancy above its quota
-      assert (!occ_inc_valid_i || own_victim
+      assert (!occ_inc_valid_i || own_victim || !followed(miss_part_i)
               || occ_now[miss_part_i] < (OCC_W + 2)'(u_part.quota_q[miss_part_i]));
-      for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      for (int unsigned part = FIRST_PART; part <= LAST_PART; part++) begin
         assert (u_part.occ_q[part] <= OCC_W'(LINES_MAX));
         assert (occ_now[part] <= (OCC_W + 2)'(LINES_MAX));
         // The registered quota flags agree with the occupancy and quota of the same cycle,
@@ -290,15 +318,16 @@ module lgn_repl_part_fv
       end
       // Flags that the choice read and that changed before its lookup are marked stale
       if (started_q && !cfg_load_q) begin
-        assert (quota_stale_q || (at_quota_t3_q[choice_part_q] == (occ_now[choice_part_q]
+        assert (quota_stale_q || !followed(choice_part_q)
+                || (at_quota_t3_q[choice_part_q] == (occ_now[choice_part_q]
                 >= (OCC_W + 2)'(u_part.quota_q[choice_part_q])) || u_part.quota_q[choice_part_q] == '0));
-        for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+        for (int unsigned part = FIRST_PART; part <= LAST_PART; part++) begin
           assert (quota_stale_q
                   || over_quota_t3_q[part] == (occ_now[part] > (OCC_W + 2)'(u_part.quota_q[part])));
         end
       end
       // A drain step allowed to evict finds its partition over its quota at T4
-      assert (!drain_evict_q
+      assert (!drain_evict_q || !followed(choice_part_q)
               || occ_now[choice_part_q] > (OCC_W + 2)'(u_part.quota_q[choice_part_q]));
       assert (!(drain_evict_q && drain_retry_q));
       // The interval counter, with the miss still pending in it, stays within the active
@@ -309,5 +338,6 @@ module lgn_repl_part_fv
       assert (u_part.interval_limit_minus_one_q == u_part.interval_limit_q - 1'b1);
     end
   end
+`endif
 
 endmodule
