@@ -205,8 +205,9 @@ done < <(cat $lists)
 # bench with the most tests first so that most of the tests can start early. Verilator's
 # runtime library is then compiled once and the second bench takes it from the compiler
 # cache. The unit benches are small and build after them, as many at once as there are
-# jobs, beside the top-level tests. Each build leaves ok or fail in logs/build_KEY.result
-# for the test feed below.
+# jobs, beside the top-level tests. The first of them builds alone, so that the others
+# take their runtime library, which differs from the top-level one, from the compiler
+# cache. Each build leaves ok or fail in logs/build_KEY.result for the test feed below.
 top_keys=()
 unit_keys=()
 for key in "${build_keys[@]}"; do
@@ -256,6 +257,10 @@ build_one() {
   done
   running=0
   for key in "${unit_keys[@]}"; do
+    if [ "$key" = "${unit_keys[0]}" ]; then
+      build_one "$key" "$unit_jobs"
+      continue
+    fi
     if [ $running -ge "$jobs" ]; then
       wait -n
       running=$((running - 1))
