@@ -1595,12 +1595,16 @@ before the proofs and tests of this version (701 for the three proofs run one at
 time), and the run's share of the CI budget is 1,500. The builds are most of what is
 left. Verilator takes about 36 s of each slice block's build and about 6 s of each unit
 row's, and the fault of M8 changes the model's declarations, so its whole bench is
-compiled again. The reference top-level bench compiles the 175 files of the bench
-classes one by one, and each loads the 110 MB precompiled header (1.1 s of CPU time
-for a file of 174 bytes). Those files do not change between mutants and could be
-joined into groups, but the runner gives the slice block the same ``--output-groups``,
-and the block's files must stay apart so that a mutant recompiles only its own. The
-runner was left unchanged.
+compiled again. The reference top-level bench compiled the 175 files of the bench
+classes one by one, and each loaded the 110 MB precompiled header (1.1 s of CPU time
+for a file of 174 bytes). No row of the slice changes those files, so the mutant run now
+leaves the top level in its four groups and keeps only the slice block's 72 files
+apart, so that a mutant still recompiles only its own. ``dv/run_tests.sh`` hands
+``LGN_BLOCK_FLAGS`` (here ``--output-groups 0``) to the block alone. The reference
+top-level build of ``scripts/mutants.sh run DIR M7`` took 272 CPU seconds instead of
+392, with an empty compiler cache each time, and M7 was killed by the same bound
+assertion. A row outside the slice, which rebuilds the whole bench, now recompiles a
+group of the top level rather than one file.
 
 For the unit benches we built the data array reference and M1 with three other
 Verilator options (``dv/run_tests.sh`` with ``LGN_BUILD_ONLY=1`` and the mutant run's

@@ -12,9 +12,9 @@
 # benches and runs no test. LGN_SKIP_BUILD=1 runs the tests on the benches already built
 # in BUILD_DIR. LGN_UNIT_FLAGS adds Verilator options to the unit bench builds, and
 # LGN_UNIT_JOBS and LGN_UNIT_OPT set their compiler jobs and optimization. LGN_TOP_FLAGS
-# adds Verilator options to the top-level bench builds, and LGN_OPT_FAST sets their
-# optimization. LGN_TEST_TIMES names another file of expected test times in place of
-# dv/test_times.txt. LGN_JOBS_FILE names a file that holds the number of tests to run at
+# adds Verilator options to the top-level bench builds, LGN_BLOCK_FLAGS to their slice
+# block alone, and LGN_OPT_FAST sets their optimization. LGN_TEST_TIMES names another
+# file of expected test times in place of dv/test_times.txt. LGN_JOBS_FILE names a file that holds the number of tests to run at
 # once, read again before each test starts, so that a caller can hand the runner more
 # cores once its other work has ended.
 set -u

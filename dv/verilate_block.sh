@@ -46,5 +46,9 @@ for file in ${LGN_BENCH_FILES:-}; do
   grep -vxF -- "$file" "$filtered" >"$filtered.tmp"
   mv "$filtered.tmp" "$filtered"
 done
+# Options of the block alone follow the top-level ones and so take their place
+for option in ${LGN_BLOCK_FLAGS:-}; do
+  printf '"%s"\n' "$option" >>"$filtered"
+done
 verilator -f "$filtered" || exit 1
 touch "$args.done"

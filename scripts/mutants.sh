@@ -139,7 +139,9 @@ make_copy() {
 # Builds the benches of PATTERN's tests in COPY with the least compiler effort and runs
 # them. The copies share one compiler cache, so a mutant recompiles only the C++ that its
 # changed line touches. Verilator would otherwise join a bench's C++ files into groups,
-# and a changed line would then compile its whole group again.
+# and a changed line would then compile its whole group again. The top level outside the
+# slice block keeps its groups, because no row of the slice changes it, and the 175 small
+# files of the bench classes would each load the precompiled header.
 # OPT_SLOW stays empty, which also compiles without optimization. With -O0 in both, the
 # fast and slow precompiled headers are built by the same command, ccache keeps one
 # header for both, and every file of the other kind then misses in each mutant.
@@ -150,7 +152,8 @@ run_tests_in() {
   local copy=$1 pattern=$2 jobs=$3 log=${4:-run.log}
   local flags="--output-groups 0 -fno-dfg"
   (cd "$copy" && MAKEFLAGS="OPT=-O0 OPT_FAST=-O0 OPT_GLOBAL=-O0" \
-    LGN_UNIT_FLAGS="$flags" LGN_TOP_FLAGS="$flags" LGN_OPT_FAST=-O0 \
+    LGN_UNIT_FLAGS="$flags" LGN_TOP_FLAGS=-fno-dfg LGN_BLOCK_FLAGS="--output-groups 0" \
+    LGN_OPT_FAST=-O0 \
     CCACHE_DIR="$WORK/ccache" CCACHE_BASEDIR="$WORK" LGN_JOBS=$jobs \
     LGN_TEST_TIMEOUT=${LGN_TEST_TIMEOUT:-900} \
     bash dv/run_tests.sh "$copy/build" "$pattern" >"$copy/$log" 2>&1) || true

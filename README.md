@@ -93,9 +93,9 @@ eight times. Its model is compiled at `-O1`, and its small C++ files are joined 
 groups (`--output-groups 4`), because every file pays more than half a second to load the
 precompiled header. The two top-level benches are built one after the other, so that the
 second takes Verilator's runtime library from the compiler cache. The unit benches are
-compiled without optimization. The mutant run does the same, keeps every file apart and
-shares one compiler cache between its copies, so a row recompiles only the files that
-its line changes. The top-level benches and the mutant copies are verilated without
+compiled without optimization. The mutant run does the same, keeps every file of the
+slice block apart and shares one compiler cache between its copies, so a row recompiles
+only the files that its line changes. The top-level benches and the mutant copies are verilated without
 Verilator's data-flow optimizer (`-fno-dfg`). With it, a fault in one unit often changed
 the slice's root header, so every file of the block missed the cache. The seven tracker
 rows of the mutant table run on the 9-tracker bench. We measured each change with an
