@@ -81,6 +81,11 @@ opt_global=-O2
 unit_opt=${LGN_UNIT_OPT:--O0}
 unit_dfg=-fno-dfg
 
+# The slow code of the unit benches is compiled without optimization, as by default, but
+# with -O0 named, so that the fast and slow precompiled headers are built by the same
+# command and the second is taken from the compiler cache. LGN_UNIT_OPT_SLOW replaces it.
+unit_opt_slow=${LGN_UNIT_OPT_SLOW--O0}
+
 # Fault-injection store shared by every RAM model
 fault_store=rtl/lib/lgn_sim_dpi.cpp
 
@@ -146,7 +151,7 @@ build_unit() {
   local unit_cover=""
   [ -n "$coverage_flags" ] && [ -f "dv/coverage/unit_$unit.f" ] && unit_cover="-f dv/coverage/unit_$unit.f"
   # Library modules that a bench's file list leaves out are found by name in rtl/lib
-  MAKEFLAGS="${MAKEFLAGS:-} OPT_FAST=$unit_opt OPT_GLOBAL=$unit_opt" \
+  MAKEFLAGS="${MAKEFLAGS:-} OPT_FAST=$unit_opt OPT_SLOW=$unit_opt_slow OPT_GLOBAL=$unit_opt" \
     verilator --binary --timing --assert -j "$unit_jobs" --x-assign unique --x-initial unique \
     $unit_dfg --top-module "$top" -GSETS="$sets" -Idv/unit/"$unit" -y rtl/lib --Mdir "$dir" -o Vtop \
     ${LGN_UNIT_FLAGS:-} $coverage_flags -f "dv/unit/$unit/files.f" $unit_cover $fault_store \

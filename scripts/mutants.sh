@@ -153,7 +153,7 @@ run_tests_in() {
   local flags="--output-groups 0 -fno-dfg"
   (cd "$copy" && MAKEFLAGS="OPT=-O0 OPT_FAST=-O0 OPT_GLOBAL=-O0" \
     LGN_UNIT_FLAGS="$flags" LGN_TOP_FLAGS=-fno-dfg LGN_BLOCK_FLAGS="--output-groups 0" \
-    LGN_OPT_FAST=-O0 \
+    LGN_OPT_FAST=-O0 LGN_UNIT_OPT_SLOW= \
     CCACHE_DIR="$WORK/ccache" CCACHE_BASEDIR="$WORK" LGN_JOBS=$jobs \
     LGN_TEST_TIMEOUT=${LGN_TEST_TIMEOUT:-900} \
     bash dv/run_tests.sh "$copy/build" "$pattern" >"$copy/$log" 2>&1) || true
