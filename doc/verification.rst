@@ -1254,6 +1254,26 @@ about as long, and it runs only 8 tests (682 s). The test classes are the same C
 includes the model's root, which depends on the set count, so the compiler cache cannot
 share them.
 
+The unit benches compile a runtime library of their own, because their flags differ
+from the top-level benches'. The first unit bench builds alone, so that the others take
+that library from the compiler cache, and their slow code is compiled at a named
+``-O0``, so that its precompiled header is built by the same command as the fast one and
+also comes from the cache. The eleven coverage unit benches took 342 and 385 CPU seconds
+in two builds after these changes, against 411 and 421 before, with 82 compiler cache
+misses instead of 99 and 100 (``dv/run_tests.sh`` with ``LGN_BUILD_ONLY=1``, two jobs,
+empty cache, load average 4 to 7).
+
+The slice block is compiled as position-independent code for its library. With
+``-fno-semantic-interposition`` added, the 512-set coverage bench took 435 CPU seconds
+to build against 446, and ``smoke_read_miss``, ``quota_occupancy`` and
+``rand_axi_errors``, each run on both benches side by side, took 1.29, 30.4 and 35.5 s
+against 1.23, 30.6 and 35.3 s (Verilator's CPU time, every run passed), so the option is
+not used. Every compile of that build was timed alone, at a load average of about 10:
+the slice block's fast code took 139 s and its slow code 47 s, the top level's fast code
+138 s (62 s of it in the group that holds 64 files of the test classes), the precompiled
+headers 21 s and the runtime library 18 s, 392 s of compiling in a build of 435 CPU
+seconds.
+
 The CPU time that Verilator reports at the end of a test, which ``dv/test_times.txt``
 records, is about 1 s below the process's own. On the 512-set bench a short test
 (``smoke_read_miss``) takes 3.6 s, of which roughly 0.7 s registers the coverage points
