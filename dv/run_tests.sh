@@ -12,9 +12,9 @@
 # benches and runs no test. LGN_SKIP_BUILD=1 runs the tests on the benches already built
 # in BUILD_DIR. LGN_UNIT_FLAGS adds Verilator options to the unit bench builds, and
 # LGN_UNIT_JOBS and LGN_UNIT_OPT set their compiler jobs and optimization. LGN_TOP_FLAGS
-# adds Verilator options to the top-level bench builds, and LGN_OPT_FAST sets their
-# optimization. LGN_TEST_TIMES names another file of expected test times in place of
-# dv/test_times.txt. LGN_JOBS_FILE names a file that holds the number of tests to run at
+# adds Verilator options to the top-level bench builds, LGN_BLOCK_FLAGS to their slice
+# block alone, and LGN_OPT_FAST sets their optimization. LGN_TEST_TIMES names another
+# file of expected test times in place of dv/test_times.txt. LGN_JOBS_FILE names a file that holds the number of tests to run at
 # once, read again before each test starts, so that a caller can hand the runner more
 # cores once its other work has ended.
 set -u
@@ -81,6 +81,11 @@ opt_global=-O2
 unit_opt=${LGN_UNIT_OPT:--O0}
 unit_dfg=-fno-dfg
 
+# The slow code of the unit benches is compiled without optimization, as by default, but
+# with -O0 named, so that the fast and slow precompiled headers are built by the same
+# command and the second is taken from the compiler cache. LGN_UNIT_OPT_SLOW replaces it.
+unit_opt_slow=${LGN_UNIT_OPT_SLOW--O0}
+
 # Fault-injection store shared by every RAM model
 fault_store=rtl/lib/lgn_sim_dpi.cpp
 
@@ -146,7 +151,7 @@ build_unit() {
   local unit_cover=""
   [ -n "$coverage_flags" ] && [ -f "dv/coverage/unit_$unit.f" ] && unit_cover="-f dv/coverage/unit_$unit.f"
   # Library modules that a bench's file list leaves out are found by name in rtl/lib
-  MAKEFLAGS="${MAKEFLAGS:-} OPT_FAST=$unit_opt OPT_GLOBAL=$unit_opt" \
+  MAKEFLAGS="${MAKEFLAGS:-} OPT_FAST=$unit_opt OPT_SLOW=$unit_opt_slow OPT_GLOBAL=$unit_opt" \
     verilator --binary --timing --assert -j "$unit_jobs" --x-assign unique --x-initial unique \
     $unit_dfg --top-module "$top" -GSETS="$sets" -Idv/unit/"$unit" -y rtl/lib --Mdir "$dir" -o Vtop \
     ${LGN_UNIT_FLAGS:-} $coverage_flags -f "dv/unit/$unit/files.f" $unit_cover $fault_store \
@@ -205,8 +210,9 @@ done < <(cat $lists)
 # bench with the most tests first so that most of the tests can start early. Verilator's
 # runtime library is then compiled once and the second bench takes it from the compiler
 # cache. The unit benches are small and build after them, as many at once as there are
-# jobs, beside the top-level tests. Each build leaves ok or fail in logs/build_KEY.result
-# for the test feed below.
+# jobs, beside the top-level tests. The first of them builds alone, so that the others
+# take their runtime library, which differs from the top-level one, from the compiler
+# cache. Each build leaves ok or fail in logs/build_KEY.result for the test feed below.
 top_keys=()
 unit_keys=()
 for key in "${build_keys[@]}"; do
@@ -256,6 +262,10 @@ build_one() {
   done
   running=0
   for key in "${unit_keys[@]}"; do
+    if [ "$key" = "${unit_keys[0]}" ]; then
+      build_one "$key" "$unit_jobs"
+      continue
+    fi
     if [ $running -ge "$jobs" ]; then
       wait -n
       running=$((running - 1))
