@@ -30,6 +30,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_rsv_timeout rsv_timeout;
   lgn_test_claim_port claim_port;
   lgn_test_rsp_retry rsp_retry;
+  lgn_test_rsp_contend rsp_contend;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -193,6 +194,10 @@ function automatic lgn_test lgn_select_test(string name);
     "rsp_retry_cross_slice", "rsp_retry_same_slice": begin
       rsp_retry = new(name, name.substr(10, name.len() - 1));
       test = rsp_retry;
+    end
+    "rsp_reject_contend", "rsp_reject_flood": begin
+      rsp_contend = new(name, name.substr(4, name.len() - 1));
+      test = rsp_contend;
     end
     default: test = null;
   endcase

@@ -33,6 +33,7 @@ package lgn_tests_pkg;
   `include "lgn_test_rsv_timeout.svh"
   `include "lgn_test_claim_port.svh"
   `include "lgn_test_rsp_retry.svh"
+  `include "lgn_test_rsp_contend.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
