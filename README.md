@@ -276,18 +276,24 @@ removes the big nets but is pessimistic on long logic chains, which pick up 20 t
 buffers of about 30 ps each. The unbuffered figure is given beside it.
 
 The slice figures are of this version's RTL (`make synth-slice` and
-`make synth-sta-slice`, run alone on the machine; synthesis took 36 minutes). The
-previous version's figures are given beside them:
+`make synth-sta-slice`, run with the machine's other work limited to test runs, proofs
+and one bench build at a time; synthesis took 30 minutes). The netlist was made at the
+commit that added the refusal queues, and later commits changed only comments in the
+RTL. The previous version's figures are given beside them:
 
 | Measure (one slice, 2048 sets, 450 MHz) | This version | Previous version | Make target |
 |---|---|---|---|
-| Cells, macros | 708,854 (795,079 after buffering), 364 | 699,553, 364 | `make synth-slice` |
-| Setup WNS, slow corner, buffered | +106.2 ps, no failing endpoint | -70.4 ps, 7 endpoints | `make synth-sta-slice` |
+| Cells, macros | 696,782 (781,208 after buffering), 364 | 708,854 (795,079 after buffering), 364 | `make synth-slice` |
+| Setup WNS, slow corner, buffered | +142.0 ps, no failing endpoint | +106.2 ps, no failing endpoint | `make synth-sta-slice` |
 | Setup WNS, slow corner, unbuffered | -73.1 ps, 896 endpoints | -73.1 ps, 896 endpoints | `make synth-sta-slice` |
 | Hold WNS, fast corner, ideal clocks, buffered | -7.6 ps, 22 endpoints (tag RAM address pins) | -7.6 ps, 22 endpoints | `make synth-sta-slice` |
-| Recovery WNS, slow corner, buffered | +1,256.0 ps, no failing endpoint | not timed | `make synth-sta-slice` |
-| Removal WNS, fast corner, buffered | +151.6 ps, no failing endpoint | not timed | `make synth-sta-slice` |
-| Recovery WNS, slow corner, unbuffered | -84,270.4 ps, 28,019 endpoints (one net from `rst_ni` to every reset pin) | not timed | `make synth-sta-slice` |
+| Recovery WNS, slow corner, buffered | +1,247.2 ps, no failing endpoint | +1,256.0 ps, no failing endpoint | `make synth-sta-slice` |
+| Removal WNS, fast corner, buffered | +155.1 ps, no failing endpoint | +151.6 ps, no failing endpoint | `make synth-sta-slice` |
+| Recovery WNS, slow corner, unbuffered | -84,370.3 ps, 28,052 endpoints (one net from `rst_ni` to every reset pin) | -84,270.4 ps, 28,019 endpoints | `make synth-sta-slice` |
+
+- The slice has 12,072 cells fewer than before. The refusal queues hold 11 bits an
+  entry where the ingress's one response FIFO held whole response entries, and the
+  response selection has lost its third source.
 
 - The previous version's two failing paths inside `lgn_repl_part` are gone. The interval
   miss is held in a flop and counted a cycle later, with the boundary compared against
@@ -297,10 +303,10 @@ previous version's figures are given beside them:
   for that count. Every output of the unit is the same cycle by cycle as before (an
   equivalence proof by k-induction at depth 2 against the previous module, whose harness
   is not kept).
-- The worst buffered setup path now runs from the slice's request input into the
-  tracker entries (+106.2 ps).
-- The response source turns, the claim of reservations and the readies gated in reset
-  added no failing path.
+- The worst buffered setup path runs from the ingress's class queue head into the
+  tracker entries (+142.0 ps).
+- The refusal queues, the distributor's refusal lane, the response source turns, the
+  claim of reservations and the readies gated in reset added no failing path.
 - The reset release is timed from the slice's `rst_ni` with its 30% input budget.
   `syn/lgn_slice.sdc` sets no exception, and `syn/lgn_llc.sdc` sets a false path only
   from the asynchronous `rst_ni` port, which reaches only the synchronizer `u_rst_sync`.
@@ -326,12 +332,13 @@ changes, with the unit port budgets, so they do not bound the paths that cross u
 | `lgn_data_bank`, 512 sets, 16 ways | +520.5 / +555.0 | -9.6 buffered, -18.6 unbuffered (ideal clocks) |
 
 The eight slices under the top level (`make synth-sta-top`) were timed on this version,
-with this version's slice netlist in all eight instances. Each of the four runs needs 18
+with this version's slice netlist in all eight instances (made at the same commit as the
+slice's). Each of the four runs needs 18
 to 20 GB with nothing else on the machine (about 10 minutes each). Before buffering, the
 top level's own logic hangs every reset pin of `u_dist` and `u_regs` and the eight
 slices' `rst_ni` on one net from `u_rst_sync` (12,027 sinks). The buffered runs therefore
-link three buffered parts under the top level's wiring: the slice, `u_dist` (106,073 cells
-before buffering, 133,939 after) and `u_regs` (44,602 before, 53,936 after), each buffered
+link three buffered parts under the top level's wiring: the slice, `u_dist` (108,093 cells
+before buffering, 137,639 after) and `u_regs` (43,933 before, 53,236 after), each buffered
 from its inputs by `syn/buffer.tcl` as the slice is. The nets left at the `lgn_llc` level
 are then point to point or drive a few buffered inputs (the synchronized reset reaches
 ten). `u_rst_sync` is timed as synthesized. Every report counts the register pins that
@@ -339,12 +346,12 @@ see no clock.
 
 | Measure (top level, eight slices, 450 MHz) | Result | Make target |
 |---|---|---|
-| Setup WNS, slow corner, buffered | +180.9 ps, no failing endpoint (worst path inside each slice, from the ingress head valid flop into a tracker entry) | `make synth-sta-top` |
-| Recovery, slow corner, buffered | +1,787.5 ps, no failing endpoint (worst at `u_regs`) | `make synth-sta-top` |
+| Setup WNS, slow corner, buffered | +142.0 ps, no failing endpoint (worst path inside each slice, from the ingress head valid flop into a tracker entry) | `make synth-sta-top` |
+| Recovery, slow corner, buffered | +1,787.0 ps, no failing endpoint (worst from `u_rst_sync` into the slices) | `make synth-sta-top` |
 | Setup WNS, slow corner, unbuffered | -73.1 ps on 7,168 endpoints, eight times the slice's 896 (replacement RAM address fanout), none outside the slices | `make synth-sta-top` |
 | Hold WNS, fast corner, ideal clocks, buffered | -7.6 ps on 176 endpoints, eight times the slice's 22 (tag RAM address pins) | `make synth-sta-top` |
 | Removal, fast corner, buffered | +75.2 ps, no failing endpoint (worst at `u_dist`) | `make synth-sta-top` |
-| Hold WNS, fast corner, ideal clocks, unbuffered | -1.0 ps on 76,440 endpoints, all at macro write-data pins inside the slices | `make synth-sta-top` |
+| Hold WNS, fast corner, ideal clocks, unbuffered | -1.0 ps on 76,400 endpoints, all at macro write-data pins inside the slices | `make synth-sta-top` |
 | Register pins without a clock | 0 in every run | `make synth-sta-top` |
 
 `syn/report.py` (`make synth-report`) checks every failing endpoint of the buffered runs,
@@ -549,8 +556,8 @@ Each line is a failing test, a missed or unmeasured target, a check that is weak
 asked, or a feature not built, with its reason. Tests named here are marked `known` in
 their list.
 
-- Timing is judged before placement, on the buffered runs of one slice (+106.2 ps) and
-  of the eight slices under the top level (+180.9 ps). The unbuffered runs miss by
+- Timing is judged before placement, on the buffered runs of one slice (+142.0 ps) and
+  of the eight slices under the top level (+142.0 ps). The unbuffered runs miss by
   73.1 ps on the replacement RAM's address fanout, which the buffering repairs. The whole
   slice and the top level are not laid out, so no figure after placement covers the paths
   between units.
@@ -618,12 +625,27 @@ their list.
   from the CI busy start. `slice_busy` has no second busy start.
 - The response time bound of the specification is checked in every simulation by
   `lgn_slice_answer_chk` (`a_within_bound`), not proved.
-- The RETRY and ERROR bound of 64 + S cycles is reasoned, not proved. The distributor's
-  part is proved for `lgn_dist_rsp` alone by k-induction and asserted in every
-  simulation (`a_rej_wait` in `lgn_dist_chk`: a refusal at the head of its slice's FIFO
-  is taken within 13 cycles in which its port's output buffer has room). The wait from the port handshake to the ingress, and the wait of a refusal
-  behind others of its port when the port sends refused requests to several slices at
-  once, add to it. Their worst sum is not derived.
+- RETRY and ERROR miss the bound of 64 + S cycles when a port's illegal request waits
+  in the distributor behind its port's earlier requests to a slice that other ports keep
+  busy: `rsp_reject_contend` (marked known) sees every ERROR 68 or 69 cycles after its
+  handshake with S = 0, where seven ports keep full-line writes going to the slice and
+  the probe follows three reads of its port. Each request ahead of it waits a round of
+  the slice's round-robin over seven ports, two transfers each and a cycle in which the
+  ingress drops ready after an admitted two-beat write (its second line buffer write).
+  That wait is on the request path, before the ingress, which the refusal queues do not
+  change. Adding the worst waits of the port queue of three, eight ports, this ready
+  rule and a refusal behind others of its port gives about 104 to 110 cycles with S = 0
+  (reasoned, not simulated), and maintenance's allocation turns add more. The refusal
+  path alone is bounded (next item).
+- The refusal path is bounded by a proof of `lgn_dist_rsp` alone (a refusal at the head
+  of its slice's FIFO is taken within 13 cycles in which its port's output buffer has
+  room, asserted in every simulation as `a_rej_wait`), but the time from the port
+  handshake to the ingress is not proved. The ingress drops its ready for every port
+  while any port's refusal FIFO is full, so a port that floods refusals into a slice
+  delays the other ports' requests there: in `rsp_reject_flood` an otherwise idle
+  port's ERROR came 4 to 15 cycles after its handshake beside the flood, against 4
+  without it (both within the bound). A room signal per port from the ingress to the
+  distributor's slice arbitration would remove this and is not built.
 - `rsp_retry_same_slice` probes a WRITE RETRY beside the port's own read-hit stream, but
   that stream keeps only two reads outstanding, because by the admission rule a deeper
   stream would have its own reads retried.
