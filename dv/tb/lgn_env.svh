@@ -100,6 +100,7 @@ class lgn_env;
       apb.sample();
       observe_memory();
       if (stall_seen()) lgn_report::stall_cycles++;
+      foreach (port[index]) port[index].judge_answers();
       if (cycle % 64 == 0) update_latency_bound();
       check_reset_release();
       if (apb_vif.irq_error) irq_error_cycles++;
@@ -258,10 +259,29 @@ class lgn_env;
   // END OF TEST
   task finish();
     drain();
+    report_answers();
     if (model.exact) model.check_exact_residue();
     if (full_flush_at_end) check_full_flush();
     else if (flush_at_end) check_flush();
   endtask
+
+  function void report_answers();
+    int unsigned retries = 0;
+    int unsigned errors = 0;
+    longint worst = -1;
+    string worst_text = "none";
+    foreach (port[index]) begin
+      retries += port[index].answers_judged[0];
+      errors += port[index].answers_judged[1];
+      if (port[index].answer_worst > worst) begin
+        worst = port[index].answer_worst;
+        worst_text = port[index].answer_worst_text;
+      end
+    end
+    lgn_report::info($sformatf(
+                     "%0d RETRY and %0d ERROR answers judged against 64 + S, slowest %s",
+                     retries, errors, worst_text));
+  endfunction
 
   task check_flush();
     bit exact = model.exact;

@@ -26,6 +26,19 @@ class lgn_requester;
   longint taken_cycle[lgn_pkg::NUM_SLICES] = '{default: -1};  // last response taken, by slice
   int unsigned watchdog_fails;
 
+  // RETRY AND ERROR WITHOUT A TRACKER
+  // An ERROR counts here only when the model knows the request is illegal or badly framed
+  localparam longint ANSWER_BOUND = 64;  // plus S
+  typedef struct {
+    lgn_tb_request request;
+    lgn_pkg::lgn_rsp_type_e rtype;
+  } answer_t;
+  answer_t answers[$];  // taken this cycle, judged once S of the cycle is known
+  lgn_tb_request awaited_errors[$];  // accepted, ERROR expected, not yet answered
+  int unsigned answers_judged[2];  // RETRY, ERROR
+  longint answer_worst = -1;  // largest cycles less S
+  string answer_worst_text;
+
   // Legal requests answered since reset that had a final lookup, for the counter check
   typedef struct {
     logic [lgn_pkg::LINE_ADDR_W-1:0] line;
@@ -118,6 +131,8 @@ class lgn_requester;
       current = null;
     end
     response_open = 0;
+    answers.delete();
+    awaited_errors.delete();
   endfunction
 
   // SELECTION
@@ -304,6 +319,7 @@ class lgn_requester;
       if (current.accept_cycle < 0) begin
         current.accept_cycle = cycle;
         current.stalls_at_accept = lgn_report::stall_cycles;
+        if (current.expect_error && current.check) awaited_errors.push_back(current);
       end
       if (vif.req.last) begin
         last_transfer_cycle[current.serial] = cycle;
@@ -396,6 +412,9 @@ class lgn_requester;
     end
     request = outstanding[rid];
     taken_cycle[request.slice()] = cycle;
+    if (rsp.rtype == lgn_pkg::RSP_RETRY ||
+        (rsp.rtype == lgn_pkg::RSP_ERROR && request.expect_error && request.check))
+      answers.push_back('{request, rsp.rtype});
     if (request.first_beat_cycle < 0) request.first_beat_cycle = cycle;
 
     case (rsp.rtype)
@@ -457,6 +476,49 @@ class lgn_requester;
         finish(request);
       end
     endcase
+  endfunction
+
+  // Called once a cycle after every port has sampled and the stall count has taken this
+  // cycle, so S runs from the handshake cycle to the answer cycle, both included
+  function void judge_answers();
+    lgn_tb_request still_awaited[$];
+    if (answers.size() == 0 && awaited_errors.size() == 0) return;
+    foreach (answers[index]) begin
+      lgn_tb_request request = answers[index].request;
+      int unsigned kind = answers[index].rtype == lgn_pkg::RSP_RETRY ? 0 : 1;
+      if (request.accept_cycle < 0) continue;
+      answers_judged[kind]++;
+      judge_answer(request, answers[index].rtype.name(), 1'b1);
+    end
+    answers.delete();
+
+    foreach (awaited_errors[index]) begin
+      lgn_tb_request request = awaited_errors[index];
+      if (request.done || request.dropped || request.answer_overdue) continue;
+      if (!judge_answer(request, "ERROR", 1'b0)) still_awaited.push_back(request);
+    end
+    awaited_errors = still_awaited;
+  endfunction
+
+  // Returns 1 once the request is judged: answered, or overdue without an answer
+  function bit judge_answer(lgn_tb_request request, string rtype, bit answered);
+    longint stalls = lgn_report::stall_cycles - request.stalls_at_accept;
+    longint waited = cycle - request.accept_cycle;
+    longint bound = ANSWER_BOUND + stalls;
+    if (answered && waited - stalls > answer_worst) begin
+      answer_worst = waited - stalls;
+      answer_worst_text = $sformatf("%s of port %0d slice %0d, %0d cycles with S %0d", rtype,
+                                    index, request.slice(), waited, stalls);
+    end
+    if (waited <= bound) return answered;
+    if (request.answer_overdue) return 1'b1;
+    request.answer_overdue = 1'b1;
+    lgn_report::fail($sformatf(
+                     "port %0d slice %0d rid %0d: %s %0d cycles after the handshake, bound 64 + S = %0d (S %0d), %s",
+                     index, request.slice(), request.rid,
+                     answered ? rtype : $sformatf("no %s", rtype), waited, bound, stalls,
+                     request.describe()));
+    return 1'b1;
   endfunction
 
   function void check_single(lgn_tb_request request, lgn_pkg::lgn_rsp_t rsp);

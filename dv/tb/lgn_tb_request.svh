@@ -27,6 +27,7 @@ class lgn_tb_request;
   longint resend_offset = -1;  // credited resend offered this many cycles after its grant
   bit check = 1'b1;
   bit allow_error;  // set by the model when a memory error may reach this request
+  bit answer_overdue;  // already failed for a late RETRY or ERROR
 
   // RESULTS
   bit done;

@@ -31,6 +31,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_claim_port claim_port;
   lgn_test_rsp_retry rsp_retry;
   lgn_test_rsp_reject rsp_reject;
+  lgn_test_rsp_reject_load rsp_reject_load;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -198,6 +199,10 @@ function automatic lgn_test lgn_select_test(string name);
     "rsp_reject_error", "rsp_reject_retry", "rsp_reject_all_slices": begin
       rsp_reject = new(name, name.substr(11, name.len() - 1));
       test = rsp_reject;
+    end
+    "rsp_reject_load": begin
+      rsp_reject_load = new(name);
+      test = rsp_reject_load;
     end
     default: test = null;
   endcase

@@ -34,6 +34,7 @@ package lgn_tests_pkg;
   `include "lgn_test_claim_port.svh"
   `include "lgn_test_rsp_retry.svh"
   `include "lgn_test_rsp_reject.svh"
+  `include "lgn_test_rsp_reject_load.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
