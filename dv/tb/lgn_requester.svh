@@ -488,7 +488,7 @@ class lgn_requester;
       int unsigned kind = answers[index].rtype == lgn_pkg::RSP_RETRY ? 0 : 1;
       if (request.accept_cycle < 0) continue;
       answers_judged[kind]++;
-      judge_answer(request, answers[index].rtype.name(), 1'b1);
+      void'(judge_answer(request, answers[index].rtype.name(), 1'b1));
     end
     answers.delete();
 
