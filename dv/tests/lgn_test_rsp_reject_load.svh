@@ -25,6 +25,7 @@ class lgn_test_rsp_reject_load extends lgn_test;
   longint stream_end;
   int unsigned slow_port;
   lgn_tb_request stream_sent[$];
+  lgn_tb_request stream_open[lgn_pkg::NUM_PORTS][$];
   lgn_tb_request illegal_sent[$];
   lgn_tb_request probes[$];
   int unsigned kind_count[MISSING_TRANSFER+1];
@@ -113,7 +114,7 @@ class lgn_test_rsp_reject_load extends lgn_test;
     foreach (held[index]) begin
       int unsigned port = (slow_port + 1 + index) % lgn_pkg::NUM_PORTS;
       env.mem[held[index]].hold_write_responses = 1;
-      env.port[port].max_outstanding = 64;
+      env.port[port].max_outstanding = FILLERS + 32;
       for (int unsigned count = 0; count < FILLERS; count++) begin
         lgn_tb_request request =
             lgn_tb_request::make_stash(lgn_env::addr_of(fresh_line(held[index])), 63, 0);
@@ -131,15 +132,18 @@ class lgn_test_rsp_reject_load extends lgn_test;
       else if (fillers[index].retries != 0)
         fail($sformatf("%s: filler retried", fillers[index].describe()));
     end
-    foreach (env.port[port]) env.port[port].max_outstanding = 32;
   endtask
 
   // STREAMS
-  // A port draws its reads from slices where it waits for no READ grant
+  // A port draws its reads from slices where it waits for no READ grant. The fillers stay
+  // outstanding on their ports, so the depth counts stream reads alone.
   function void top_up(int unsigned port);
     lgn_requester requester = env.port[port];
-    while (requester.pending.size() < 2 &&
-           requester.outstanding_count() + requester.pending.size() < STREAM_DEPTH) begin
+    lgn_tb_request still_open[$];
+    foreach (stream_open[port][index])
+      if (!stream_open[port][index].done) still_open.push_back(stream_open[port][index]);
+    stream_open[port] = still_open;
+    while (requester.pending.size() < 2 && stream_open[port].size() < STREAM_DEPTH) begin
       int unsigned slice = lgn_random::range(0, lgn_pkg::NUM_SLICES - 1);
       line_addr_t line;
       lgn_tb_request request;
@@ -152,6 +156,7 @@ class lgn_test_rsp_reject_load extends lgn_test;
       request = lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0);
       requester.send(request);
       stream_sent.push_back(request);
+      stream_open[port].push_back(request);
     end
   endfunction
 
