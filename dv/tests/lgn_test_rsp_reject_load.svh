@@ -4,7 +4,9 @@ class lgn_test_rsp_reject_load extends lgn_test;
   localparam int unsigned STREAM_SET_BASE = 64;
   localparam int unsigned FRESH_SET_BASE = 128;
   localparam int unsigned FRESH_SETS = 128;
-  localparam int unsigned STREAM_DEPTH = 6;
+  // Enough reads in flight that the slices queue DATA for every port
+  localparam int unsigned STREAM_DEPTH = 32;
+  localparam int unsigned BURST_MAX = 4;  // rejected requests sent back to back
   localparam int unsigned STREAM_CYCLES = 2500;
   localparam int unsigned HELD_SLICES = 2;
   // With no READ tracker in use a WRITE is admitted while fewer than 58 WRITE trackers are
@@ -172,9 +174,11 @@ class lgn_test_rsp_reject_load extends lgn_test;
         env.port[port].send(request);
         probes.push_back(request);
       end else begin
-        lgn_tb_request request = rejected_request();
-        env.port[port].send(request);
-        illegal_sent.push_back(request);
+        repeat (lgn_random::range(1, BURST_MAX)) begin
+          lgn_tb_request request = rejected_request();
+          env.port[port].send(request);
+          illegal_sent.push_back(request);
+        end
       end
     end
   endtask
