@@ -32,6 +32,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_rsp_retry rsp_retry;
   lgn_test_rsp_reject rsp_reject;
   lgn_test_rsp_contend rsp_contend;
+  lgn_test_rsp_reject_load rsp_reject_load;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -203,6 +204,10 @@ function automatic lgn_test lgn_select_test(string name);
     "rsp_reject_contend", "rsp_reject_flood": begin
       rsp_contend = new(name, name.substr(4, name.len() - 1));
       test = rsp_contend;
+    end
+    "rsp_reject_load": begin
+      rsp_reject_load = new(name);
+      test = rsp_reject_load;
     end
     default: test = null;
   endcase

@@ -35,6 +35,7 @@ package lgn_tests_pkg;
   `include "lgn_test_rsp_retry.svh"
   `include "lgn_test_rsp_reject.svh"
   `include "lgn_test_rsp_contend.svh"
+  `include "lgn_test_rsp_reject_load.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
