@@ -202,6 +202,19 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        taking six of the stream's reads, with an illegal opcode, a full-line write
        sent as one transfer and a partition of 16 or above from port 0, and a range
        across the line from port 3.
+       ``rsp_reject_load``: every port keeps 32 full-line read hits of the eight slices
+       outstanding while two slices have their WRITE share held, and every 20 to 120
+       cycles each port sends an uncredited WRITE to a held slice or a burst of one to
+       four illegal or badly framed requests to random slices. One port holds its
+       response ready at 95%. ``rsp_reject_contend``: seven ports keep full-line writes
+       going to one slice, and port 0 sends it three reads and then an illegal opcode,
+       at sixteen start offsets. ``rsp_reject_flood``: port 0 sends illegal requests to
+       every slice in turn beside eight reads in flight, and port 3 sends one now and
+       then. Every test of the top-level bench also judges every RETRY, and every ERROR
+       that the reference model expects for an illegal or badly framed request, against
+       64 + S cycles from its header handshake, with S counted over all eight ports
+       (``judge_answers`` in ``lgn_requester.svh``). An ERROR still missing past the
+       bound fails at that cycle.
    * - Hazards
      - ``writeback_hit``, ``chains``, ``chains_evict``, ``same_cycle_miss``,
        ``hot_line``, ``one_way_wait``, ``read_write_one_port``, and the tag
