@@ -401,7 +401,7 @@ smallest legal size is laid out as its parts, and the logic around them as a run
 |---|---|---|---|---|---|---|---|---|
 | `lgn_maint` | 512 sets, 16 ways, 64 trackers | 4,694 | 0 | 1,654 | 44.8% | all 5,004, 0 | +189.5 / +535.2 | +11.1 / +12.2 |
 | `lgn_axi_master` | 64 trackers | 11,274 | 0 | 3,618 | 47.1% | all 11,869, 0 | +631.6 / +1,005.5 | +11.1 / +18.9 |
-| `lgn_ingress` | 9 trackers | 17,550 | 0 | 5,128 | 46.4% | all 17,946, 0 | +75.4 / +415.6 | +30.2 / +18.3 |
+| `lgn_ingress` | 9 trackers | 19,764 | 0 | 5,921 | 46.1% | all 20,170, 0 | +100.3 / +453.6 | +25.7 / +15.1 |
 | `lgn_tracker` | 512 sets, 9 trackers | 29,139 | 0 | 8,617 | 42.8% | all 29,475, 0 | +131.3 / +413.6 | +37.7 / +17.2 |
 | `lgn_tag_pipe` | 512 sets, 4 ways | not run | | | | | | |
 | `lgn_line_buffer` | 64 trackers | 43,717 placed | 24 | 28,763 | 42% (core) | not routed: stopped in detailed routing after its first pass (13,791 violations) | +4.2 / not timed (after global routing) | -7.0 / not timed (after global routing) |
@@ -461,26 +461,26 @@ synthesis, 24 register-file macros), and neither run finished:
   detailed routing left 13,791 violations, and we stopped the run there because the
   machine was needed for the slice synthesis. The table gives the second attempt.
 
-The `lgn_maint`, `lgn_tracker` and `lgn_axi_master` layouts are of this version's RTL
-and time the reset release at both corners:
+The `lgn_maint`, `lgn_tracker`, `lgn_ingress` and `lgn_axi_master` layouts are of this
+version's RTL and time the reset release at both corners:
 
 | Unit | Recovery WC / BC (ps) | Removal WC / BC (ps) | Run time |
 |---|---|---|---|
 | `lgn_maint` | +1,305.6 / +1,373.3 | +17.1 / +46.4 | 5 min |
 | `lgn_tracker` | +995.8 / +1,202.5 | +66.8 / +52.1 | 38 min |
+| `lgn_ingress` | +1,011.5 / +1,225.1 | +43.0 / +37.7 | 16 min |
 | `lgn_axi_master` | +1,273.9 / +1,359.7 | +37.5 / +46.7 | 42 min |
 | `lgn_slice_resp_queue` (previous RTL) | +1,315.2 / +1,404.3 | +52.7 / +52.7 | 36 min |
 
-The data bank's and line buffer's attempts are of this version's RTL. The
+The ingress layout includes the claim of reservations at the port and the refusal
+queues, which replace its one response FIFO by one FIFO of three entries per port. The
+data bank's and line buffer's attempts are of this version's RTL. The
 `lgn_slice_resp_queue` layout is of the RTL before the refusal queues, when the ingress
 was a third source of the queue (one more waiting input to its withhold). The
 `lgn_slice_resp_ctrl` layout is of the RTL before the source turns and before the
-ingress left its sources. The `lgn_ingress` layout is of the RTL before the claim of
-reservations at the port and before the refusal queues, which replace its one response
-FIFO by one FIFO of three entries per port. The last two did not time the release.
-None of the three was laid out again, because each layout and each full-size synthesis
-runs alone on the machine and the machine was needed for the slice and top-level timing
-of this version and for CI. `lgn_tag_pipe` (40,479 cells at its layout
+ingress left its sources, and did not time the release. Neither was laid out again,
+because each layout and each full-size synthesis runs alone on the machine and the
+machine was needed for the slice and top-level timing of this version and for CI. `lgn_tag_pipe` (40,479 cells at its layout
 size in an older version) has not been laid out.
 
 ## Netlist tests
@@ -518,15 +518,15 @@ have our own behavioural models (`dv/netlist/lgn_macro_models.v`).
 
 | Netlist | Result | Make target |
 |---|---|---|
-| `lgn_slice`, 2048 sets, 708,490 cells and 364 macros (this version) | every control output known (11), 4 of 6 data outputs unknown in the last cycle (the response, AR, AW and W payloads), 200 s and 7.8 GB in Icarus | `make netlist-xcheck-lgn_slice` |
+| `lgn_slice`, 2048 sets, 708,490 cells and 364 macros (previous version) | every control output known (11), 4 of 6 data outputs unknown in the last cycle (the response, AR, AW and W payloads), 200 s and 7.8 GB in Icarus | `make netlist-xcheck-lgn_slice` |
 | `lgn_maint`, 512 sets, 4,027 cells | every control output known, no data output unknown | `make netlist-xcheck-lgn_maint` |
 | `lgn_axi_master`, 64 trackers, 9,628 cells | every control output known, 5 data outputs unknown in the last cycle (line buffer read and fill, AR, AW and W payloads) | `make netlist-xcheck-lgn_axi_master` |
 | Folded cells | 169 combinational cells proved equal to their models, 9 flop cells (10 forms) matched over 20,000 steps | `make netlist-fold-check` |
 | Folded netlists | `lgn_maint` and `lgn_axi_master` matched their netlists over 4,000 cycles, `lgn_slice` over 200 cycles (452 s, 11.5 GB) | `make netlist-fold-compare-<unit>` |
-| `smoke_read_miss` with the slice netlist in all eight slices (2048 sets, this version) | passed in 227 s of CPU time. The bench build took 13 min 17 s and its largest process 5.3 GB | `make netlist-top` |
+| `smoke_read_miss` with the slice netlist in all eight slices (2048 sets, previous version) | passed in 227 s of CPU time. The bench build took 13 min 17 s and its largest process 5.3 GB | `make netlist-top` |
 
-The slice netlist of these two runs is this version's (`make synth-slice`). The other five
-smoke tests (`smoke_read_hit`, `smoke_write_hit`, `smoke_write_miss`,
+The slice netlist of these two runs is the previous version's, before the refusal
+queues, and they were not run on this version's. The other five smoke tests (`smoke_read_hit`, `smoke_write_hit`, `smoke_write_miss`,
 `smoke_partial_write`, `smoke_two_beat_read`) passed on the previous version's slice
 netlist, each in 168 to 222 s of CPU time, and were not run on this one. The folded
 netlist checks and the maintenance engine and AXI master netlists are also of the
@@ -545,8 +545,8 @@ check, on which RTL it was run.
 | Regression, 257 tests | `make test COVERAGE=1` in `.ci/run` | this version, before its last documentation changes |
 | Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version |
 | Eight slices under the top level | `make synth-top`, `make synth-sta-top` | this version |
-| Netlist tests | `make netlist-xcheck-lgn_slice`, `make netlist-top` | this version's slice netlist; the other netlist checks and five smoke tests on the previous version |
-| Unit layouts | `make pnr-<unit>` | this version for `lgn_axi_master`, `lgn_slice_resp_queue`, `lgn_tracker`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished), older RTL for `lgn_maint`, `lgn_ingress` and `lgn_slice_resp_ctrl`; `lgn_tag_pipe` not run |
+| Netlist tests | `make netlist-xcheck-lgn_slice`, `make netlist-top` | the previous version's slice netlist; the other netlist checks and five smoke tests on older versions |
+| Unit layouts | `make pnr-<unit>` | this version for `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_axi_master`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished), older RTL for `lgn_slice_resp_queue` and `lgn_slice_resp_ctrl`; `lgn_tag_pipe` not run |
 | Protocol models | `make model` | the credit model of this version's claim rule (10 runs, each alone on a loaded machine), the tag pipeline model of the previous version |
 | Synthesis report | `make synth-report` | this version |
 
@@ -577,12 +577,12 @@ their list.
   RAM address pins (-7.6 ps in the slice) and the data bank's write data into its macros
   (-9.6 ps buffered, `make synth-unit-lgn_data_bank`). Hold repair by the flow has closed
   in the unit layouts that finished, but not in the data bank's (next item).
-- Layout: `lgn_maint`, `lgn_tracker` and `lgn_axi_master` are laid out from this
-  version's RTL with the reset release timed, and `lgn_slice_resp_queue`, `lgn_ingress`
-  and `lgn_slice_resp_ctrl` from older RTL, each with every net routed and no DRC
-  violation. The refusal queues changed all three, and they were not laid out again
-  (the ingress and the response selection also changed before), so the refusal queues
-  and the source turns are in no layout, and `lgn_tag_pipe` has never been laid out.
+- Layout: `lgn_maint`, `lgn_tracker`, `lgn_ingress` and `lgn_axi_master` are laid out
+  from this version's RTL with the reset release timed, and `lgn_slice_resp_queue` and
+  `lgn_slice_resp_ctrl` from older RTL, each with every net routed and no DRC
+  violation. The refusal queues changed both, and they were not laid out again, so the
+  queue's two-source withhold and the response selection's source turns are in no
+  layout, and `lgn_tag_pipe` has never been laid out.
   `lgn_slice_resp_ctrl` misses setup by 32.9 ps at the slow corner on input-to-output
   paths that take the budget of both ports (one attempt, at 20% utilization; the second
   attempt's settings are in `syn/pnr/config.mk` and were not run). `lgn_data_bank`
@@ -593,8 +593,9 @@ their list.
   -7.0 ps after global routing in the second, which was stopped after the first pass of
   detailed routing with 13,791 violations. The data array's logic around its banks is
   not a module of its own, so it has no layout run.
-- Only `smoke_read_miss` has run with this version's slice netlist at the top level (the six smoke tests with the previous version's). The bench
-  reads the netlist folded: the folded combinational cells are proved equal to the
+- No netlist test has run on this version's slice netlist. `smoke_read_miss` and the
+  slice X-check ran on the previous version's, and the other five smoke tests on the one
+  before. The bench reads the netlist folded: the folded combinational cells are proved equal to the
   platform's models, but the folded flops are only compared with the flop models in
   simulation, and the folded slice was compared with its netlist for 200 cycles of random
   inputs during the reset sweep.
