@@ -8,13 +8,15 @@ master per slice and APB4 registers, on one 450 MHz clock. The specification is
 `doc/verification.rst`.
 
 This is release 1.0. Every unit is built in its final microarchitecture and the regression
-passes in full. None of the known issues loses or corrupts data or hangs. The release
-misses some of its targets, each listed with its best figure under Known issues. One slice
-and the eight slices under the top level meet 450 MHz in the buffered runs before
-placement, with the reset release timed. The data bank's layout stopped in clock tree
-synthesis in both of its attempts, the line buffer's did not finish in either of its two,
-one laid-out unit misses setup by 32.9 ps, the tag pipeline was not laid out, and three
-units whose RTL changed were not laid out again. The Release 1.0 section below lists what
+passes but for one known failure: a RETRY or ERROR that waits behind request contention at
+a slice comes back 4 or 5 cycles later than its bound. None of the known issues loses or
+corrupts data or hangs. The release misses some of its targets, each listed with its best
+figure under Known issues. One slice and the eight slices under the top level meet
+450 MHz in the buffered runs before placement, with the reset release timed, and CI runs
+inside its limits. The data bank's layout stopped in clock tree synthesis in both of its
+attempts, the line buffer's did not finish in either of its two, one laid-out unit misses
+setup by 32.9 ps, the tag pipeline was not laid out, and two units whose RTL changed were
+not laid out again. The Release 1.0 section below lists what
 was run on this version and what was not.
 
 The slice takes three parameters, passed down from `lgn_llc`: `SETS` (a power of two, 4
@@ -230,12 +232,12 @@ each was at its quota in 280 to 439 of 500 samples and below it in the rest.
 |---|---|---|
 | Lint | passed: Verilator `-Wall` and slang on the full top, the 512-set simulation build and the 4-set, 4-way, 9-tracker slice, no warning outside the listed waivers | `make lint` |
 | Elaboration | passed: no latch, combinational loop, undriven or multiply driven net in the full top | `make elab` |
-| Tests | 257 of 257 pass: top level 177 of 177 (at 512 sets, `rand_long` at 2048), performance 11 of 11 (2048 sets, four at 512), unit benches 69 of 69 (replacement 19, trackers 19 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 5 at 4 ways, SECDED 1, one slice at 9 trackers 2) | `make test` (run as `make test COVERAGE=1`) |
-| Code coverage of the shipped RTL (target 90%) | 99.1% of lines (1,971 of 1,989) and 99.3% of branches (1,120 of 1,128) over all 257 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
+| Tests | 263 of 264 pass, and the one failure is a known issue: top level 182 of 183 (at 512 sets, `rand_long` and the three `rsp_reject` probes of the port's read-hit stream at 2048; `rsp_reject_contend` fails, see Known issues), performance 11 of 11 (2048 sets, four at 512), unit benches 70 of 70 (replacement 19, trackers 19 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 5 at 4 ways, SECDED 1, one slice at 9 trackers 3). Every top-level test also checks the answer time of each RETRY and of each ERROR to an illegal or badly framed request against 64 + S | `make test` (run as `make test COVERAGE=1`) |
+| Code coverage of the shipped RTL (target 90%) | 99.1% of lines (1,975 of 1,993) and 99.2% of branches (1,123 of 1,132) over all 264 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
 | Cover points (covergroups) | every bin hit | `make test COVERAGE=1`, `make coverage` |
-| Mutants (deliberate test bugs), 43 rows | On the version before the refusal queues, 34 of the 40 rows then in the table were killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in their row) and 3 retired because their lines left the design (M21, M31 and M34), none surviving, waived, gone or without a check, in 1,021 s and 2,519 CPU seconds beside the tests and proofs. On this version only the rows of the ingress and the new rows of the response distributor were run, each against the test in its row: M2, M13, M17, M43 and M44 killed, and M42 killed by `rsp_reject_error` (2048 sets) in a run beside the tests of the refusal lane. The other 37 rows were not run on this version | `make mutants`, `scripts/mutants.sh run DIR 'M2\|M13\|M17\|M42\|M43\|M44'` |
-| Proofs | 27 tasks passed in 1,680 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping, owed credits and reservations (depth 2), victim choice and the least-key victim (depth 4), and the maintenance engine's walk of a clean of every line at 4 sets and 2 ways and at 2048 sets, 16 ways and 64 trackers (depth 4). Bounded: credit totals (10 cycles), slice line ownership and quota (11 cycles from a symbolic idle state), ownership, occupancy and quota (10 cycles from a busy start, with installs, failed fills, a dirty eviction and drain steps reached), slice credits with the claim at the port (13 cycles from the busy start, an admission on a claimed reservation reached) and grant timing (11 cycles, grants reached), no phantom or duplicate response (10 cycles from the busy start, with ERROR, RETRY, ACK and DATA reached), and one dirty line's clean step to memory (26 cycles from a symbolic start in a walk). Every cover of the cover tasks reached | `make formal` |
-| CI (limits: 30 minutes on eight cores, 11,000 CPU seconds) | run on a fresh clone with an unwritable HOME and nothing else running: lint, elaboration, proofs, mutants, tests and coverage passed, but in 1,952 s of checks (32 min 32 s for the whole script) on this eight-core machine and 15,241 CPU seconds (14,692 user, 549 system; tests with their coverage builds 7,805, proofs 4,445, mutants 2,519, lint 260, elaboration 204, coverage 7), so both limits are missed | `.ci/run` |
+| Mutants (deliberate test bugs), 43 rows | 37 killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in their row) and 3 retired because their lines left the design (M21, M31 and M34), none surviving, waived, gone or without a check, in 889 s and 1,900 CPU seconds beside the tests and proofs | `make mutants` |
+| Proofs | 32 tasks passed in 1,000 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping in four tasks of four partitions each with a lemma on the count of removed lines, the least-key victim, owed credits and reservations, and the distributor's response return (beat order, no refusal inside a response, and the wait of a refusal and of a data response at the head of a slice's queue) (depth 2), victim choice (depth 4), and the maintenance engine's walk of a clean of every line at 4 sets and 2 ways and at 2048 sets, 16 ways and 64 trackers (depth 4). Bounded: credit totals (10 cycles), slice line ownership and quota (11 cycles from a symbolic idle state), ownership, occupancy and quota (10 cycles from a busy start, with installs, failed fills, a dirty eviction and drain steps reached), slice credits with the claim at the port (13 cycles from the busy start, an admission on a claimed reservation reached) and grant timing (11 cycles, grants reached), no phantom or duplicate response on either lane (10 cycles from the busy start, with ERROR and RETRY on the refusal lane, ACK and DATA reached), and one dirty line's clean step to memory (26 cycles from a symbolic start in a walk). Every cover of the cover tasks reached | `make formal` |
+| CI (limits: 30 minutes on eight cores, 11,000 CPU seconds) | run on a fresh clone with an unwritable HOME and nothing else running: lint, elaboration, proofs, mutants, tests and coverage passed in 1,247 s (20 min 47 s) on this eight-core machine and 9,646 CPU seconds (9,151 user, 495 system; tests with their coverage builds 4,968, proofs 2,436, mutants 1,900, lint 180, elaboration 156, coverage 5), so both limits are met, and a two-core machine needs about 81 minutes of CPU time per core | `.ci/run` |
 | Protocol models | 16 runs in one `make model`, every one passing (no lost credit, no starvation, no error): the credit model of this version's ingress and credit block, with the ingress deciding from the owed counts and reservations of the start of the cycle and a maintenance step taking a tracker only in a cycle without a request (10 runs, the longest 271 s), and the tag pipeline model with the quota replay bound (6 runs, the longest 211 s); 1,530 s and 1,913 CPU seconds on a loaded machine. No run gave a counterexample, so none became a top-level test (`doc/models.rst`) | `make model` |
 
 The proofs are listed task by task, with their start state, assumptions, depth and
@@ -542,7 +544,7 @@ check, on which RTL it was run.
 | Check | Make target | Run on |
 |---|---|---|
 | Lint, elaboration, proofs, mutants, tests with coverage | `.ci/run` | this version, before its last README and known-issue list changes |
-| Regression, 257 tests | `make test COVERAGE=1` in `.ci/run` | this version, before its last documentation changes |
+| Regression, 264 tests | `make test COVERAGE=1` in `.ci/run` | this version, before its last README changes |
 | Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version |
 | Eight slices under the top level | `make synth-top`, `make synth-sta-top` | this version |
 | Netlist tests | `make netlist-xcheck-lgn_slice`, `make netlist-top` | the previous version's slice netlist; the other netlist checks and five smoke tests on older versions |
@@ -561,18 +563,6 @@ their list.
   73.1 ps on the replacement RAM's address fanout, which the buffering repairs. The whole
   slice and the top level are not laid out, so no figure after placement covers the paths
   between units.
-- CI misses both of its limits: `.ci/run` took 1,952 s on eight cores (limit 30 minutes)
-  and 15,241 CPU seconds (limit 11,000), against 2,059 s and 15,934 on the previous
-  version. Cover tasks without VCD traces, `abc bmc3` for `credit_bounded`, cheaper eqy
-  strategies and killing tests for the mutant rows, unit benches without Verilator's
-  data-flow optimizer and an elaboration without a redundant `proc` step took 693 CPU
-  seconds off the run, with five new tests added. What is left is mostly the slice
-  model simulating cycles (81% of `rand_long` in a profile, and the end-of-test clean and
-  invalidate of every line take 918,504 of the 2,041,590 cycles of the 25 tests that run
-  them), the top-level bench builds (about 600 CPU seconds each with coverage), and the
-  proofs `repl_part` (1,316 s) and `repl_least` (462 s), for which no engine tried
-  (PDR, `scorr`, z3, yices) gave a result. `repl_part` sets the wall time of the proofs
-  (1,636 s).
 - Hold before clock-tree synthesis misses at a few macro pins with ideal clocks: the tag
   RAM address pins (-7.6 ps in the slice) and the data bank's write data into its macros
   (-9.6 ps buffered, `make synth-unit-lgn_data_bank`). Hold repair by the flow has closed
@@ -628,8 +618,9 @@ their list.
   `lgn_slice_answer_chk` (`a_within_bound`), not proved.
 - RETRY and ERROR miss the bound of 64 + S cycles when a port's illegal request waits
   in the distributor behind its port's earlier requests to a slice that other ports keep
-  busy: `rsp_reject_contend` (marked known) sees every ERROR 68 or 69 cycles after its
-  handshake with S = 0, where seven ports keep full-line writes going to the slice and
+  busy: in `rsp_reject_contend` (marked known) every ERROR came 68 or 69 cycles after its
+  handshake with S = 0 (the bench's answer check now stops the test at 65 cycles, with the
+  first still missing), where seven ports keep full-line writes going to the slice and
   the probe follows three reads of its port. Each request ahead of it waits a round of
   the slice's round-robin over seven ports, two transfers each and a cycle in which the
   ingress drops ready after an admitted two-beat write (its second line buffer write).
