@@ -15,7 +15,7 @@ figure under Known issues. One slice and the eight slices under the top level me
 450 MHz in the buffered runs before placement, with the reset release timed, and CI runs
 inside its limits. The data bank's layout stopped in clock tree synthesis in both of its
 attempts, the line buffer's did not finish in either of its two, one laid-out unit misses
-setup by 32.9 ps, the tag pipeline was not laid out, and two units whose RTL changed were
+setup by 32.9 ps, the tag pipeline was not laid out, and one unit whose RTL changed was
 not laid out again. The Release 1.0 section below lists what
 was run on this version and what was not.
 
@@ -408,7 +408,7 @@ smallest legal size is laid out as its parts, and the logic around them as a run
 | `lgn_tag_pipe` | 512 sets, 4 ways | not run | | | | | | |
 | `lgn_line_buffer` | 64 trackers | 43,717 placed | 24 | 28,763 | 42% (core) | not routed: stopped in detailed routing after its first pass (13,791 violations) | +4.2 / not timed (after global routing) | -7.0 / not timed (after global routing) |
 | `lgn_slice_resp_ctrl` | 8 ports, at 20% utilization | 18,216 | 0 | 8,934 | 23.6% | all, 0 | -32.9 / +302.6 | +47.2 / +27.3 |
-| `lgn_slice_resp_queue` | 10 entries | 21,434 | 0 | 7,051 | 42.8% | all 21,850, 0 | +217.3 / +736.1 | +40.1 / +24.1 |
+| `lgn_slice_resp_queue` | 10 entries | 21,528 | 0 | 7,053 | 42.6% | all 21,947, 0 | +380.1 / +842.5 | +36.3 / +27.9 |
 | `lgn_data_bank` | 512 sets, 16 ways | 26,175 placed | 16 | 146,768 | 40% (core) | not routed: stopped in clock tree synthesis, twice | +0.2 / not timed (after clock tree synthesis) | -560.8 / not timed (after clock tree synthesis) |
 
 Cells count every standard cell after the flow's buffering and clock tree, without fill
@@ -463,8 +463,8 @@ synthesis, 24 register-file macros), and neither run finished:
   detailed routing left 13,791 violations, and we stopped the run there because the
   machine was needed for the slice synthesis. The table gives the second attempt.
 
-The `lgn_maint`, `lgn_tracker`, `lgn_ingress` and `lgn_axi_master` layouts are of this
-version's RTL and time the reset release at both corners:
+The `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue` and `lgn_axi_master`
+layouts are of this version's RTL and time the reset release at both corners:
 
 | Unit | Recovery WC / BC (ps) | Removal WC / BC (ps) | Run time |
 |---|---|---|---|
@@ -472,18 +472,17 @@ version's RTL and time the reset release at both corners:
 | `lgn_tracker` | +995.8 / +1,202.5 | +66.8 / +52.1 | 38 min |
 | `lgn_ingress` | +1,011.5 / +1,225.1 | +43.0 / +37.7 | 16 min |
 | `lgn_axi_master` | +1,273.9 / +1,359.7 | +37.5 / +46.7 | 42 min |
-| `lgn_slice_resp_queue` (previous RTL) | +1,315.2 / +1,404.3 | +52.7 / +52.7 | 36 min |
+| `lgn_slice_resp_queue` | +1,356.4 / +1,426.9 | +62.6 / +52.0 | 19 min |
 
 The ingress layout includes the claim of reservations at the port and the refusal
-queues, which replace its one response FIFO by one FIFO of three entries per port. The
-data bank's and line buffer's attempts are of this version's RTL. The
-`lgn_slice_resp_queue` layout is of the RTL before the refusal queues, when the ingress
-was a third source of the queue (one more waiting input to its withhold). The
-`lgn_slice_resp_ctrl` layout is of the RTL before the source turns and before the
-ingress left its sources, and did not time the release. Neither was laid out again,
-because each layout and each full-size synthesis runs alone on the machine and the
-machine was needed for the slice and top-level timing of this version and for CI. `lgn_tag_pipe` (40,479 cells at its layout
-size in an older version) has not been laid out.
+queues, which replace its one response FIFO by one FIFO of three entries per port, and
+the queue's layout has the two-source withhold. The data bank's and line buffer's
+attempts are of this version's RTL. The `lgn_slice_resp_ctrl` layout is of the RTL
+before the source turns and before the ingress left its sources, and did not time the
+release. It was not laid out again, because each layout and each full-size synthesis
+runs alone on the machine and the machine was needed for the slice and top-level timing
+of this version, for CI and for the other layouts. `lgn_tag_pipe` (40,479 cells at its
+layout size in an older version) has not been laid out.
 
 ## Netlist tests
 
@@ -520,15 +519,15 @@ have our own behavioural models (`dv/netlist/lgn_macro_models.v`).
 
 | Netlist | Result | Make target |
 |---|---|---|
-| `lgn_slice`, 2048 sets, 708,490 cells and 364 macros (previous version) | every control output known (11), 4 of 6 data outputs unknown in the last cycle (the response, AR, AW and W payloads), 200 s and 7.8 GB in Icarus | `make netlist-xcheck-lgn_slice` |
+| `lgn_slice`, 2048 sets, 696,418 cells and 364 macros (this version) | every control output known, 5 data outputs unknown in the last cycle (the response, refusal, AR, AW and W payloads), 138 s and 7.7 GB in Icarus | `make netlist-xcheck-lgn_slice` |
 | `lgn_maint`, 512 sets, 4,027 cells | every control output known, no data output unknown | `make netlist-xcheck-lgn_maint` |
 | `lgn_axi_master`, 64 trackers, 9,628 cells | every control output known, 5 data outputs unknown in the last cycle (line buffer read and fill, AR, AW and W payloads) | `make netlist-xcheck-lgn_axi_master` |
 | Folded cells | 169 combinational cells proved equal to their models, 9 flop cells (10 forms) matched over 20,000 steps | `make netlist-fold-check` |
 | Folded netlists | `lgn_maint` and `lgn_axi_master` matched their netlists over 4,000 cycles, `lgn_slice` over 200 cycles (452 s, 11.5 GB) | `make netlist-fold-compare-<unit>` |
-| `smoke_read_miss` with the slice netlist in all eight slices (2048 sets, previous version) | passed in 227 s of CPU time. The bench build took 13 min 17 s and its largest process 5.3 GB | `make netlist-top` |
+| `smoke_read_miss` with the slice netlist in all eight slices (2048 sets, this version) | passed in 132 s of CPU time. The bench build took 11 min 6 s and its largest process 5.2 GB | `make netlist-top` |
 
-The slice netlist of these two runs is the previous version's, before the refusal
-queues, and they were not run on this version's. The other five smoke tests (`smoke_read_hit`, `smoke_write_hit`, `smoke_write_miss`,
+The slice netlist of these two runs is this version's (`make synth-slice`, at the
+commit that added the refusal queues). The other five smoke tests (`smoke_read_hit`, `smoke_write_hit`, `smoke_write_miss`,
 `smoke_partial_write`, `smoke_two_beat_read`) passed on the previous version's slice
 netlist, each in 168 to 222 s of CPU time, and were not run on this one. The folded
 netlist checks and the maintenance engine and AXI master netlists are also of the
@@ -547,8 +546,8 @@ check, on which RTL it was run.
 | Regression, 264 tests | `make test COVERAGE=1` in `.ci/run` | this version, before its last README changes |
 | Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version |
 | Eight slices under the top level | `make synth-top`, `make synth-sta-top` | this version |
-| Netlist tests | `make netlist-xcheck-lgn_slice`, `make netlist-top` | the previous version's slice netlist; the other netlist checks and five smoke tests on older versions |
-| Unit layouts | `make pnr-<unit>` | this version for `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_axi_master`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished), older RTL for `lgn_slice_resp_queue` and `lgn_slice_resp_ctrl`; `lgn_tag_pipe` not run |
+| Netlist tests | `make netlist-xcheck-lgn_slice`, `make netlist-top` | this version's slice netlist; the other netlist checks and five smoke tests on older versions |
+| Unit layouts | `make pnr-<unit>` | this version for `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue`, `lgn_axi_master`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished), older RTL for `lgn_slice_resp_ctrl`; `lgn_tag_pipe` not run |
 | Protocol models | `make model` | the credit model of this version's claim rule (10 runs, each alone on a loaded machine), the tag pipeline model of the previous version |
 | Synthesis report | `make synth-report` | this version |
 
@@ -567,12 +566,12 @@ their list.
   RAM address pins (-7.6 ps in the slice) and the data bank's write data into its macros
   (-9.6 ps buffered, `make synth-unit-lgn_data_bank`). Hold repair by the flow has closed
   in the unit layouts that finished, but not in the data bank's (next item).
-- Layout: `lgn_maint`, `lgn_tracker`, `lgn_ingress` and `lgn_axi_master` are laid out
-  from this version's RTL with the reset release timed, and `lgn_slice_resp_queue` and
-  `lgn_slice_resp_ctrl` from older RTL, each with every net routed and no DRC
-  violation. The refusal queues changed both, and they were not laid out again, so the
-  queue's two-source withhold and the response selection's source turns are in no
-  layout, and `lgn_tag_pipe` has never been laid out.
+- Layout: `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue` and
+  `lgn_axi_master` are laid out from this version's RTL with the reset release timed,
+  and `lgn_slice_resp_ctrl` from older RTL, each with every net routed and no DRC
+  violation. The response selection changed since its layout (the source turns, and
+  the ingress leaving its sources) and was not laid out again, so its current RTL is in
+  no layout, and `lgn_tag_pipe` has never been laid out.
   `lgn_slice_resp_ctrl` misses setup by 32.9 ps at the slow corner on input-to-output
   paths that take the budget of both ports (one attempt, at 20% utilization; the second
   attempt's settings are in `syn/pnr/config.mk` and were not run). `lgn_data_bank`
@@ -583,9 +582,8 @@ their list.
   -7.0 ps after global routing in the second, which was stopped after the first pass of
   detailed routing with 13,791 violations. The data array's logic around its banks is
   not a module of its own, so it has no layout run.
-- No netlist test has run on this version's slice netlist. `smoke_read_miss` and the
-  slice X-check ran on the previous version's, and the other five smoke tests on the one
-  before. The bench reads the netlist folded: the folded combinational cells are proved equal to the
+- Only `smoke_read_miss` has run with this version's slice netlist at the top level (the
+  other five smoke tests with older versions'). The bench reads the netlist folded: the folded combinational cells are proved equal to the
   platform's models, but the folded flops are only compared with the flop models in
   simulation, and the folded slice was compared with its netlist for 200 cycles of random
   inputs during the reset sweep.
