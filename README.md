@@ -650,11 +650,6 @@ their list.
   their responses, so its limit of 30,000 cycles is a margin, not a derived bound.
 - The credit model's runs `credit_drain_read` and `credit_drain_write` took 417 s and
   351 s on a loaded machine, over the five minutes that a model run may take.
-- The partition bookkeeping proof is split into four tasks of four partitions each,
-  which cut the unit's count of removed lines and assume it equal to the harness's own
-  count, and `repl_part_count` proves that equality. The split rests on each
-  partition's invariants holding on their own, which the passing tasks show but no
-  single task proves for all sixteen at once.
 - Memory after clean-all is proved in two parts that meet at the maintenance engine's
   ports: the walk of `lgn_maint` alone by k-induction, and one dirty line's clean step in
   the whole slice (4 sets, 2 ways) bounded to 26 cycles. The line task covers a step
