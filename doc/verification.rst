@@ -2297,8 +2297,11 @@ a minute of it in ``repl_least``.
        quota flags equal occupancy compared with quota in every cycle. A thrashing
        partition's PHG is 0 or 1. The interval counter stays within the active interval.
        Lemmas: thrashing only after an interval of misses alone, and a zero count at the
-       first configuration load.
-     - proved, k-induction depth 2, 24 s
+       first configuration load. Run as four tasks (``repl_part_0_3`` to
+       ``repl_part_12_15``), each asserting the properties of four partitions, with the
+       unit's count of removed lines cut and assumed equal to the harness's own count.
+       ``repl_part_count`` proves that equality under the same input assumptions.
+     - proved, k-induction depth 2, 19 to 100 CPU s a task (``.ci/run``)
    * - ``repl_victim``
      - ``lgn_repl_victim``, 16 ways, 2048 sets
      - On the T4 registers: at most one victim, never a way that was busy at T3, always
