@@ -14,9 +14,8 @@ corrupts data or hangs. The release misses some of its targets, each listed with
 figure under Known issues. One slice and the eight slices under the top level meet
 450 MHz in the buffered runs before placement, with the reset release timed, and CI runs
 inside its limits. The data bank's layout stopped in clock tree synthesis in both of its
-attempts, the line buffer's did not finish in either of its two, one laid-out unit misses
-setup by 32.9 ps, the tag pipeline was not laid out, and one unit whose RTL changed was
-not laid out again. The Release 1.0 section below lists what
+attempts, the line buffer's did not finish in either of its two, and the tag pipeline
+was not laid out. The Release 1.0 section below lists what
 was run on this version and what was not.
 
 The slice takes three parameters, passed down from `lgn_llc`: `SETS` (a power of two, 4
@@ -407,7 +406,7 @@ smallest legal size is laid out as its parts, and the logic around them as a run
 | `lgn_tracker` | 512 sets, 9 trackers | 29,139 | 0 | 8,617 | 42.8% | all 29,475, 0 | +131.3 / +413.6 | +37.7 / +17.2 |
 | `lgn_tag_pipe` | 512 sets, 4 ways | not run | | | | | | |
 | `lgn_line_buffer` | 64 trackers | 43,717 placed | 24 | 28,763 | 42% (core) | not routed: stopped in detailed routing after its first pass (13,791 violations) | +4.2 / not timed (after global routing) | -7.0 / not timed (after global routing) |
-| `lgn_slice_resp_ctrl` | 8 ports, at 20% utilization | 18,216 | 0 | 8,934 | 23.6% | all, 0 | -32.9 / +302.6 | +47.2 / +27.3 |
+| `lgn_slice_resp_ctrl` | 8 ports, at 35% utilization | 12,367 | 0 | 3,241 | 42.5% | all 13,202, 0 | +67.3 / +372.3 | +17.4 / +19.7 |
 | `lgn_slice_resp_queue` | 10 entries | 21,528 | 0 | 7,053 | 42.6% | all 21,947, 0 | +380.1 / +842.5 | +36.3 / +27.9 |
 | `lgn_data_bank` | 512 sets, 16 ways | 26,175 placed | 16 | 146,768 | 40% (core) | not routed: stopped in clock tree synthesis, twice | +0.2 / not timed (after clock tree synthesis) | -560.8 / not timed (after clock tree synthesis) |
 
@@ -415,15 +414,13 @@ Cells count every standard cell after the flow's buffering and clock tree, witho
 and tap cells. For a unit whose routing did not finish, the figures are those the flow
 reports after global routing, at the slow corner only.
 
-The `lgn_slice_resp_ctrl` layout is of the RTL before the source turns at each port and
-took 46 minutes. Its 3,625
-pins do not fit the edge of a square die at 40% utilization, so `syn/pnr/config.mk` lays
-it out at 20%. Every net is routed with no DRC violation and hold is met at both corners,
-but setup misses by 32.9 ps at the slow corner (TNS -471.7 ps) on paths that go straight
-from an input port (`da_rsp_i`) to an output port (`queue_write_first_o`). Such a path
-takes the 30% budget of both ports, which leaves 778 ps for the logic and the wire
-across the die. In the slice the same path runs from the data array's flops to the
-queues' flops and is timed whole by `make synth-sta-slice`, where it met.
+The `lgn_slice_resp_ctrl` pins do not fit the edge of a square die at 40% utilization
+with the pin placer's default spacing, so `syn/pnr/config.mk` lays it out at 35% with a
+pin on every track. The first attempt, of the RTL before the source turns and at 20%,
+missed setup by 32.9 ps at the slow corner on paths that go straight from an input port
+(`da_rsp_i`) to an output port (`queue_write_first_o`), which take the 30% budget of
+both ports and cross a die more than twice as large. The second, of this version's RTL
+on the smaller die, meets setup (+67.3 ps) at the slow corner.
 
 The `lgn_data_bank` layout was made twice on this version's RTL and stopped both times
 in clock tree synthesis, when hold repair reached the flow's limit on inserted buffers.
@@ -463,8 +460,8 @@ synthesis, 24 register-file macros), and neither run finished:
   detailed routing left 13,791 violations, and we stopped the run there because the
   machine was needed for the slice synthesis. The table gives the second attempt.
 
-The `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue` and `lgn_axi_master`
-layouts are of this version's RTL and time the reset release at both corners:
+Every finished layout in the table is of this version's RTL and times the reset release
+at both corners:
 
 | Unit | Recovery WC / BC (ps) | Removal WC / BC (ps) | Run time |
 |---|---|---|---|
@@ -473,16 +470,13 @@ layouts are of this version's RTL and time the reset release at both corners:
 | `lgn_ingress` | +1,011.5 / +1,225.1 | +43.0 / +37.7 | 16 min |
 | `lgn_axi_master` | +1,273.9 / +1,359.7 | +37.5 / +46.7 | 42 min |
 | `lgn_slice_resp_queue` | +1,356.4 / +1,426.9 | +62.6 / +52.0 | 19 min |
+| `lgn_slice_resp_ctrl` | +1,179.3 / +1,311.6 | +65.5 / +64.4 | 13 min |
 
 The ingress layout includes the claim of reservations at the port and the refusal
 queues, which replace its one response FIFO by one FIFO of three entries per port, and
 the queue's layout has the two-source withhold. The data bank's and line buffer's
-attempts are of this version's RTL. The `lgn_slice_resp_ctrl` layout is of the RTL
-before the source turns and before the ingress left its sources, and did not time the
-release. It was not laid out again, because each layout and each full-size synthesis
-runs alone on the machine and the machine was needed for the slice and top-level timing
-of this version, for CI and for the other layouts. `lgn_tag_pipe` (40,479 cells at its
-layout size in an older version) has not been laid out.
+attempts are of this version's RTL. `lgn_tag_pipe` (40,479 cells at its layout size in
+an older version) has not been laid out.
 
 ## Netlist tests
 
@@ -547,7 +541,7 @@ check, on which RTL it was run.
 | Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version |
 | Eight slices under the top level | `make synth-top`, `make synth-sta-top` | this version |
 | Netlist tests | `make netlist-xcheck-lgn_slice`, `make netlist-top` | this version's slice netlist; the other netlist checks and five smoke tests on older versions |
-| Unit layouts | `make pnr-<unit>` | this version for `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue`, `lgn_axi_master`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished), older RTL for `lgn_slice_resp_ctrl`; `lgn_tag_pipe` not run |
+| Unit layouts | `make pnr-<unit>` | this version for `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue`, `lgn_slice_resp_ctrl`, `lgn_axi_master`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished); `lgn_tag_pipe` not run |
 | Protocol models | `make model` | the credit model of this version's claim rule (10 runs, each alone on a loaded machine), the tag pipeline model of the previous version |
 | Synthesis report | `make synth-report` | this version |
 
@@ -566,15 +560,10 @@ their list.
   RAM address pins (-7.6 ps in the slice) and the data bank's write data into its macros
   (-9.6 ps buffered, `make synth-unit-lgn_data_bank`). Hold repair by the flow has closed
   in the unit layouts that finished, but not in the data bank's (next item).
-- Layout: `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue` and
-  `lgn_axi_master` are laid out from this version's RTL with the reset release timed,
-  and `lgn_slice_resp_ctrl` from older RTL, each with every net routed and no DRC
-  violation. The response selection changed since its layout (the source turns, and
-  the ingress leaving its sources) and was not laid out again, so its current RTL is in
-  no layout, and `lgn_tag_pipe` has never been laid out.
-  `lgn_slice_resp_ctrl` misses setup by 32.9 ps at the slow corner on input-to-output
-  paths that take the budget of both ports (one attempt, at 20% utilization; the second
-  attempt's settings are in `syn/pnr/config.mk` and were not run). `lgn_data_bank`
+- Layout: `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue`,
+  `lgn_slice_resp_ctrl` and `lgn_axi_master` are laid out from this version's RTL with
+  the reset release timed, each with every net routed, no DRC violation and setup and
+  hold met at both corners. `lgn_tag_pipe` has never been laid out. `lgn_data_bank`
   stopped in clock tree synthesis in both of its attempts, on hold at its macros'
   write-data pins: the best figures are -550.6 ps after hold repair in the first attempt
   and, in the second, setup met (+0.2 ps) with hold at -560.8 ps. `lgn_line_buffer` did
