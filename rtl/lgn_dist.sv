@@ -26,6 +26,7 @@ module lgn_dist
     input  logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rej_valid_i,
     input  lgn_rej_t       [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rej_i,
     output logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  dist_slice_rej_pop_o,
+    input  logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rej_room_i,
     input  logic           [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_i,
     output logic           [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_o,
     input  logic           [NUM_SLICES-1:0]                                 slice_dist_sweep_done_i
@@ -176,11 +177,13 @@ module lgn_dist
   end
 
   // SLICE ARBITRATION
+  // A header competes only while the slice has room to refuse it, so one port's refusals
+  // never hold the slice's requests of the other ports.
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
     always_comb begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         slice_req[slice][port] = port_head_go[port] && port_head[port].first &&
-            (port_head[port].slice == SLICE_W'(slice));
+            (port_head[port].slice == SLICE_W'(slice)) && slice_dist_rej_room_i[slice][port];
       end
     end
 

@@ -47,6 +47,7 @@ module lgn_ingress
     output logic         [NUM_PORTS-1:0] ing_rej_valid_o,
     output lgn_rej_t     [NUM_PORTS-1:0] ing_rej_o,
     input  logic         [NUM_PORTS-1:0] dist_ing_rej_pop_i,
+    output logic         [NUM_PORTS-1:0] ing_dist_rej_room_o,
     output lgn_err_evt_t                 ing_err_o
 );
 
@@ -55,10 +56,15 @@ module lgn_ingress
     $error("%s", size_problem(DEFAULT_SETS, NUM_WAYS, TRACKERS));
   end
 
-  // Three entries let a port take a RETRY or ERROR every cycle while the distributor takes
-  // one a cycle, without a drop of ready.
+  // The distributor sends a port's header only while its refusal queue holds at most
+  // REJ_DEPTH - 2 entries, since one more of its requests may be on the way uncounted. Three
+  // entries let a port be refused in every cycle while the distributor takes one a cycle.
   localparam int unsigned REJ_DEPTH = 3;
   localparam int unsigned REJ_COUNT_W = $clog2(REJ_DEPTH + 1);
+  // Maintenance waits through at most MT_WAIT completed requests for a free allocation
+  // cycle before it takes one by dropping ready.
+  localparam int unsigned MT_WAIT = 2;
+  localparam int unsigned MT_WAIT_W = $clog2(MT_WAIT + 1);
   localparam int unsigned LINE_BYTES = 1 << OFFSET_W;
   localparam int unsigned BEAT_BYTES = STRB_W;
   localparam int unsigned PICK_SIZE = 1 << TRK_W;
@@ -118,6 +124,8 @@ module lgn_ingress
   logic mt_ready;
   logic mt_gnt;
   logic mt_blocked;
+  logic mt_force;
+  logic [MT_WAIT_W-1:0] mt_wait_q;
   logic alloc_any;
 
   // CREDIT INTERFACE
@@ -137,14 +145,18 @@ module lgn_ingress
   lgn_rej_t rej_entry;
   logic [NUM_PORTS-1:0] rej_push_port;
   logic [NUM_PORTS-1:0][REJ_COUNT_W-1:0] rej_count;
+  logic [NUM_PORTS-1:0][REJ_COUNT_W-1:0] rej_count_next;
   logic [NUM_PORTS-1:0] rej_fifo_ready;
-  logic [NUM_PORTS-1:0] rej_room;
+  logic [NUM_PORTS-1:0] rej_room_q;
 
   // LINE BUFFER WRITES
+  logic wr_first;
+  logic wr_second;
   logic slot0_valid_q;
   logic slot0_final_q;
   lgn_lbuf_wr_t slot0_q;
   logic slot1_valid_q;
+  logic slot1_final_q;
   lgn_lbuf_wr_t slot1_q;
   lgn_lbuf_wr_t beat_first;
   lgn_lbuf_wr_t beat_second;
@@ -325,12 +337,25 @@ module lgn_ingress
 
   assign alloc_req = complete && (outcome == OUT_ADMIT);
 
-  // Maintenance takes the allocation port only in a cycle without a request. When a
-  // request is in the way, the next cycle is kept free by dropping ready.
+  // Maintenance takes the allocation port in a cycle without a completed request: an idle
+  // cycle, a refusal's, or the first transfer of a two-beat request. After MT_WAIT cycles in
+  // which a request was in the way, the next cycle is kept free by dropping ready, so the
+  // requests lose at most one cycle in MT_WAIT + 1 to maintenance.
   assign mt_ready = mt_ing_alloc_req_i && maint_ok && free_any;
   assign mt_gnt = mt_ready && !complete;
   assign mt_blocked = mt_ready && complete;
+  assign mt_force = mt_blocked && (mt_wait_q == MT_WAIT_W'(MT_WAIT - 1));
   assign alloc_any = alloc_req || mt_gnt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mt_wait_q <= '0;
+    end else if (!mt_blocked) begin
+      mt_wait_q <= '0;
+    end else if (!mt_force) begin
+      mt_wait_q <= mt_wait_q + MT_WAIT_W'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -429,8 +454,17 @@ module lgn_ingress
 
   for (genvar port_index = 0; port_index < NUM_PORTS; port_index++) begin : g_rej
     assign rej_push_port[port_index] = rej_push && port == PORT_W'(port_index);
-    assign rej_room[port_index] = (REJ_COUNT_W + 1)'(rej_count[port_index]) +
-        (REJ_COUNT_W + 1)'(rej_push_port[port_index]) < (REJ_COUNT_W + 1)'(REJ_DEPTH);
+    assign rej_count_next[port_index] = rej_count[port_index] +
+        REJ_COUNT_W'(rej_push_port[port_index]) - REJ_COUNT_W'(dist_ing_rej_pop_i[port_index]);
+
+    // The room flag is the count of the next cycle compared, so it leaves on a flop
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rej_room_q[port_index] <= 1'b1;
+      end else begin
+        rej_room_q[port_index] <= (rej_count_next[port_index] <= REJ_COUNT_W'(REJ_DEPTH - 2));
+      end
+    end
 
     lgn_fifo #(
         .WIDTH($bits(lgn_rej_t)),
@@ -448,52 +482,59 @@ module lgn_ingress
     );
   end
 
+  assign ing_dist_rej_room_o = rej_room_q;
+
   // READY
-  // Ready is a flop. It drops while a refusal queue could not take one more entry (the
-  // next request's port is not known yet), in the cycle after a two-beat write is admitted
-  // (its second line buffer write is pending) and in the cycle after maintenance was kept
-  // from the allocation port.
+  // Ready is a flop. It drops only in the cycle that maintenance takes after waiting.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= mt_ing_sweep_done_i && (&rej_room) && !(alloc_req && two_writes) &&
-          !mt_blocked;
+      ready_q <= mt_ing_sweep_done_i && !mt_force;
     end
   end
 
   // LINE BUFFER WRITES
+  // A queue of two slots, whose head is written every cycle. Transfers arrive at most one a
+  // cycle, and a two-beat write adds its two beats in the cycle of its second transfer,
+  // after a cycle that added none, so two slots never overflow (the bound checker holds it).
+  assign wr_first = alloc_req && is_write;
+  assign wr_second = alloc_req && two_writes;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot0_valid_q <= 1'b0;
       slot0_final_q <= 1'b0;
       slot1_valid_q <= 1'b0;
-    end else if (alloc_req && is_write) begin
+      slot1_final_q <= 1'b0;
+    end else if (slot1_valid_q) begin
       slot0_valid_q <= 1'b1;
-      slot0_final_q <= !two_writes;
-      slot1_valid_q <= two_writes;
+      slot0_final_q <= slot1_final_q;
+      slot1_valid_q <= wr_first;
+      slot1_final_q <= !two_writes;
     end else begin
-      slot0_valid_q <= slot1_valid_q;
-      slot0_final_q <= slot1_valid_q;
-      slot1_valid_q <= 1'b0;
+      slot0_valid_q <= wr_first;
+      slot0_final_q <= !two_writes;
+      slot1_valid_q <= wr_second;
+      slot1_final_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot0_q <= '0;
-    end else if (alloc_req && is_write) begin
-      slot0_q <= beat_first;
     end else if (slot1_valid_q) begin
       slot0_q <= slot1_q;
+    end else if (wr_first) begin
+      slot0_q <= beat_first;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot1_q <= '0;
-    end else if (alloc_req && two_writes) begin
-      slot1_q <= beat_second;
+    end else if (slot1_valid_q ? wr_first : wr_second) begin
+      slot1_q <= slot1_valid_q ? beat_first : beat_second;
     end
   end
 

@@ -69,6 +69,7 @@ module lgn_llc
   logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  slice_dist_rej_valid;
   lgn_rej_t       [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  slice_dist_rej;
   logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  dist_slice_rej_pop;
+  logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0]                  slice_dist_rej_room;
   logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant;
   logic           [NUM_SLICES-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim;
 
@@ -113,6 +114,7 @@ module lgn_llc
       .slice_dist_rej_valid_i (slice_dist_rej_valid),
       .slice_dist_rej_i       (slice_dist_rej),
       .dist_slice_rej_pop_o   (dist_slice_rej_pop),
+      .slice_dist_rej_room_i  (slice_dist_rej_room),
       .slice_dist_grant_i     (slice_dist_grant),
       .dist_slice_claim_o     (dist_slice_claim),
       .slice_dist_sweep_done_i(slice_regs_sweep_done)
@@ -169,6 +171,7 @@ module lgn_llc
         .slice_dist_rej_valid_o   (slice_dist_rej_valid[slice]),
         .slice_dist_rej_o         (slice_dist_rej[slice]),
         .dist_slice_rej_pop_i     (dist_slice_rej_pop[slice]),
+        .slice_dist_rej_room_o    (slice_dist_rej_room[slice]),
         .slice_dist_grant_o       (slice_dist_grant[slice]),
         .dist_slice_claim_i       (dist_slice_claim[slice]),
         .slice_mem_ar_valid_o     (llc_mem_ar_valid_o[slice]),

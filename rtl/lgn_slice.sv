@@ -19,6 +19,7 @@ module lgn_slice
     output logic           [NUM_PORTS-1:0]                  slice_dist_rej_valid_o,
     output lgn_rej_t       [NUM_PORTS-1:0]                  slice_dist_rej_o,
     input  logic           [NUM_PORTS-1:0]                  dist_slice_rej_pop_i,
+    output logic           [NUM_PORTS-1:0]                  slice_dist_rej_room_o,
     output logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_o,
     input  logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_i,
 
@@ -218,6 +219,7 @@ module lgn_slice
       .ing_rej_valid_o       (slice_dist_rej_valid_o),
       .ing_rej_o             (slice_dist_rej_o),
       .dist_ing_rej_pop_i    (dist_slice_rej_pop_i),
+      .ing_dist_rej_room_o   (slice_dist_rej_room_o),
       .ing_err_o             (slice_regs_err_o[ERR_SRC_ING])
   );
 
