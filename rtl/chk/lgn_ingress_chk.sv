@@ -4,7 +4,10 @@
 module lgn_ingress_chk
   import lgn_pkg::*;
 #(
-    parameter int unsigned TRACKERS = NUM_TRK
+    parameter int unsigned TRACKERS = NUM_TRK,
+    parameter int unsigned REJ_DEPTH = 3,
+    parameter int unsigned MT_WAIT = 2,
+    localparam int unsigned REJ_COUNT_W = $clog2(REJ_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,6 +30,9 @@ module lgn_ingress_chk
     input logic           [  NUM_PORTS-1:0]                  ing_rej_valid_o,
     input lgn_rej_t       [  NUM_PORTS-1:0]                  ing_rej_o,
     input logic           [  NUM_PORTS-1:0]                  dist_ing_rej_pop_i,
+    input logic           [  NUM_PORTS-1:0]                  ing_dist_rej_room_o,
+    input logic                                              ing_lbuf_wr_valid_o,
+    input lgn_lbuf_wr_t                                      ing_lbuf_wr_o,
     input logic           [NUM_CLASSES-1:0]                  ing_tp_head_valid_o,
     input logic           [NUM_CLASSES-1:0]                  tp_ing_head_pop_i,
     input logic           [NUM_CLASSES-1:0][      TRK_W-1:0] ing_tp_head_trk_o,
@@ -40,11 +46,19 @@ module lgn_ingress_chk
     input logic                                                   rej_push,
     input logic           [            NUM_PORTS-1:0]             rej_push_port,
     input logic           [            NUM_PORTS-1:0]             rej_fifo_ready,
+    input logic           [            NUM_PORTS-1:0][REJ_COUNT_W-1:0] rej_count,
     input logic           [          NUM_CLASSES-1:0]             queue_push,
     input logic           [          NUM_CLASSES-1:0][ TRK_W-1:0] queue_trk,
     input logic           [          NUM_CLASSES-1:0]             queue_ready,
     input logic           [          NUM_CLASSES-1:0]             body_valid,
-    input logic                                                   is_write,
+    input logic                                                   mt_blocked,
+    input logic                                                   mt_force,
+    input logic                                                   wr_first,
+    input logic                                                   wr_second,
+    input lgn_lbuf_wr_t                                           beat_first,
+    input lgn_lbuf_wr_t                                           beat_second,
+    input logic                                                   slot0_valid_q,
+    input logic                                                   slot0_final_q,
     input logic                                                   slot1_valid_q,
     input logic                                                   hdr_valid_q,
     input lgn_slice_req_t                                         hdr_q,
@@ -68,6 +82,14 @@ module lgn_ingress_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       mt_ing_sweep_done_i
   ) |-> !ing_dist_req_ready_o);
+
+  // Once the sweep is done, ready is low only in the cycle after mt_force
+  a_ready_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mt_ing_sweep_done_i && !mt_force |=> ing_dist_req_ready_o);
+
+  a_ready_force :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mt_force |=> !ing_dist_req_ready_o);
 
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -113,6 +135,26 @@ module lgn_ingress_chk
 
   a_maint_view :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ing_mt_alloc_gnt_o |-> maint_ok);
+
+  // MAINTENANCE WAIT
+  // Maintenance waits through at most MT_WAIT completed requests, and the cycle after the
+  // last of them is kept free of requests.
+  a_mt_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mt_blocked [* MT_WAIT] |-> mt_force);
+
+  a_mt_force_blocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mt_force |-> mt_blocked);
+
+  a_mt_force_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mt_force |=> !complete);
+
+  // An earlier bubble would cost the requests more than one cycle in MT_WAIT + 1
+  for (genvar back = 1; back < MT_WAIT; back++) begin : g_mt_wait
+    a_mt_force_late :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) mt_force |-> $past(
+        mt_blocked, back
+    ));
+  end
 
   // QUEUES NEVER REFUSE
   a_rej_room :
@@ -183,6 +225,11 @@ module lgn_ingress_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) (dist_ing_rej_pop_i & ~ing_rej_valid_o) == '0);
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rej
+    // The distributor's room flag, one cycle behind the count it stands for
+    a_rej_room_flag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ing_dist_rej_room_o[port] == (rej_count[port] <= REJ_COUNT_W'(REJ_DEPTH - 2)));
+
     a_rej_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ing_rej_valid_o[port] && !dist_ing_rej_pop_i[port] |=> ing_rej_valid_o[port] && $stable(
@@ -211,8 +258,86 @@ module lgn_ingress_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ing_mt_alloc_gnt_o |-> ing_trk_alloc_valid_o && mt_ing_alloc_req_i && !alloc_req);
 
+  // LINE BUFFER WRITES
+  // The head slot is written every cycle, so only an entry still in slot1 can be in the
+  // way of a two-beat write.
   a_write_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_req && is_write |-> !slot1_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot1_valid_q |-> !wr_second);
+
+  a_write_pair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_second |-> wr_first);
+
+  a_slot_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot1_valid_q |-> slot0_valid_q);
+
+  // The first beat of a two-beat write goes out just ahead of its final one
+  a_write_final_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot0_valid_q && !slot0_final_q |=>
+      slot0_valid_q && slot0_final_q && ing_lbuf_wr_o.trk == $past(
+      ing_lbuf_wr_o.trk
+  ));
+
+  // A plain FIFO of line buffer writes, one out in every cycle, gives the write and the
+  // class queue push that each cycle must show.
+  localparam int unsigned WR_DEPTH = 4;
+  localparam int unsigned WR_PTR_W = $clog2(WR_DEPTH);
+  localparam int unsigned WR_COUNT_W = $clog2(WR_DEPTH + 1);
+
+  lgn_lbuf_wr_t wr_entry_q[WR_DEPTH];
+  logic [WR_DEPTH-1:0] wr_final_q;
+  logic [WR_PTR_W-1:0] wr_head_q;
+  logic [WR_COUNT_W-1:0] wr_count_q;
+  logic [WR_PTR_W-1:0] wr_tail;
+  logic wr_pop;
+  lgn_lbuf_wr_t wr_head;
+  logic wr_head_final;
+
+  assign wr_pop = wr_count_q != '0;
+  assign wr_tail = wr_head_q + WR_PTR_W'(wr_count_q);
+  assign wr_head = wr_entry_q[wr_head_q];
+  assign wr_head_final = wr_final_q[wr_head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_head_q  <= '0;
+      wr_count_q <= '0;
+    end else begin
+      wr_head_q  <= wr_head_q + WR_PTR_W'(wr_pop);
+      wr_count_q <= wr_count_q - WR_COUNT_W'(wr_pop) + WR_COUNT_W'(wr_first) +
+          WR_COUNT_W'(wr_second);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_first) begin
+      wr_entry_q[wr_tail] <= beat_first;
+      wr_final_q[wr_tail] <= !wr_second;
+    end
+    if (wr_second) begin
+      wr_entry_q[wr_tail+WR_PTR_W'(1)] <= beat_second;
+      wr_final_q[wr_tail+WR_PTR_W'(1)] <= 1'b1;
+    end
+  end
+
+  a_write_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_count_q <= WR_COUNT_W'(2));
+
+  a_write_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ing_lbuf_wr_valid_o == wr_pop);
+
+  a_write_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ing_lbuf_wr_valid_o |-> ing_lbuf_wr_o == wr_head && slot0_final_q == wr_head_final);
+
+  // A write joins its class queue with its final line buffer write
+  a_write_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_push[CLS_WRITE] == (wr_pop && wr_head_final));
+
+  a_write_queued_trk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_push[CLS_WRITE] |-> queue_trk[CLS_WRITE] == wr_head.trk);
 
   // Reserved trackers are never more than the trackers that are not busy.
   a_reservations_free :
@@ -275,7 +400,9 @@ endmodule
 // verilator lint_on UNUSEDSIGNAL
 
 bind lgn_ingress lgn_ingress_chk #(
-    .TRACKERS(TRACKERS)
+    .TRACKERS (TRACKERS),
+    .REJ_DEPTH(REJ_DEPTH),
+    .MT_WAIT  (MT_WAIT)
 ) u_lgn_ingress_chk (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
@@ -296,6 +423,9 @@ bind lgn_ingress lgn_ingress_chk #(
     .ing_rej_valid_o      (ing_rej_valid_o),
     .ing_rej_o            (ing_rej_o),
     .dist_ing_rej_pop_i   (dist_ing_rej_pop_i),
+    .ing_dist_rej_room_o  (ing_dist_rej_room_o),
+    .ing_lbuf_wr_valid_o  (ing_lbuf_wr_valid_o),
+    .ing_lbuf_wr_o        (ing_lbuf_wr_o),
     .ing_tp_head_valid_o  (ing_tp_head_valid_o),
     .tp_ing_head_pop_i    (tp_ing_head_pop_i),
     .ing_tp_head_trk_o    (ing_tp_head_trk_o),
@@ -307,11 +437,19 @@ bind lgn_ingress lgn_ingress_chk #(
     .rej_push             (rej_push),
     .rej_push_port        (rej_push_port),
     .rej_fifo_ready       (rej_fifo_ready),
+    .rej_count            (rej_count),
     .queue_push           (queue_push),
     .queue_trk            (queue_trk),
     .queue_ready          (queue_ready),
     .body_valid           (body_valid),
-    .is_write             (is_write),
+    .mt_blocked           (mt_blocked),
+    .mt_force             (mt_force),
+    .wr_first             (wr_first),
+    .wr_second            (wr_second),
+    .beat_first           (beat_first),
+    .beat_second          (beat_second),
+    .slot0_valid_q        (slot0_valid_q),
+    .slot0_final_q        (slot0_final_q),
     .slot1_valid_q        (slot1_valid_q),
     .hdr_valid_q          (hdr_valid_q),
     .hdr_q                (hdr_q),
