@@ -38,40 +38,40 @@ module lgn_ingress_chk
     input logic           [NUM_CLASSES-1:0][      TRK_W-1:0] ing_tp_head_trk_o,
 
     // INTERNAL STATE
-    input logic                                                   complete,
-    input logic                                                   count_ok,
-    input logic                                                   retried,
-    input logic           [NUM_PORTS*NUM_CLASSES-1:0]             pair_retry,
-    input logic                                                   alloc_req,
-    input logic                                                   rej_push,
-    input logic           [            NUM_PORTS-1:0]             rej_push_port,
-    input logic           [            NUM_PORTS-1:0]             rej_fifo_ready,
+    input logic                                                        complete,
+    input logic                                                        count_ok,
+    input logic                                                        retried,
+    input logic           [NUM_PORTS*NUM_CLASSES-1:0]                  pair_retry,
+    input logic                                                        alloc_req,
+    input logic                                                        rej_push,
+    input logic           [            NUM_PORTS-1:0]                  rej_push_port,
+    input logic           [            NUM_PORTS-1:0]                  rej_fifo_ready,
     input logic           [            NUM_PORTS-1:0][REJ_COUNT_W-1:0] rej_count,
-    input logic           [          NUM_CLASSES-1:0]             queue_push,
-    input logic           [          NUM_CLASSES-1:0][ TRK_W-1:0] queue_trk,
-    input logic           [          NUM_CLASSES-1:0]             queue_ready,
-    input logic           [          NUM_CLASSES-1:0]             body_valid,
-    input logic                                                   mt_blocked,
-    input logic                                                   mt_force,
-    input logic                                                   wr_first,
-    input logic                                                   wr_second,
-    input lgn_lbuf_wr_t                                           beat_first,
-    input lgn_lbuf_wr_t                                           beat_second,
-    input logic                                                   slot0_valid_q,
-    input logic                                                   slot0_final_q,
-    input logic                                                   slot1_valid_q,
-    input logic                                                   hdr_valid_q,
-    input lgn_slice_req_t                                         hdr_q,
-    input logic           [NUM_PORTS*NUM_CLASSES-1:0][OWED_W-1:0] owed_q,
-    input logic           [NUM_PORTS*NUM_CLASSES-1:0][   TRK_W:0] rsv_q,
-    input logic           [          NUM_CLASSES-1:0][   TRK_W:0] rsv_total_q,
-    input logic           [NUM_PORTS*NUM_CLASSES-1:0]             fire_gnt,
-    input logic           [NUM_PORTS*NUM_CLASSES-1:0]             consume,
-    input logic                                                   credited,
-    input logic                                                   req_cls,
-    input logic           [          NUM_CLASSES-1:0]             owed_any,
-    input logic           [          NUM_CLASSES-1:0]             admit_ok,
-    input logic                                                   maint_ok
+    input logic           [          NUM_CLASSES-1:0]                  queue_push,
+    input logic           [          NUM_CLASSES-1:0][      TRK_W-1:0] queue_trk,
+    input logic           [          NUM_CLASSES-1:0]                  queue_ready,
+    input logic           [          NUM_CLASSES-1:0]                  body_valid,
+    input logic                                                        mt_blocked,
+    input logic                                                        mt_force,
+    input logic                                                        wr_first,
+    input logic                                                        wr_second,
+    input lgn_lbuf_wr_t                                                beat_first,
+    input lgn_lbuf_wr_t                                                beat_second,
+    input logic                                                        slot0_valid_q,
+    input logic                                                        slot0_final_q,
+    input logic                                                        slot1_valid_q,
+    input logic                                                        hdr_valid_q,
+    input lgn_slice_req_t                                              hdr_q,
+    input logic           [NUM_PORTS*NUM_CLASSES-1:0][     OWED_W-1:0] owed_q,
+    input logic           [NUM_PORTS*NUM_CLASSES-1:0][        TRK_W:0] rsv_q,
+    input logic           [          NUM_CLASSES-1:0][        TRK_W:0] rsv_total_q,
+    input logic           [NUM_PORTS*NUM_CLASSES-1:0]                  fire_gnt,
+    input logic           [NUM_PORTS*NUM_CLASSES-1:0]                  consume,
+    input logic                                                        credited,
+    input logic                                                        req_cls,
+    input logic           [          NUM_CLASSES-1:0]                  owed_any,
+    input logic           [          NUM_CLASSES-1:0]                  admit_ok,
+    input logic                                                        maint_ok
 );
 
   localparam int unsigned NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
@@ -151,9 +151,7 @@ module lgn_ingress_chk
   // An earlier bubble would cost the requests more than one cycle in MT_WAIT + 1
   for (genvar back = 1; back < MT_WAIT; back++) begin : g_mt_wait
     a_mt_force_late :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) mt_force |-> $past(
-        mt_blocked, back
-    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) mt_force |-> $past(mt_blocked, back));
   end
 
   // QUEUES NEVER REFUSE
@@ -303,7 +301,7 @@ module lgn_ingress_chk
       wr_head_q  <= '0;
       wr_count_q <= '0;
     end else begin
-      wr_head_q  <= wr_head_q + WR_PTR_W'(wr_pop);
+      wr_head_q <= wr_head_q + WR_PTR_W'(wr_pop);
       wr_count_q <= wr_count_q - WR_COUNT_W'(wr_pop) + WR_COUNT_W'(wr_first) +
           WR_COUNT_W'(wr_second);
     end
