@@ -1,4 +1,4 @@
-// Assertions on the distributor handshakes, request framing and response return.
+// Assertions on the distributor handshakes, request framing, admission and response return.
 // verilator lint_off UNUSEDSIGNAL
 // A checker takes whole channel structures and reads only some of their fields.
 module lgn_dist_chk
@@ -25,12 +25,15 @@ module lgn_dist_chk
     input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  dist_slice_rsp_pop_o,
     input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rej_valid_i,
     input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  dist_slice_rej_pop_o,
+    input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_dist_rej_room_i,
     input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_i,
     input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_o,
     input logic           [NUM_SLICES-1:0]                                 slice_dist_sweep_done_i,
 
     // INTERNAL STATE
-    input logic           [ NUM_PORTS-1:0]                                 port_fifo_ready
+    input logic           [ NUM_PORTS-1:0]                                 port_fifo_ready,
+    input logic           [NUM_SLICES-1:0][NUM_PORTS-1:0]                  slice_req,
+    input logic           [ NUM_PORTS-1:0]                                 port_pop
 );
 
   // A refusal at the head of its slice's queue waits for at most the heads of the other
@@ -39,6 +42,12 @@ module lgn_dist_chk
   // so only one more data turn fits among the seven.
   localparam int unsigned REJ_WAIT_LIMIT = 13;
   localparam int unsigned REJ_WAIT_W = $clog2(REJ_WAIT_LIMIT + 1);
+
+  // A header that competes for a slice with ready held high waits for the other seven
+  // ports once each, two transfers a turn. A second beat in progress at the start belongs
+  // to a port that has had its turn, so it costs no more than that turn would.
+  localparam int unsigned REQ_WAIT_LIMIT = 2 * (NUM_PORTS - 1);
+  localparam int unsigned REQ_WAIT_W = $clog2(REQ_WAIT_LIMIT + 2);
 
   logic [NUM_SLICES-1:0] slice_fire;
   logic [NUM_PORTS-1:0] port_rsp_fire;
@@ -50,6 +59,8 @@ module lgn_dist_chk
   logic [NUM_PORTS-1:0][RID_W-1:0] port_open_rid_q;
   logic [NUM_PORTS-1:0] port_pop_open_q;
   logic [NUM_PORTS-1:0][SLICE_W-1:0] port_pop_slice_q;
+  logic [NUM_SLICES-1:0] slice_load_q;  // the register took a transfer or emptied
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_room_q;
 
   assign slice_fire = dist_slice_req_valid_o & slice_dist_req_ready_i;
 
@@ -100,7 +111,11 @@ module lgn_dist_chk
       port_open_rid_q <= '0;
       port_pop_open_q <= '0;
       port_pop_slice_q <= '0;
+      slice_load_q <= '0;
+      slice_room_q <= '0;
     end else begin
+      slice_load_q <= ~dist_slice_req_valid_o | slice_dist_req_ready_i;
+      slice_room_q <= slice_dist_rej_room_i;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         // A slice request ends at last or at its second transfer.
         if (slice_fire[slice]) begin
@@ -160,6 +175,41 @@ module lgn_dist_chk
         dist_slice_req_o[slice].req.opcode,
         dist_slice_req_o[slice].req.part
     ));
+
+    // REQUEST ADMISSION
+    // A header newly in the register was granted in the last cycle, with the slice's room
+    // for its port.
+    a_header_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dist_slice_req_valid_o[slice] && !slice_open_q[slice] && slice_load_q[slice] |->
+        slice_room_q[slice][dist_slice_req_o[slice].port]);
+
+    // The second beat takes the register in the cycle its header leaves.
+    a_second_beat :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slice_fire[slice] && !slice_open_q[slice] && !dist_slice_req_o[slice].req.last |=>
+        dist_slice_req_valid_o[slice] && dist_slice_req_o[slice].port == $past(
+        dist_slice_req_o[slice].port
+    ));
+
+    // Counted in the cycles in which the slice has ready and room for the waiting header
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_req_wait
+      logic [REQ_WAIT_W-1:0] wait_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          wait_q <= '0;
+        end else if (!slice_req[slice][port] || !slice_dist_req_ready_i[slice] || port_pop[port]) begin
+          wait_q <= '0;
+        end else if (wait_q != '1) begin
+          wait_q <= wait_q + 1'b1;
+        end
+      end
+
+      a_req_wait :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          wait_q <= REQ_WAIT_W'(REQ_WAIT_LIMIT));
+    end
 
     // RESPONSE POPS
     a_pop_valid :
@@ -268,8 +318,11 @@ bind lgn_dist lgn_dist_chk u_lgn_dist_chk (
     .dist_slice_rsp_pop_o   (dist_slice_rsp_pop_o),
     .slice_dist_rej_valid_i (slice_dist_rej_valid_i),
     .dist_slice_rej_pop_o   (dist_slice_rej_pop_o),
+    .slice_dist_rej_room_i  (slice_dist_rej_room_i),
     .slice_dist_grant_i     (slice_dist_grant_i),
     .dist_slice_claim_o     (dist_slice_claim_o),
     .slice_dist_sweep_done_i(slice_dist_sweep_done_i),
-    .port_fifo_ready        (u_rsp.port_fifo_ready)
+    .port_fifo_ready        (u_rsp.port_fifo_ready),
+    .slice_req              (slice_req),
+    .port_pop               (port_pop)
 );
