@@ -54,6 +54,7 @@ all_tasks=(
   "formal/credit/credit.sby owed proved"
   "formal/credit/credit.sby reserve proved"
   "formal/dist/dist.sby rsp proved"
+  "formal/dist/dist.sby req proved"
   "formal/credit/credit.sby bounded bounded"
   "formal/slice/slice.sby quota bounded"
   "formal/slice/slice.sby cover covered"
