@@ -17,6 +17,7 @@ module lgn_slice_env_fv
     input logic           [NUM_PORTS-1:0]                  dist_slice_rsp_pop_i,
     input logic           [NUM_PORTS-1:0]                  slice_dist_rej_valid_o,
     input logic           [NUM_PORTS-1:0]                  dist_slice_rej_pop_i,
+    input logic           [NUM_PORTS-1:0]                  slice_dist_rej_room_o,
     input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_i,
 
     // AXI4 MEMORY
@@ -47,6 +48,7 @@ module lgn_slice_env_fv
   logic [$clog2(NUM_PORTS*NUM_CLASSES)-1:0] credit_pair_q;  // pair and credit of the header
   logic           credited_q;
   logic [NUM_PORTS-1:0] rsp_lock_q;  // the port has taken the first beat of a data response
+  logic [NUM_PORTS-1:0] rej_room_q;
   logic           r_wait_q;
   lgn_axi_r_t     r_q;
   logic           b_wait_q;
@@ -100,6 +102,7 @@ module lgn_slice_env_fv
       credited_q    <= 1'b0;
       claim_count_q <= '0;
       rsp_lock_q    <= '0;
+      rej_room_q    <= '0;
       r_wait_q      <= 1'b0;
       r_q           <= '0;
       b_wait_q      <= 1'b0;
@@ -124,6 +127,7 @@ module lgn_slice_env_fv
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
         claim_count_q[pair] <= claim_kept[pair] + CLAIM_COUNT_W'(claim[pair]);
       end
+      rej_room_q <= slice_dist_rej_room_o;
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (dist_slice_rsp_pop_i[port]) begin
           rsp_lock_q[port] <= !slice_dist_rsp_o[port].last;
@@ -181,6 +185,11 @@ module lgn_slice_env_fv
       // payload is read only with valid.
       if (second_q && dist_slice_req_valid_i) begin
         `LGN_RULE(dist_slice_req_i.port == second_port_q);
+      end
+      // A new header was granted in the cycle before, and only while the slice had room
+      // to refuse it. A held header and a second transfer need no room.
+      if (req_header && !req_wait_q) begin
+        `LGN_RULE(rej_room_q[dist_slice_req_i.port]);
       end
       // The header's fields are decoded before the distributor's slice register
       if (!second_q && dist_slice_req_valid_i) begin

@@ -147,6 +147,7 @@ module lgn_slice_flush_fv
   lgn_rsp_t     [  NUM_PORTS-1:0]                  slice_dist_rsp;
   logic         [  NUM_PORTS-1:0]                  slice_dist_rej_valid;
   lgn_rej_t     [  NUM_PORTS-1:0]                  slice_dist_rej;
+  logic         [  NUM_PORTS-1:0]                  slice_dist_rej_room;
   logic         [  NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant;
   logic                                            slice_mem_ar_valid;
   lgn_axi_ax_t                                     slice_mem_ar;
@@ -181,6 +182,7 @@ module lgn_slice_flush_fv
       .slice_dist_rej_valid_o   (slice_dist_rej_valid),
       .slice_dist_rej_o         (slice_dist_rej),
       .dist_slice_rej_pop_i     ('0),
+      .slice_dist_rej_room_o    (slice_dist_rej_room),
       .dist_slice_claim_i       ('0),
       .slice_dist_grant_o       (slice_dist_grant),
       .slice_mem_ar_valid_o     (slice_mem_ar_valid),

@@ -278,6 +278,7 @@ module lgn_slice_fv
   lgn_rsp_t       [NUM_PORTS-1:0]                  slice_dist_rsp;
   logic           [NUM_PORTS-1:0]                  slice_dist_rej_valid;
   lgn_rej_t       [NUM_PORTS-1:0]                  slice_dist_rej;
+  logic           [NUM_PORTS-1:0]                  slice_dist_rej_room;
   logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant;
   logic                                            slice_mem_ar_valid;
   lgn_axi_ax_t                                     slice_mem_ar;
@@ -309,6 +310,7 @@ module lgn_slice_fv
       .slice_dist_rej_valid_o   (slice_dist_rej_valid),
       .slice_dist_rej_o         (slice_dist_rej),
       .dist_slice_rej_pop_i     (rej_pop),
+      .slice_dist_rej_room_o    (slice_dist_rej_room),
       .slice_dist_grant_o       (slice_dist_grant),
       .dist_slice_claim_i       (dist_claim),
       .slice_mem_ar_valid_o     (slice_mem_ar_valid),
@@ -383,6 +385,7 @@ module lgn_slice_fv
       .rsp_pop_o  (script_rsp_pop),
       .rej_valid_i(slice_dist_rej_valid),
       .rej_pop_o  (script_rej_pop),
+      .rej_room_i (slice_dist_rej_room),
       .claim_o    (script_claim),
       .ar_valid_i (slice_mem_ar_valid && (!open || fixed_mem)),
       .ar_i       (slice_mem_ar),
@@ -430,6 +433,7 @@ module lgn_slice_fv
       .dist_slice_rsp_pop_i     (rsp_pop),
       .slice_dist_rej_valid_o   (slice_dist_rej_valid),
       .dist_slice_rej_pop_i     (rej_pop),
+      .slice_dist_rej_room_o    (slice_dist_rej_room),
       .dist_slice_claim_i       (dist_claim),
       .slice_mem_r_ready_o      (slice_mem_r_ready),
       .mem_slice_r_valid_i      (mem_r_valid),

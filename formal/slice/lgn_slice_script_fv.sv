@@ -25,6 +25,7 @@ module lgn_slice_script_fv
     output logic           [NUM_PORTS-1:0] rsp_pop_o,
     input  logic           [NUM_PORTS-1:0] rej_valid_i,
     output logic           [NUM_PORTS-1:0] rej_pop_o,
+    input  logic           [NUM_PORTS-1:0] rej_room_i,
     output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] claim_o,
 
     // AXI4 MEMORY
@@ -93,17 +94,32 @@ module lgn_slice_script_fv
 
   // REQUESTS
   // A credited header is claimed in the first cycle that it is due and offered from the
-  // next, as the distributor claims at the port handshake ahead of the slice.
-  logic [6:0] now;
-  logic       due;
-  logic       offer;
-  logic       credited_header;
-  logic       claimed_q;
+  // next, as the distributor claims at the port handshake ahead of the slice. A header is
+  // first offered only after a cycle with refusal room for its port, as the distributor
+  // grants it, and then held until taken.
+  logic [6:0]           now;
+  logic                 due;
+  logic                 offer;
+  logic                 credited_header;
+  logic                 claimed_q;
+  logic                 held_q;
+  logic [NUM_PORTS-1:0] room_q;
 
   assign now   = cycle_i - 7'(FIRST);
   assign due   = cycle_i >= 7'(FIRST) && entry.valid && now >= entry.cycle;
   assign credited_header = !entry.second && req_o.req.credited;
-  assign offer = due && (!credited_header || claimed_q);
+  assign offer = due && (!credited_header || claimed_q) &&
+      (entry.second || held_q || room_q[entry.port]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+      room_q <= '0;
+    end else begin
+      held_q <= offer && !req_ready_i;
+      room_q <= rej_room_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

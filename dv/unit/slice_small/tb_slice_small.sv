@@ -39,6 +39,7 @@ module tb_slice_small
   logic           [  NUM_PORTS-1:0]                  refusal_valid;
   lgn_rej_t       [  NUM_PORTS-1:0]                  refusal;
   logic           [  NUM_PORTS-1:0]                  refusal_pop;
+  logic           [  NUM_PORTS-1:0]                  refusal_room;
   logic           [  NUM_PORTS-1:0][NUM_CLASSES-1:0] grant;
   logic                                              ar_valid;
   logic                                              ar_ready;
@@ -83,6 +84,7 @@ module tb_slice_small
       .slice_dist_rej_valid_o   (refusal_valid),
       .slice_dist_rej_o         (refusal),
       .dist_slice_rej_pop_i     (refusal_pop),
+      .slice_dist_rej_room_o    (refusal_room),
       .slice_dist_grant_o       (grant),
       .dist_slice_claim_i       ('0),
       .slice_mem_ar_valid_o     (ar_valid),
@@ -277,10 +279,11 @@ module tb_slice_small
 
   logic [NUM_PORTS-1:0]      response_lock;
   logic [NUM_PORTS-1:0][2:0] refusal_run;
+  logic                      hold_refusals = 1'b0;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      refusal_pop[port] = refusal_valid[port] && !response_lock[port] &&
+      refusal_pop[port] = refusal_valid[port] && !hold_refusals && !response_lock[port] &&
           !(response_valid[port] && refusal_run[port] == 3'(REJ_RUN));
       response_pop[port] = response_valid[port] && !refusal_pop[port];
     end
@@ -360,15 +363,22 @@ module tb_slice_small
   end
 
   // PORT DRIVER
+  // A header is presented only after a cycle in which its port had refusal room, as the
+  // distributor grants it in that cycle and loads it into its slice register.
   logic request_taken;
+  logic [NUM_PORTS-1:0] room_before;
 
-  always @(posedge clk) request_taken <= request_valid && request_ready;
+  always @(posedge clk) begin
+    request_taken <= request_valid && request_ready;
+    room_before   <= refusal_room;
+  end
 
   task automatic send_beat(input lgn_req_t beat, input bit header);
     request = '0;
     request.req = beat;
     if (header) begin
       request.decode = decode_of_header(beat.addr[OFFSET_W-1:0], beat.len, beat.opcode, beat.part);
+      while (!room_before[request.port]) @(negedge clk);
     end
     request_valid = 1'b1;
     do @(negedge clk); while (!request_taken);
@@ -658,6 +668,54 @@ module tb_slice_small
     end
   endtask
 
+  // Refusals of port 0 are not taken while it sends illegal requests. The first two are
+  // refused, and the third header must wait for refusal room until one is taken.
+  task automatic refusals_held();
+    logic [LINE_ADDR_W-1:0] line;
+    logic                   third_sent;
+    longint unsigned        release_cycle;
+    longint unsigned        sent_cycle;
+
+    line = make_line(2, 1);
+
+    step = "two refusals held";
+    hold_refusals = 1'b1;
+    for (int unsigned rid = 1; rid <= 3; rid++) ingress_errors.push_back(ERR_REQ_PART);
+    send_read(line, NUM_PARTS, 1);
+    send_read(line, NUM_PARTS, 2);
+    wait_cycles(4);
+    if (refusal_room[0]) fail("refusal room with two refusals queued");
+
+    step = "third request";
+    third_sent = 1'b0;
+    fork
+      begin
+        send_read(line, NUM_PARTS, 3);
+        third_sent = 1'b1;
+        sent_cycle = cycle;
+      end
+      begin
+        wait_cycles(12);
+        if (third_sent) fail("third request taken without refusal room");
+        release_cycle = cycle;
+        hold_refusals = 1'b0;
+      end
+    join
+    if (sent_cycle <= release_cycle) begin
+      fail($sformatf("third request taken at cycle %0d, refusals released at cycle %0d",
+                     sent_cycle, release_cycle));
+    end
+
+    step = "answers";
+    for (int unsigned rid = 1; rid <= 3; rid++) expect_refusal(rid, RSP_ERROR);
+    wait_cycles(10);
+    if (ingress_errors.size() != 0) begin
+      fail($sformatf("%0d ingress error events missing", ingress_errors.size()));
+    end
+    $display("refusals released at cycle %0d, third request taken by cycle %0d", release_cycle,
+             sent_cycle);
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "slice_small_clean_slow_b";
@@ -687,6 +745,7 @@ module tb_slice_small
       "slice_small_clean_slow_b": clean_slow_b();
       "slice_small_clean_slow_r": clean_slow_r();
       "slice_small_refusal": refused_requests();
+      "slice_small_refusal_room": refusals_held();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(20);
