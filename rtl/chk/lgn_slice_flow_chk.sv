@@ -16,6 +16,7 @@ module lgn_slice_flow_chk
     input logic           [NUM_PORTS-1:0]                  slice_dist_rsp_valid_o,
     input lgn_rsp_t       [NUM_PORTS-1:0]                  slice_dist_rsp_o,
     input logic           [NUM_PORTS-1:0]                  dist_slice_rsp_pop_i,
+    input logic           [NUM_PORTS-1:0]                  slice_dist_rej_room_o,
     input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] slice_dist_grant_o,
     input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0] dist_slice_claim_i,
 
@@ -25,6 +26,9 @@ module lgn_slice_flow_chk
     input lgn_trk_attr_t                                 ing_trk_alloc_attr,
     input logic                                          ing_mt_alloc_gnt,
     input logic          [               TRACKERS-1:0]   trk_ing_free,
+    input logic                                          sweep_done,
+    input logic                                          mt_alloc_req,
+    input logic                                          mt_alloc_open,  // a tracker is left to maintenance
 
     // INGRESS STATE
     input logic                                          retry_decided,
@@ -69,6 +73,49 @@ module lgn_slice_flow_chk
   always_ff @(posedge clk_i) begin
     if (req_fire && !mid_q) begin
       hdr_q <= dist_slice_req_i;
+    end
+  end
+
+  // REFUSAL ROOM
+  // A header is new when it was not held at the slice in the cycle before
+  logic                 req_wait_q;
+  logic [NUM_PORTS-1:0] room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_wait_q <= 1'b0;
+      room_q     <= '0;
+    end else begin
+      req_wait_q <= dist_slice_req_valid_i && !slice_dist_req_ready_o;
+      room_q     <= slice_dist_rej_room_o;
+    end
+  end
+
+  // MAINTENANCE WAITS
+  // Maintenance that could take a tracker is kept from the allocation port by a completed
+  // request for at most MT_WAIT cycles in a row. Ready then drops for one cycle, and for
+  // no other reason once the sweep is done.
+  localparam int unsigned MT_WAIT = 2;
+
+  logic       mt_kept;
+  logic       mt_take;
+  logic [1:0] mt_run_q;
+  logic       ready_due_q;
+
+  assign mt_kept = mt_alloc_req && mt_alloc_open && req_complete;
+  assign mt_take = mt_kept && mt_run_q == 2'(MT_WAIT - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mt_run_q    <= '0;
+      ready_due_q <= 1'b0;
+    end else begin
+      if (!mt_kept) begin
+        mt_run_q <= '0;
+      end else if (mt_run_q != '1) begin
+        mt_run_q <= mt_run_q + 2'd1;
+      end
+      ready_due_q <= sweep_done && !mt_take;
     end
   end
 
@@ -209,6 +256,17 @@ module lgn_slice_flow_chk
     end
   end
 
+  // REQUEST PROPERTIES
+  a_header_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dist_slice_req_valid_i && !mid_q && !req_wait_q |-> room_q[dist_slice_req_i.port]);
+
+  a_maint_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mt_kept |-> mt_run_q < 2'(MT_WAIT));
+
+  a_ready_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_dist_req_ready_o == ready_due_q);
+
   // CREDIT PROPERTIES
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
     // The slice queues a claim result for every credited request in flight
@@ -298,6 +356,7 @@ bind lgn_slice lgn_slice_flow_chk #(
     .slice_dist_rsp_valid_o(slice_dist_rsp_valid_o),
     .slice_dist_rsp_o      (slice_dist_rsp_o),
     .dist_slice_rsp_pop_i  (dist_slice_rsp_pop_i),
+    .slice_dist_rej_room_o (slice_dist_rej_room_o),
     .slice_dist_grant_o    (slice_dist_grant_o),
     .dist_slice_claim_i    (dist_slice_claim_i),
     .ing_trk_alloc_valid   (ing_trk_alloc_valid),
@@ -305,6 +364,9 @@ bind lgn_slice lgn_slice_flow_chk #(
     .ing_trk_alloc_attr    (ing_trk_alloc_attr),
     .ing_mt_alloc_gnt      (ing_mt_alloc_gnt),
     .trk_ing_free          (trk_ing_free),
+    .sweep_done            (u_ingress.mt_ing_sweep_done_i),
+    .mt_alloc_req          (u_ingress.mt_ing_alloc_req_i),
+    .mt_alloc_open         (u_ingress.maint_ok && u_ingress.free_any),
     .retry_decided         (u_ingress.rej_push && u_ingress.rej_entry.rtype == RSP_RETRY),
     .error_decided         (u_ingress.rej_push && u_ingress.rej_entry.rtype == RSP_ERROR),
     .fire                  (u_ingress.u_credit.fire_gnt),
