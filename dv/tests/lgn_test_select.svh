@@ -34,6 +34,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_rsp_contend rsp_contend;
   lgn_test_rsp_reject_load rsp_reject_load;
   lgn_test_rsp_reject_path rsp_reject_path;
+  lgn_test_rsp_reject_maint rsp_reject_maint;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -213,6 +214,10 @@ function automatic lgn_test lgn_select_test(string name);
     "rsp_path_reads", "rsp_path_writes", "rsp_path_retry", "rsp_path_walk", "rsp_path_scrub": begin
       rsp_reject_path = new(name, name.substr(9, name.len() - 1));
       test = rsp_reject_path;
+    end
+    "rsp_reject_maint_write", "rsp_reject_maint_read": begin
+      rsp_reject_maint = new(name, name.substr(17, name.len() - 1));
+      test = rsp_reject_maint;
     end
     default: test = null;
   endcase
