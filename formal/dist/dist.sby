@@ -13,14 +13,14 @@ rsp_cover: vcd off
 req: mode prove
 req: depth 2
 req_cover: mode cover
-req_cover: depth 24
+req_cover: depth 20
 req_cover: vcd off
 
 [engines]
 rsp: smtbmc bitwuzla
 rsp_cover: smtbmc --stbv yices
 req: smtbmc bitwuzla
-req_cover: smtbmc --stbv yices
+req_cover: smtbmc bitwuzla
 
 [script]
 rsp: read_slang lgn_pkg.sv lgn_rr_arb.sv lgn_fifo.sv lgn_dist_rsp.sv lgn_dist_rsp_fv.sv --top lgn_dist_rsp_fv
