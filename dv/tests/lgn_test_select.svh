@@ -33,6 +33,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_rsp_reject rsp_reject;
   lgn_test_rsp_contend rsp_contend;
   lgn_test_rsp_reject_load rsp_reject_load;
+  lgn_test_rsp_reject_room rsp_reject_room;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -208,6 +209,10 @@ function automatic lgn_test lgn_select_test(string name);
     "rsp_reject_load": begin
       rsp_reject_load = new(name);
       test = rsp_reject_load;
+    end
+    "rsp_reject_room_error", "rsp_reject_room_hit": begin
+      rsp_reject_room = new(name, name.substr(16, name.len() - 1));
+      test = rsp_reject_room;
     end
     default: test = null;
   endcase

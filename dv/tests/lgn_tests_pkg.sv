@@ -36,6 +36,7 @@ package lgn_tests_pkg;
   `include "lgn_test_rsp_reject.svh"
   `include "lgn_test_rsp_contend.svh"
   `include "lgn_test_rsp_reject_load.svh"
+  `include "lgn_test_rsp_reject_room.svh"
 `ifdef LGN_PERF_TESTS
   `include "perf/lgn_perf_select.svh"
 `endif
