@@ -12,6 +12,7 @@ class lgn_test_rsp_reject_room extends lgn_test;
   localparam int unsigned RESIDENT = 4;
   localparam int unsigned SET_BASE = 64;
   localparam int unsigned FRESH_SET_BASE = 160;
+  localparam int unsigned STREAM_DEPTH = 8;  // reads the flooding port keeps open when busy
 
   typedef struct {
     int unsigned count;
@@ -21,7 +22,11 @@ class lgn_test_rsp_reject_room extends lgn_test;
   } summary_t;
 
   string variant;
+  string probe_kind;
+  bit busy;  // the flooding port also takes read hits of another slice
   int unsigned slice;
+  int unsigned stream_slice;
+  lgn_hit_stream stream;
   int unsigned flood_port;
   int unsigned probe_port;
   line_addr_t resident[$];
@@ -38,6 +43,8 @@ class lgn_test_rsp_reject_room extends lgn_test;
   function new(string name, string variant);
     super.new(name);
     this.variant = variant;
+    busy = variant.len() > 5 && variant.substr(0, 4) == "busy_";
+    probe_kind = busy ? variant.substr(5, variant.len() - 1) : variant;
   endfunction
 
   function line_addr_t fresh_line();
@@ -54,7 +61,7 @@ class lgn_test_rsp_reject_room extends lgn_test;
   endfunction
 
   function lgn_tb_request probe_request();
-    if (variant == "hit")
+    if (probe_kind == "hit")
       return lgn_tb_request::make_read(
           lgn_env::addr_of(resident[lgn_random::range(0, RESIDENT - 1)]), 63, 0);
     return illegal_request();
@@ -84,7 +91,7 @@ class lgn_test_rsp_reject_room extends lgn_test;
   virtual task run();
     int unsigned ports[$];
     int unsigned reads_before;
-    if (variant != "error" && variant != "hit") begin
+    if (probe_kind != "error" && probe_kind != "hit") begin
       fail($sformatf("unknown variant %s", variant));
       return;
     end
@@ -97,12 +104,16 @@ class lgn_test_rsp_reject_room extends lgn_test;
     lgn_test_rsp_retry::shuffled(lgn_pkg::NUM_PORTS, ports);
     flood_port = ports[0];
     probe_port = ports[1];
+    stream_slice = (slice + lgn_random::range(1, lgn_pkg::NUM_SLICES - 1)) % lgn_pkg::NUM_SLICES;
     alone = empty_summary();
     beside = empty_summary();
 
     env.wait_ready();
     lgn_report::info($sformatf("%s probes from port %0d, ERROR flood from port %0d, slice %0d",
-                               variant, probe_port, flood_port, slice));
+                               probe_kind, probe_port, flood_port, slice));
+    if (busy)
+      lgn_report::info($sformatf("port %0d also takes read hits of slice %0d", flood_port,
+                                 stream_slice));
 
     // Resident lines
     for (int unsigned set = 0; set < RESIDENT; set++) begin
@@ -110,7 +121,20 @@ class lgn_test_rsp_reject_room extends lgn_test;
       resident.push_back(line);
       env.port[probe_port].send(lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0));
     end
+    stream = new();
+    stream.port = flood_port;
+    stream.slice = stream_slice;
+    stream.depth = STREAM_DEPTH;
+    stream.one_beat = 0;
+    if (busy) begin
+      for (int unsigned set = 0; set < RESIDENT; set++) begin
+        line_addr_t line = env.line_in(stream_slice, SET_BASE + set, 0);
+        stream.lines.push_back(line);
+        env.port[flood_port].send(lgn_tb_request::make_read(lgn_env::addr_of(line), 63, 0));
+      end
+    end
     env.port[probe_port].wait_idle();
+    env.port[flood_port].wait_idle();
     env.wait_memory_quiet(100);
     reads_before = memory_reads();
 
@@ -132,11 +156,19 @@ class lgn_test_rsp_reject_room extends lgn_test;
     flood_end = env.cycle;
     if (lgn_report::finish_requested) return;
     env.wait_ports_idle(2000);
+    stream.top_up(env);
 
     if (memory_reads() != reads_before)
       fail($sformatf("%0d memory reads after loading, every probe read should hit",
                      memory_reads() - reads_before));
     report_flood();
+    if (busy) begin
+      lgn_report::info($sformatf("port %0d: %0d read hits of slice %0d beside the flood",
+                                 flood_port, stream.hits, stream_slice));
+      if (stream.hits == 0 || stream.retried() != 0)
+        fail($sformatf("port %0d: %0d read hits of slice %0d, %0d retried", flood_port,
+                       stream.hits, stream_slice, stream.retried()));
+    end
     lgn_report::info($sformatf("beside the flood: %s, bound T0 + %0d = %0d",
                                describe_summary(beside), FLOOD_ALLOWANCE,
                                alone.longest + FLOOD_ALLOWANCE));
@@ -144,7 +176,9 @@ class lgn_test_rsp_reject_room extends lgn_test;
 
   // Illegal requests to the slice as fast as the port takes them
   task flood();
+    stream.running = busy;
     while (flooding) begin
+      stream.top_up(env);
       while (env.port[flood_port].pending.size() < 2) begin
         lgn_tb_request request = illegal_request();
         env.port[flood_port].send(request);
@@ -152,7 +186,7 @@ class lgn_test_rsp_reject_room extends lgn_test;
       end
       env.wait_cycles(1);
     end
-    env.port[flood_port].pending.delete();
+    stream.running = 0;
   endtask
 
   // One probe at a time, a random gap after each answer. The answer is the first response
@@ -162,7 +196,7 @@ class lgn_test_rsp_reject_room extends lgn_test;
       lgn_tb_request request = probe_request();
       longint answer;
       longint wait_cycles;
-      lgn_rsp_type_e wanted = (variant == "hit") ? RSP_DATA : RSP_ERROR;
+      lgn_rsp_type_e wanted = (probe_kind == "hit") ? RSP_DATA : RSP_ERROR;
       env.port[probe_port].send(request);
       while (request.accept_cycle < 0 || (request.first_beat_cycle < 0 && !request.done)) begin
         env.wait_cycles(1);

@@ -210,7 +210,8 @@ function automatic lgn_test lgn_select_test(string name);
       rsp_reject_load = new(name);
       test = rsp_reject_load;
     end
-    "rsp_reject_room_error", "rsp_reject_room_hit": begin
+    "rsp_reject_room_error", "rsp_reject_room_hit", "rsp_reject_room_busy_error",
+        "rsp_reject_room_busy_hit": begin
       rsp_reject_room = new(name, name.substr(16, name.len() - 1));
       test = rsp_reject_room;
     end
