@@ -13,6 +13,8 @@ class lgn_test_rsp_reject_room extends lgn_test;
   localparam int unsigned SET_BASE = 64;
   localparam int unsigned FRESH_SET_BASE = 160;
   localparam int unsigned STREAM_DEPTH = 8;  // reads the flooding port keeps open when busy
+  localparam int unsigned SPLIT_PERCENT = 35;  // of the split flood sent to the other slice
+  localparam int unsigned SLOW_READY_PERCENT = 50;
 
   typedef struct {
     int unsigned count;
@@ -23,7 +25,10 @@ class lgn_test_rsp_reject_room extends lgn_test;
 
   string variant;
   string probe_kind;
-  bit busy;  // the flooding port also takes read hits of another slice
+  // Flood modes: busy also takes read hits of another slice, split sends part of the flood
+  // to another slice, slow holds the flooding port's response ready low half the time
+  string mode;
+  bit busy;
   int unsigned slice;
   int unsigned stream_slice;
   lgn_hit_stream stream;
@@ -43,19 +48,27 @@ class lgn_test_rsp_reject_room extends lgn_test;
   function new(string name, string variant);
     super.new(name);
     this.variant = variant;
-    busy = variant.len() > 5 && variant.substr(0, 4) == "busy_";
-    probe_kind = busy ? variant.substr(5, variant.len() - 1) : variant;
+    mode = "";
+    probe_kind = variant;
+    for (int index = 0; index < variant.len(); index++) begin
+      if (variant[index] == "_") begin
+        mode = variant.substr(0, index - 1);
+        probe_kind = variant.substr(index + 1, variant.len() - 1);
+        break;
+      end
+    end
+    busy = mode == "busy";
   endfunction
 
-  function line_addr_t fresh_line();
-    line_addr_t line = env.line_in(slice, FRESH_SET_BASE + next_set % 64, 0, 16384 + next_set);
+  function line_addr_t fresh_line(int unsigned target);
+    line_addr_t line = env.line_in(target, FRESH_SET_BASE + next_set % 64, 0, 16384 + next_set);
     next_set++;
     return line;
   endfunction
 
-  function lgn_tb_request illegal_request();
-    lgn_tb_request request =
-        lgn_tb_request::make(4'(lgn_random::range(3, 15)), lgn_env::addr_of(fresh_line()), 0, 0);
+  function lgn_tb_request illegal_request(int unsigned target);
+    lgn_tb_request request = lgn_tb_request::make(
+        4'(lgn_random::range(3, 15)), lgn_env::addr_of(fresh_line(target)), 0, 0);
     request.expect_error = 1'b1;
     return request;
   endfunction
@@ -64,7 +77,7 @@ class lgn_test_rsp_reject_room extends lgn_test;
     if (probe_kind == "hit")
       return lgn_tb_request::make_read(
           lgn_env::addr_of(resident[lgn_random::range(0, RESIDENT - 1)]), 63, 0);
-    return illegal_request();
+    return illegal_request(slice);
   endfunction
 
   static function summary_t empty_summary();
@@ -91,7 +104,8 @@ class lgn_test_rsp_reject_room extends lgn_test;
   virtual task run();
     int unsigned ports[$];
     int unsigned reads_before;
-    if (probe_kind != "error" && probe_kind != "hit") begin
+    if ((probe_kind != "error" && probe_kind != "hit") ||
+        (mode != "" && mode != "busy" && mode != "split" && mode != "slow")) begin
       fail($sformatf("unknown variant %s", variant));
       return;
     end
@@ -114,6 +128,12 @@ class lgn_test_rsp_reject_room extends lgn_test;
     if (busy)
       lgn_report::info($sformatf("port %0d also takes read hits of slice %0d", flood_port,
                                  stream_slice));
+    if (mode == "split")
+      lgn_report::info($sformatf("%0d%% of the flood goes to slice %0d", SPLIT_PERCENT,
+                                 stream_slice));
+    if (mode == "slow")
+      lgn_report::info($sformatf("port %0d response ready %0d%% during the flood", flood_port,
+                                 SLOW_READY_PERCENT));
 
     // Resident lines
     for (int unsigned set = 0; set < RESIDENT; set++) begin
@@ -177,16 +197,19 @@ class lgn_test_rsp_reject_room extends lgn_test;
   // Illegal requests to the slice as fast as the port takes them
   task flood();
     stream.running = busy;
+    if (mode == "slow") env.port[flood_port].response_ready_percent = SLOW_READY_PERCENT;
     while (flooding) begin
       stream.top_up(env);
       while (env.port[flood_port].pending.size() < 2) begin
-        lgn_tb_request request = illegal_request();
+        lgn_tb_request request = illegal_request(
+            (mode == "split" && lgn_random::percent(SPLIT_PERCENT)) ? stream_slice : slice);
         env.port[flood_port].send(request);
         flood_sent.push_back(request);
       end
       env.wait_cycles(1);
     end
     stream.running = 0;
+    env.port[flood_port].response_ready_percent = 100;
   endtask
 
   // One probe at a time, a random gap after each answer. The answer is the first response

@@ -211,7 +211,8 @@ function automatic lgn_test lgn_select_test(string name);
       test = rsp_reject_load;
     end
     "rsp_reject_room_error", "rsp_reject_room_hit", "rsp_reject_room_busy_error",
-        "rsp_reject_room_busy_hit": begin
+        "rsp_reject_room_busy_hit", "rsp_reject_room_split_error", "rsp_reject_room_slow_error",
+        "rsp_reject_room_slow_hit": begin
       rsp_reject_room = new(name, name.substr(16, name.len() - 1));
       test = rsp_reject_room;
     end
