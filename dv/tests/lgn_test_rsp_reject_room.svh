@@ -1,6 +1,5 @@
 // Answer time of one port at a slice while another port floods that slice with ERRORs
 class lgn_test_rsp_reject_room extends lgn_test;
-  localparam longint ANSWER_BOUND = 64;  // plus S
   // The slice's round-robin lets at most one one-transfer request of the flooding port go
   // ahead of each probe, so a probe may take this much longer than alone
   localparam longint FLOOD_ALLOWANCE = 2;
