@@ -35,6 +35,7 @@ function automatic lgn_test lgn_select_test(string name);
   lgn_test_rsp_reject_load rsp_reject_load;
   lgn_test_rsp_reject_path rsp_reject_path;
   lgn_test_rsp_reject_maint rsp_reject_maint;
+  lgn_test_rsp_reject_room rsp_reject_room;
   lgn_test test = null;
   case (name)
     "smoke_read_miss", "smoke_read_hit", "smoke_write_hit", "smoke_write_miss",
@@ -218,6 +219,12 @@ function automatic lgn_test lgn_select_test(string name);
     "rsp_reject_maint_write", "rsp_reject_maint_read": begin
       rsp_reject_maint = new(name, name.substr(17, name.len() - 1));
       test = rsp_reject_maint;
+    end
+    "rsp_reject_room_error", "rsp_reject_room_hit", "rsp_reject_room_busy_error",
+        "rsp_reject_room_busy_hit", "rsp_reject_room_split_error", "rsp_reject_room_slow_error",
+        "rsp_reject_room_slow_hit": begin
+      rsp_reject_room = new(name, name.substr(16, name.len() - 1));
+      test = rsp_reject_room;
     end
     default: test = null;
   endcase
