@@ -151,9 +151,12 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        expects DATA for a claim, ERROR for none, and exactly those time-outs and
        ``ERR_REQ_CREDIT`` events in the request record. In ``claim_port_wait`` the
        first credited read is sent 60 to 120 cycles after its pulse and in
-       ``claim_port_edge`` 4088 to 4095 cycles after it. Another port then holds its
-       response ready low for 300 cycles with 24 ERRORs due from the slice, the second
-       grant comes while the first read waits, and the second credited read follows it
+       ``claim_port_edge`` 4088 to 4095 cycles after it. Just before it the owed port
+       sends the slice five illegal requests and holds its response ready low for 300
+       cycles, so the port has no refusal room at the slice and the read waits in the
+       distributor after its handshake. Another port does the same with 24 ERRORs as
+       load beside it. The second grant comes while the first read waits, and the
+       second credited read follows it
        (in ``claim_port_edge`` the second grant comes after the first reservation would
        have been returned). A third credited read must then find no reservation, and
        the wait variant also checks that nothing times out 4097 cycles after the second

@@ -3,6 +3,11 @@ class lgn_test_claim_port extends lgn_test;
   localparam int unsigned WRITE_FILLERS = 58;  // stashes without allocation, B held
   localparam int unsigned READ_FILLERS = 4;  // held fills in the READ reserve
   localparam int unsigned HELD_ERRORS = 24;
+  // The owed port's output buffer and its refusal queue at the slice take the first ERRORs,
+  // and the distributor queue must still take both credited reads behind them. Four are the
+  // fewest that leave the port without refusal room and seven the most that still let the
+  // first read in, so five are sent and the second read also gets its handshake in the hold.
+  localparam int unsigned OWED_ERRORS = 5;
   localparam longint HOLD_CYCLES = 300;  // response ready held low after the first credited offer
   localparam longint CLAIM_LAST = RSV_TIMEOUT - 1;  // latest handshake after the pulse that claims
   localparam longint RETURN_AFTER = RSV_TIMEOUT + 1;  // an unclaimed reservation leaves the pool
@@ -27,6 +32,7 @@ class lgn_test_claim_port extends lgn_test;
   int unsigned filler_port;
   int unsigned held_port;
   int unsigned next_set;
+  lgn_tb_request owed_errors[$];
   longint ar_cycle[line_addr_t];
 
   // CLAIM MODEL
@@ -234,10 +240,22 @@ class lgn_test_claim_port extends lgn_test;
     pulse = env.port[owed_port].grant_cycles[slice][0][$];
   endtask
 
-  // The held port keeps its response ready low with ERRORs of its illegal requests due
-  // from the slice, which holds the credited read in front of the slice after its handshake
+  // The owed port sends the slice illegal requests just before its first credited read
+  // and keeps its response ready low, so their ERRORs stay in its refusal queue at the
+  // slice. The queue then has no room, the slice passes over the port's next header and
+  // the credited read waits in the distributor after its handshake until the hold ends.
+  // Another port's refusals hold back only that port, so the held port's ERRORs are
+  // there only as load beside it.
   task stall(longint offer);
+    env.port[owed_port].response_ready_percent = 0;
     env.port[held_port].response_ready_percent = 0;
+    for (int unsigned index = 0; index < OWED_ERRORS; index++) begin
+      lgn_tb_request request = lgn_tb_request::make(4'(lgn_random::range(3, 15)),
+                                                    lgn_env::addr_of(fresh_line()), 0, 0);
+      request.not_before = offer - 30;
+      env.port[owed_port].send(request);
+      owed_errors.push_back(request);
+    end
     for (int unsigned index = 0; index < HELD_ERRORS; index++) begin
       lgn_tb_request request = lgn_tb_request::make(4'(lgn_random::range(3, 15)),
                                                     lgn_env::addr_of(fresh_line()), 0, 0);
@@ -245,8 +263,10 @@ class lgn_test_claim_port extends lgn_test;
       env.port[held_port].send(request);
     end
     wait_until(offer + HOLD_CYCLES);
+    env.port[owed_port].response_ready_percent = 100;
     env.port[held_port].response_ready_percent = 100;
     env.port[held_port].wait_idle();
+    foreach (owed_errors[index]) while (!owed_errors[index].done) env.wait_cycles(1);
   endtask
 
   task wait_handshake(lgn_tb_request request, longint limit, string what);
@@ -349,11 +369,12 @@ class lgn_test_claim_port extends lgn_test;
       wait_handshake(second, HOLD_CYCLES + 200, "second credited read");
       if (lgn_report::finish_requested) return;
 
-      // Held port's ERRORs, then a credited read that must find no reservation left
+      // ERRORs of the stall, then a credited read that must find no reservation left
       wait_until(first_pulse + offset + HOLD_CYCLES);
       env.port[held_port].wait_idle();
+      foreach (owed_errors[index]) while (!owed_errors[index].done) env.wait_cycles(1);
       env.wait_cycles(20);
-      check_events(HELD_ERRORS, 0, "after the held port's ERRORs");
+      check_events(HELD_ERRORS + OWED_ERRORS, 0, "after the stall's ERRORs");
       env.regs.clear_record(0, 0);
       events_before = returned + refused;
       extra = lgn_tb_request::make_read(lgn_env::addr_of(fresh_line()), 63, 0);
@@ -382,6 +403,10 @@ class lgn_test_claim_port extends lgn_test;
                      first_pulse, second_pulse, credited[0].handshake, credited[1].handshake,
                      credited[0].handshake - first_pulse, credited[1].handshake - first_pulse,
                      first_read, latency));
+    if (kind != "returned")
+      lgn_report::info($sformatf(
+                       "first read's AR %0d cycles after the second pulse, %0d after its handshake",
+                       first_read - second_pulse, first_read - credited[0].handshake));
     if (kind == "returned") begin
       if (credited[0].handshake - first_pulse < RETURN_AFTER || second_pulse > credited[0].handshake)
         fail("case not reached: the first read's handshake is not after the return of the first reservation with the second one granted");
