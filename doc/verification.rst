@@ -210,11 +210,13 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        going to one slice, and port 0 sends it three reads and then an illegal opcode,
        at sixteen start offsets. ``rsp_reject_flood``: port 0 sends illegal requests to
        every slice in turn beside eight reads in flight, and port 3 sends one now and
-       then. Every test of the top-level bench also judges every RETRY, and every ERROR
-       that the reference model expects for an illegal or badly framed request, against
-       64 + S cycles from its header handshake, with S counted over all eight ports
-       (``judge_answers`` in ``lgn_requester.svh``). An ERROR still missing past the
-       bound fails at that cycle.
+       then. The request path tests (``rsp_path_*``), the refusal room tests
+       (``rsp_reject_room_*``) and the maintenance tests (``rsp_reject_maint_*``) are
+       described in Request path and refusal room below. Every test of the top-level
+       bench also judges every RETRY, and every ERROR that the reference model expects
+       for an illegal or badly framed request, against 64 + S cycles from its header
+       handshake, with S counted over all eight ports (``judge_answers`` in
+       ``lgn_requester.svh``). An ERROR still missing past the bound fails at that cycle.
    * - Hazards
      - ``writeback_hit``, ``chains``, ``chains_evict``, ``same_cycle_miss``,
        ``hot_line``, ``one_way_wait``, ``read_write_one_port``, and the tag
@@ -679,11 +681,13 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        ``tracker_backpressure``, ``tracker_victim_window``, ``tracker_wakes``,
        ``tracker_set_order``, ``tracker_chain_heads``, described below.
    * - Slice at 9 trackers (``dv/unit/slice_small``)
-     - ``slice_small_clean_slow_b``, ``slice_small_clean_slow_r`` and
-       ``slice_small_refusal`` drive one
+     - ``slice_small_clean_slow_b``, ``slice_small_clean_slow_r``,
+       ``slice_small_refusal`` and ``slice_small_refusal_room`` drive one
        ``lgn_slice`` at 4 sets, 2 ways and 9 trackers with the checkers of
        ``rtl/lgn_sim.f`` bound. Requests enter on port 0, and a memory model in the bench
        answers in order, 20 cycles after each AR or last W unless a test holds it longer.
+       As the distributor does, the bench offers a header only after a cycle in which the
+       slice's refusal room flag for its port was high.
        In ``slice_small_clean_slow_b`` a dirty line of partition 3 is cleaned by a clean
        of every line while the memory holds its B for 32,000 cycles, which is longer
        than the 30,000 cycles that ``a_walk_progress`` allows a walk without progress. At
@@ -698,12 +702,213 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        hit. ``slice_small_refusal`` sends an illegal partition alone, beside a waiting
        read miss (its ERROR must come before the miss's DATA) and beside a read hit (the
        hit's DATA beats must stay together), with the refusal lane popped as the
-       distributor does and the three ``ERR_REQ_PART`` events expected. The clean tests
-       fail on a RETRY or ERROR response, and all three on an unexpected error event, a
-       checker assertion or the bench's cycle budget of 50,000 cycles. The top-level bench builds
+       distributor does and the three ``ERR_REQ_PART`` events expected.
+       ``slice_small_refusal_room`` holds the refusals of port 0 so that two queue up,
+       checks that the room flag falls, and sends a third illegal request, which must not
+       be taken until the refusals are released. All three must then get ERROR. The clean
+       tests fail on a RETRY or ERROR response, and every test on an unexpected error
+       event, a checker assertion or the bench's cycle budget of 50,000 cycles. The
+       top-level bench builds
        its slices with 64 trackers, where maintenance keeps two trackers of its own and
        can take free ones, so one write-back does not stop the walk and the top-level
        tests cannot reach this case.
+
+Request path and refusal room
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A RETRY, or an ERROR for an illegal or badly framed request, must come back within
+64 + S cycles of its header handshake, and part of that time goes to the request path in
+front of the slice. The distributor keeps three transfers per port, and each slice
+takes the port heads in round robin. A request therefore waits for at most three turns
+(two transfers ahead of it in its port's FIFO and its own) of at most 7 x 2 + 1 cycles
+each, plus about 5 cycles of fixed latency. A port's header competes for a slice only
+while the slice's refusal room flag for that port is high, which is while the port's
+refusal FIFO holds at most REJ_DEPTH - 2 (1) entries. A port whose refusals are not taken
+therefore holds back only its own requests. Once the sweep is done the ingress keeps
+ready high, except in the cycle after maintenance has been kept from the tracker
+allocation port by completed requests for MT_WAIT (2) cycles in a row.
+
+The bound checkers assert these rules in every test that builds the units:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 54
+
+   * - Checker
+     - Assertion
+     - Checks
+   * - ``lgn_ingress_chk``
+     - ``a_write_slot``, ``a_write_pair``, ``a_slot_order``
+     - No two-beat write is admitted while slot1 still holds a line buffer write
+       (``slot1_valid_q |-> !wr_second``). A second write comes only with a first, and
+       slot1 is valid only behind a valid slot0.
+   * -
+     - ``a_write_final_next``
+     - A head that is not the final write of its request is followed in the next cycle
+       by the final write of the same tracker.
+   * -
+     - ``a_write_depth``, ``a_write_valid``, ``a_write_order``, ``a_write_queued``,
+       ``a_write_queued_trk``
+     - A reference queue of four entries in the checker takes every line buffer write
+       and releases one a cycle. It never holds more than two, the ingress writes the line
+       buffer in exactly the cycles in which the queue holds an entry and writes its head,
+       and the write class queue push comes exactly with a write's final entry, with its
+       tracker.
+   * -
+     - ``a_ready_kept``, ``a_ready_force``, ``a_ready_after_sweep``
+     - Ready is low in the cycle after a cycle without the sweep done or with
+       ``mt_force``, and high in the cycle after any other cycle.
+   * -
+     - ``a_mt_wait_bound``, ``a_mt_force_blocked``, ``a_mt_force_free``,
+       ``g_mt_wait[*].a_mt_force_late``
+     - ``mt_blocked`` for MT_WAIT cycles in a row gives ``mt_force``, which comes only
+       in a blocked cycle, never before MT_WAIT blocked cycles, and is followed by a
+       cycle without a completed request.
+   * -
+     - ``a_rej_room_flag``, ``a_rej_room``
+     - For every port, the room flag equals a refusal count of at most REJ_DEPTH - 2 in
+       every cycle out of reset, and no refusal is pushed into a full refusal FIFO.
+   * - ``lgn_dist_chk``
+     - ``a_header_room``
+     - A header newly loaded into the register of a slice had room for its port in its
+       grant cycle.
+   * -
+     - ``a_second_beat``
+     - A header without ``last`` is followed in the next cycle by a beat of the same
+       port.
+   * -
+     - ``a_req_wait``
+     - For every slice and port, the count of cycles in which the port requests the
+       slice with ready high and is not taken stays at or below 14 (2 x (NUM_PORTS - 1)).
+   * - ``lgn_slice_flow_chk``
+     - ``a_header_room``
+     - A new header comes only after a cycle with room for its port (rule E12 of the
+       slice proofs).
+   * -
+     - ``a_maint_kept``, ``a_ready_drop``
+     - Maintenance that could take a tracker is kept from the allocation port by
+       completed requests for at most 2 cycles in a row. After the sweep, ready is low
+       only in the cycle after that second cycle.
+
+Three groups of top-level tests load the request path of one slice, all at 512 sets,
+each probe judged against 64 + S cycles from its handshake:
+
+- ``rsp_path_reads``, ``_writes``, ``_retry``, ``_walk`` and ``_scrub`` (seeds 811 to
+  815). Ports 1 to 7 stream full-line writes to resident lines in slices A, B and C, and
+  port 0 sends two requests, to A and then to B, and then the probe to C. Each test runs
+  56 trials over four writer patterns: the writers move from A to B to C at swept
+  times, each writer rotates over A, B and C, each write goes to a random one of them,
+  and every writer writes to C. In ``_reads`` port 0 reads A and B and then sends an
+  illegal request to C, and in ``_writes`` it sends full-line writes to A and B before
+  the illegal request. In ``_retry`` 58 reads of C are held behind fills, which takes
+  every READ tracker, so the probe's legal read gets RETRY. Afterwards every retried
+  read is resent with a credit and must finish with DATA. In ``_walk`` a clean of every
+  line runs and in ``_scrub`` the scrubber runs at ``SCRUB.PERIOD`` = 1, and in both
+  port 0 sends all three requests to C.
+- ``rsp_reject_room_error``, ``_hit``, ``_busy_error``, ``_busy_hit``, ``_split_error``,
+  ``_slow_error`` and ``_slow_hit`` (seeds 811 to 817) choose a random slice and two
+  ports, A and B. B first sends 24 single probes to the slice alone, and T0 is the
+  longest answer (ERROR, or the first DATA beat for a hit). A then floods the slice with
+  one-transfer illegal requests as fast as they are accepted, and 120 cycles later B
+  sends 24 more probes, each of which must be answered within T0 + 2 cycles. Every flood
+  request must get ERROR, and every ERROR is judged against 64 + S. In the busy tests A
+  also keeps 8 read hits of another slice open, in the split test 35% of the flood goes
+  to another slice, and in the slow tests A holds its response ready at 50% during the
+  flood.
+- ``rsp_reject_maint_write`` and ``_read`` (seeds 811 and 812, 450,000 cycles) fill one
+  slice with 1,024 dirty lines (16 ways of 64 sets) and time a clean of every line alone
+  (17,298 cycles). The lines are made dirty again, and ports 1 to 7 stream full-line
+  writes, or one-transfer reads of resident lines, to that slice during a second clean of
+  every line. Port 0 sends an illegal request every 35 to 45 cycles (a bad opcode, a bad
+  partition, a range across the line, a write with too few transfers). The clean must end
+  within 16 times its time alone, because the walk gets at least one tag pipeline slot in
+  16 issue cycles, and every line dirty at its start must be written back.
+
+The table gives the worst time of each test on this design and on the design before the
+refusal room flag, to show which tests can fail. Times are in cycles from the handshake,
+and the room tests give B's time beside the flood (T0 is 4 for an ERROR and 14 for a
+hit).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 25 25
+
+   * - Test
+     - Limit
+     - Before the room flag
+     - This design
+   * - ``rsp_reject_contend``
+     - 64 + S (S = 0)
+     - 68 to 69, fails
+     - 46 to 48
+   * - ``rsp_path_reads``
+     - 64 + S
+     - 32
+     - 20
+   * - ``rsp_path_writes``
+     - 64 + S
+     - 26
+     - 17
+   * - ``rsp_path_retry``
+     - 64 + S
+     - 28 (writers' RETRYs 35)
+     - 22 (writers' RETRYs 31)
+   * - ``rsp_path_walk``
+     - 64 + S
+     - 66, 3 of 56 trials over, fails
+     - 45
+   * - ``rsp_path_scrub``
+     - 64 + S
+     - 67, 2 of 56 trials over, fails
+     - 45
+   * - ``rsp_reject_room_error``
+     - T0 + 2
+     - 4
+     - 4
+   * - ``rsp_reject_room_hit``
+     - T0 + 2
+     - 14
+     - 14
+   * - ``rsp_reject_room_busy_error``
+     - T0 + 2
+     - 4 to 6
+     - 4
+   * - ``rsp_reject_room_busy_hit``
+     - T0 + 2
+     - 14 to 16
+     - 14
+   * - ``rsp_reject_room_split_error``
+     - T0 + 2
+     - 4
+     - 4
+   * - ``rsp_reject_room_slow_error``
+     - T0 + 2
+     - 4 to 9, 9 of 24 over, fails
+     - 4
+   * - ``rsp_reject_room_slow_hit``
+     - T0 + 2
+     - 14 to 24, fails
+     - 14
+   * - ``rsp_reject_maint_write``, ERROR
+     - 64 + S
+     - 25
+     - 17
+   * - ``rsp_reject_maint_write``, clean
+     - 16 times the clean alone
+     - 61,080
+     - 214,845
+   * - ``rsp_reject_maint_read``, ERROR
+     - 64 + S
+     - 14
+     - 13
+   * - ``rsp_reject_maint_read``, clean
+     - 16 times the clean alone
+     - 41,259
+     - 49,059
+
+Every test of the table passes on this design. ``rsp_reject_contend`` also passed at seeds
+11, 22, 33 and 44, and the path tests at seeds 1 to 3. Under the write stream the clean
+of every line stays within its limit of 276,768 cycles (16 x 17,298).
 
 Victim line flips
 ~~~~~~~~~~~~~~~~~
@@ -1742,6 +1947,10 @@ today, and every drawn row stays:
   rule as an assumption and was removed with the branch. The bound assertion
   ``a_join_parked_or_replay`` in ``lgn_tracker_chk`` now checks the rule in every test
   that builds the tracker.
+- M43 is retired. Its line was the refusal term of the ingress ready, which dropped ready
+  for every port while any port's refusal FIFO could not take the push of the cycle, and
+  7cad632 took that term out of ready. Each port's FIFO now gives the distributor a room
+  flag, and M45 puts a fault of the same kind on the count behind that flag.
 - M37 never entered a run, because its mutant did not elaborate, and is not kept.
 
 M23, waived before on reasoning alone, is now proved equivalent by eqy
@@ -1762,6 +1971,19 @@ gone or without a test. The table gives the tests of that run. Since then M2, M1
 M17 name ``smoke_write_miss``, M14 ``req_credit``, M20 ``line_buffer_err_priority``, and
 M28 and M38 ``ecc_tag_busy_join_alone``. Each of these killed its row in the runs of the
 cost table above, M13, M28 and M38 by a bound assertion and the others by the verdict.
+M2, M13 and M17 keep their text on lines 221, 548 and 303 of ``lgn_ingress.sv``, where
+``smoke_write_miss`` kills each of them.
+
+Rows M42 to M51 were not in that run, and their tests and results in the table are those
+of the row notes in ``dv/mutants.tsv``. M45 to M51 carry faults of the request path:
+
+- M45, the room count leaves out the refusal pushed in the same cycle;
+- M46, the distributor ignores the room flag;
+- M47, the room flag compares the count with REJ_DEPTH - 1;
+- M48, slot1 takes the wrong beat;
+- M49, a write admitted behind a two-beat write is dropped from the queue;
+- M50, ``mt_force`` is tied low;
+- M51, ready ignores ``mt_force``.
 
 .. list-table::
    :header-rows: 1
@@ -1972,6 +2194,28 @@ cost table above, M13, M28 and M38 by a bound assertion and the others by the ve
      - control
      - ``data_array_random_1``
      - killed (bound assertion)
+   * - M42
+     - ``lgn_dist_rsp.sv``
+     - control
+     - ``rsp_reject_error``
+     - killed (bound assertion)
+   * - M43
+     - ``lgn_ingress.sv``
+     - control
+     - retired
+     - retired, its job left the design
+   * - M44
+     - ``lgn_dist_rsp.sv``
+     - data
+     - ``req_credit``
+     - killed (verdict)
+   * - M48
+     - ``lgn_ingress.sv``
+     - data
+     - ``smoke_write_miss``
+     - killed (verdict)
+
+.. M45-M51 results to be filled
 
 Cover points
 ------------
@@ -2271,7 +2515,7 @@ the induction needs, and they are marked so below.
 
 The figures below are from one run of ``make formal`` on the 8-core build machine at a
 load average falling from 39 to 12, 322 s of wall time for the whole target, all but
-a minute of it in ``repl_least``.
+a minute of it in ``repl_least``. The figure of ``dist_req`` comes from a separate run.
 
 .. list-table::
    :header-rows: 1
@@ -2331,6 +2575,17 @@ a minute of it in ``repl_least``.
      - A grant holds a reservation, and each class total equals the sum of its ports'
        reservations.
      - bounded, 10 cycles from reset, 58 s
+   * - ``dist_req``
+     - ``lgn_dist``, 8 ports and 8 slices, the product size
+     - No header is granted to a slice without refusal room for its port. The second
+       beat of a request follows its header to the same slice without arbitration, and
+       the round-robin pointer does not move on it. A header whose request is buffered
+       waits at most 14 cycles for its grant while its slice's ready and its room stay
+       high. Lemmas: the port buffers hold whole requests in order and agree with the
+       framing state, a locked slice holds the header whose second beat is at the head of
+       the locked port's buffer, with the pointer just past the locked port, and the wait
+       count plus twice the ports ahead plus a pending second beat is at most 14.
+     - proved, k-induction depth 2, 22 CPU s (19 s of wall time)
 
 The assumptions are these. The SECDED harness flips zero, one or two distinct bits of
 the code word. The partition harness gets one operation a cycle at T4, an allocation only
@@ -2338,7 +2593,12 @@ with a miss and a victim removal only with an allocation, a partition at its quo
 allocates only over its own line (the victim choice's side, proved in ``repl_victim``),
 an operation after a change of the quota flags or a boundary is replayed (as
 ``lgn_repl`` does), and interval lengths of 4 to 24 (the registers refuse others).
-Everything else is free. The victim and credit harnesses have no assumptions. The credit
+Everything else is free. The victim, credit and distributor harnesses have no
+assumptions. The distributor harness (``formal/dist/lgn_dist_req_fv.sv``) leaves port
+valid, address and last and every slice's ready, room and sweep done free, and holds the
+response side and the claims idle. Its wait counter restarts in any cycle in which the
+slice's ready or the port's room is low, so the bound of 14 counts only cycles in which
+the header could be taken. The credit
 block works out the use of a reservation, the cancel and the retry from the request's
 credited and legal bits and its own state, so a credited request that uses a reservation
 and is retried because no tracker is free is among the cases proved.
@@ -2360,7 +2620,13 @@ What is not proved:
 - the properties of ``lgn_repl`` between the two: the replay on a change of the quota
   flags and the bypass of the replacement rows. A harness of the whole unit with a RAM
   that reads any row closed its induction at depth 8, but its base case took five to ten
-  minutes for each step from the sixth on, and was stopped.
+  minutes for each step from the sixth on, and was stopped;
+- that no refusal FIFO overflows. ``dist_req`` proves that a header is granted only with
+  room, which is with at most one refusal counted. At most one more request of the slice
+  is granted and not yet counted (in the distributor's slice register or the ingress
+  header register), so with the new one the three entries suffice. No harness holds the
+  distributor and the ingress together, so this argument is checked only in simulation,
+  by ``a_rej_room_flag`` and ``a_rej_room``.
 
 The victim tasks run to depth 4. Yosys samples an immediate assertion in a clocked block
 one cycle late, and the first choice reaches the T4 registers two cycles after the reset
@@ -2383,6 +2649,12 @@ former limit of 600 s, and took 1,099 s beside the mutant run, so the limit is 2
 Two faults planted in copies of ``lgn_ingress_credit`` failed their tasks: a credited
 request that uses a reservation without holding one (``credit_reserve``), and an owed
 credit cancelled by any request of its pair (``credit_owed``).
+
+Two faults planted in copies of ``lgn_dist`` failed ``dist_req`` with a failed induction,
+which SymbiYosys reports as UNKNOWN: the room term removed from the grant, and the arbiter
+advancing on a second beat. The cover task ``dist_req_cover`` is not part of ``make
+formal``. With bitwuzla it reaches a wait of 14 at step 18 in about 60 s, so the bound is
+met exactly.
 
 The SECDED proofs use z3, whose rewriting cancels the two parity trees of the encoder
 and decoder. In a one-step bounded run, bitwuzla proved the 64-bit and 32-bit sizes in
@@ -2486,6 +2758,12 @@ benches, where the real distributor, registers and bench memory drive the slice.
        otherwise free, also where no reservation is open.
      - ``a_claim_handshake`` (``lgn_dist_chk``) for the claim of every credited header,
        ``a_credited_claimed`` and ``a_claim_room`` (``lgn_slice_flow_chk``)
+   * - E12
+     - A new header of a port, one that was not held waiting for ready in the cycle
+       before, comes only after a cycle in which the slice's refusal room flag for that
+       port was high. Second transfers and held headers need no room.
+     - ``a_header_room`` (``lgn_slice_flow_chk``), and on the distributor side
+       ``a_header_room`` (``lgn_dist_chk``)
 
 The ownership, occupancy and quota tasks and the response tasks also narrow the
 stimulus (``LGN_FV_LINES``). These restrictions are choices of the proof, not rules of
@@ -2586,8 +2864,9 @@ Busy start
 The busy start (``LGN_FV_BUSY``) lengthens the warm cycles by 66 cycles of fixed traffic
 from ``lgn_slice_script_fv``, which Yosys simulates together with the sweep
 (``sim -n 78 -assert -w``). The script behaves as legal neighbours do: a request
-transfer is held until taken and decoded as ``lgn_dist`` decodes it, every offered
-response beat is popped, the registers send legal values, and a memory model answers
+transfer is held until taken and decoded as ``lgn_dist`` decodes it, a header is first
+offered only after a cycle with refusal room for its port, every offered response beat is
+popped, the registers send legal values, and a memory model answers
 each AR with two R beats and each write burst with a B, one cycle after the AR or the
 last W beat. A credited header would be claimed in the cycle before it is offered, but
 the script sends none, so it makes no claim. Its traffic comes from ports 0 and 1 with
@@ -3091,7 +3370,8 @@ Slice task results
 
 The table gives every slice task of this version apart from the flush tasks (see Slice
 flush checks) with its start, its assumptions, its depth in cycles of traffic, its covers
-and the result of one bounded or cover run. The rules E1 to E11,
+and the result of one bounded or cover run, made before rule E12 was added. The rules E1
+to E12,
 the start predicates S1 to S7 and the response rule R1 are given above, each with the
 assertion that checks it in simulation or the reason that none does. Narrowed means the
 restrictions of ``LGN_FV_LINES``, which no simulation asserts because they are choices
@@ -3113,13 +3393,13 @@ each is the build of the model and the simulation of the warm cycles.
      - Result
    * - ``slice_own``
      - symbolic idle
-     - E1 to E11, narrowed with the scrubber free, S1 to S7
+     - E1 to E12, narrowed with the scrubber free, S1 to S7
      - 11
      - in ``slice_cover``
      - passed, 209 s with ``abc bmc3``
    * - ``slice_quota``
      - symbolic idle
-     - E1 to E11, narrowed with the scrubber off, S1 to S7
+     - E1 to E12, narrowed with the scrubber off, S1 to S7
      - 11
      - in ``slice_cover``
      - passed, 183 s with ``abc bmc3``
@@ -3134,7 +3414,7 @@ each is the build of the model and the simulation of the warm cycles.
      - every cover reached, 181 s
    * - ``slice_busy``
      - busy
-     - E1 to E11, also asserted on the fixed traffic, narrowed with the scrubber off
+     - E1 to E12, also asserted on the fixed traffic, narrowed with the scrubber off
      - 10
      - in ``slice_busy_cover``
      - passed, 175 s
@@ -3150,7 +3430,7 @@ each is the build of the model and the simulation of the warm cycles.
      - every cover reached, 171 s
    * - ``flow_credit``
      - busy
-     - E1 to E11, also asserted on the fixed traffic, not narrowed
+     - E1 to E12, also asserted on the fixed traffic, not narrowed
      - 13
      - in ``flow_credit_cover``
      - passed, 180 s
@@ -3177,7 +3457,7 @@ each is the build of the model and the simulation of the warm cycles.
      - both covers reached, 103 s
    * - ``resp_once``
      - busy
-     - E1 to E11, also asserted on the fixed traffic, narrowed with the scrubber off, R1
+     - E1 to E12, also asserted on the fixed traffic, narrowed with the scrubber off, R1
      - 10
      - in ``resp_cover``
      - passed, 162 s with ``abc bmc3``
@@ -3198,6 +3478,38 @@ the change. ``make formal`` was not run on this version, so its total is not giv
 (see Processor time of the slice tasks for the last run). ``slice_own``, ``slice_quota`` and
 ``resp_once`` were run with ``abc bmc3`` for this table and now run on ``smtbmc`` with
 yices, which was cheaper for all three (see CI schedule and processor time).
+
+With rule E12 in the environment and the room flag in the slice, every task of the table
+and both flush tasks passed again at the same depths, and every cover task reached all
+its covers. The steps of the covers were not compared with the table. The processor
+times recorded in that run are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Task
+     - Depth
+     - Result
+   * - ``flush_data``
+     - 26
+     - passed, 222 CPU s
+   * - ``slice_own``
+     - 11
+     - passed, 98 CPU s
+   * - ``slice_quota``
+     - 11
+     - passed, 61 CPU s
+   * - ``slice_busy``
+     - 10
+     - passed, 403 CPU s, about twice its time before E12
+   * - ``flow_credit``
+     - 13
+     - passed, 145 CPU s
+
+The other eight tasks (``flush_cover`` at 28 cycles, ``slice_cover``,
+``slice_busy_cover``, ``flow_credit_cover``, ``flow_grant``, ``flow_grant_cover``,
+``resp_once`` and ``resp_cover``) passed with no time recorded.
 
 Slice flush checks
 ~~~~~~~~~~~~~~~~~~
@@ -3461,7 +3773,7 @@ same model as before:
        scrub step or counter read.
    * - ``LGN_FV_FEW_REQUESTS``
      - At most ``FREE_HEADERS`` request headers are taken (1 in these tasks). Their
-       content and timing, the claims and the pops stay free within E1 to E11.
+       content and timing, the claims and the pops stay free within E1 to E12.
    * - ``LGN_FV_DEEP_CLEAN`` (in ``lgn_slice_deep_fv``)
      - No decoder of the data array or line buffer flags a correctable or uncorrectable
        error. Formal flips no bit and every stored word passes its encoder, so only the
@@ -3520,7 +3832,7 @@ occupancy, seen where ``slice_quota`` checks the drain property.
      - both covers reached, 899 CPU s
    * - ``deep_flow_once``
      - busy
-     - E1 to E11, also asserted on the fixed traffic, narrowed, fixed memory and
+     - E1 to E12, also asserted on the fixed traffic, narrowed, fixed memory and
        registers, one free header, clean reads
      - 22
      - in ``deep_flow_cover``
@@ -3556,7 +3868,9 @@ measured by one run of ``make formal-deep FORMAL_DEEP_TASKS='flow|quota'`` (the
 runner's processor time, user and system), two at a time beside other work on the 8-core
 machine, in 1,277 s of wall time for the longest. Their peak memory was not recorded.
 Within the 14 cycles of ``deep_slice_quota`` the drain property of ``slice_quota`` is
-now exercised on a drain step that evicts a line.
+now exercised on a drain step that evicts a line. The cover steps and times of the table
+come from runs before rule E12. With E12 all six tasks passed again at the depths of the
+table, and every cover task reached all its covers.
 
 ``deep_resp_once`` checks the properties of ``resp_once`` for 22 cycles, and the covers
 show that a request sent after the start gets its DATA and its ACK within them, so the
