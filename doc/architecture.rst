@@ -87,6 +87,23 @@ cycles than a legal one. A header competes only once its second transfer, if it 
 one, is queued behind it, so a request's transfers stay together and a port that
 stalls between them never holds a slice. A slice takes at most one transfer per cycle.
 
+The slice keeps its ready high after the start-up sweep except for one cycle that it
+gives to maintenance. The maintenance engine takes the tracker allocation port in any
+cycle in which no request completes: an idle cycle, a refused request's cycle or the
+first transfer of a two-transfer request. When requests have completed in two cycles
+in a row while it waited, the ingress drops ready for the next cycle, so requests lose
+at most one cycle in three to maintenance. Write beats wait in a two-entry queue in
+front of the line buffer's write port, which writes one beat a cycle. A two-transfer
+write adds both beats in the cycle of its second transfer, after a cycle that added
+none, so two entries never overflow and a write costs the slice no idle cycle.
+
+A header at the head of its port queue is therefore in its slice register after at most
+one round of the slice's round-robin, in which each other port sends one request of at
+most two transfers and maintenance takes at most one cycle in three. A header has at
+most two transfers ahead of it in its port queue when its handshake completes, so it
+waits for at most three such rounds. This request path is part of the 64 + S cycles of
+a refusal.
+
 The distributor also decodes each port head (opcode, partition, range end, line
 crossing and whether a write touches both beats) and registers the decode with the
 transfer, so that the slice's checks start from flops. This keeps the range adder off
@@ -819,10 +836,14 @@ Refusals
 RETRY, and ERROR of illegal and badly framed requests, need no tracker and do not go
 through the response queues. The ingress pushes each into a refusal FIFO of its port
 (three entries of type, rid and class), and the FIFO heads leave the slice on ports of
-their own beside the response queues. The ingress drops its ready while any refusal FIFO
-could not take one more entry after the cycle, because the port of the next request is
-not known in advance. Three entries keep ready high under a stream of refusals to one
-port while the distributor takes one a cycle.
+their own beside the response queues. The ingress also sends the distributor a room flag
+per port, a flop that is high while the port's FIFO holds at most one entry, and a
+header of that port competes for the slice only while its flag is high. One request of
+the slice can be on its way and not yet counted (in the distributor's slice register or
+the ingress header register), so the flag leaves one entry for it and one for the header
+granted now. A port's refusals thus hold back only its own later requests to that
+slice, never the requests of other ports, and three entries let one port be refused in
+every cycle while the distributor takes one refusal a cycle.
 
 In ``lgn_dist_rsp`` each port has a refusal lane beside its data lane, each with its own
 round-robin over the slices. Between responses the refusal lane goes first, so a RETRY

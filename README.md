@@ -402,7 +402,7 @@ smallest legal size is laid out as its parts, and the logic around them as a run
 |---|---|---|---|---|---|---|---|---|
 | `lgn_maint` | 512 sets, 16 ways, 64 trackers | 4,694 | 0 | 1,654 | 44.8% | all 5,004, 0 | +189.5 / +535.2 | +11.1 / +12.2 |
 | `lgn_axi_master` | 64 trackers | 11,274 | 0 | 3,618 | 47.1% | all 11,869, 0 | +631.6 / +1,005.5 | +11.1 / +18.9 |
-| `lgn_ingress` | 9 trackers | 19,764 | 0 | 5,921 | 46.1% | all 20,170, 0 | +100.3 / +453.6 | +25.7 / +15.1 |
+| `lgn_ingress` | 9 trackers | 20,093 | 0 | 6,061 | 45.6% | all 20,495, 0 | +117.2 / +448.3 | +27.6 / +13.1 |
 | `lgn_tracker` | 512 sets, 9 trackers | 29,139 | 0 | 8,617 | 42.8% | all 29,475, 0 | +131.3 / +413.6 | +37.7 / +17.2 |
 | `lgn_tag_pipe` | 512 sets, 4 ways | not run | | | | | | |
 | `lgn_line_buffer` | 64 trackers | 43,717 placed | 24 | 28,763 | 42% (core) | not routed: stopped in detailed routing after its first pass (13,791 violations) | +4.2 / not timed (after global routing) | -7.0 / not timed (after global routing) |
@@ -467,16 +467,19 @@ at both corners:
 |---|---|---|---|
 | `lgn_maint` | +1,305.6 / +1,373.3 | +17.1 / +46.4 | 5 min |
 | `lgn_tracker` | +995.8 / +1,202.5 | +66.8 / +52.1 | 38 min |
-| `lgn_ingress` | +1,011.5 / +1,225.1 | +43.0 / +37.7 | 16 min |
+| `lgn_ingress` | +1,035.7 / +1,222.2 | +34.9 / +42.1 | 20 min |
 | `lgn_axi_master` | +1,273.9 / +1,359.7 | +37.5 / +46.7 | 42 min |
 | `lgn_slice_resp_queue` | +1,356.4 / +1,426.9 | +62.6 / +52.0 | 19 min |
 | `lgn_slice_resp_ctrl` | +1,179.3 / +1,311.6 | +65.5 / +64.4 | 13 min |
 
-The ingress layout includes the claim of reservations at the port and the refusal
-queues, which replace its one response FIFO by one FIFO of three entries per port, and
-the queue's layout has the two-source withhold. The data bank's and line buffer's
-attempts are of this version's RTL. `lgn_tag_pipe` (40,479 cells at its layout size in
-an older version) has not been laid out.
+The ingress layout includes the claim of reservations at the port, the refusal queues
+of three entries per port with their room flags to the distributor, the two-entry queue
+of line buffer writes and the maintenance wait, and the queue's layout has the
+two-source withhold. The data bank's and line buffer's attempts are of this version's
+RTL. `lgn_tag_pipe` (40,479 cells at its layout size in an older version) has not been
+laid out. Its one run on this version was killed by the machine's memory limit in
+detailed routing (14.9 GB at 30% of the first pass) while other work shared the
+machine, so it does not count as an attempt.
 
 ## Netlist tests
 
@@ -603,28 +606,32 @@ their list.
   from the CI busy start. `slice_busy` has no second busy start.
 - The response time bound of the specification is checked in every simulation by
   `lgn_slice_answer_chk` (`a_within_bound`), not proved.
-- RETRY and ERROR miss the bound of 64 + S cycles when a port's illegal request waits
-  in the distributor behind its port's earlier requests to a slice that other ports keep
-  busy: in `rsp_reject_contend` (marked known) every ERROR came 68 or 69 cycles after its
-  handshake with S = 0 (the bench's answer check now stops the test at 65 cycles, with the
-  first still missing), where seven ports keep full-line writes going to the slice and
-  the probe follows three reads of its port. Each request ahead of it waits a round of
-  the slice's round-robin over seven ports, two transfers each and a cycle in which the
-  ingress drops ready after an admitted two-beat write (its second line buffer write).
-  That wait is on the request path, before the ingress, which the refusal queues do not
-  change. Adding the worst waits of the port queue of three, eight ports, this ready
-  rule and a refusal behind others of its port gives about 104 to 110 cycles with S = 0
-  (reasoned, not simulated), and maintenance's allocation turns add more. The refusal
-  path alone is bounded (next item).
-- The refusal path is bounded by a proof of `lgn_dist_rsp` alone (a refusal at the head
-  of its slice's FIFO is taken within 13 cycles in which its port's output buffer has
-  room, asserted in every simulation as `a_rej_wait`), but the time from the port
-  handshake to the ingress is not proved. The ingress drops its ready for every port
-  while any port's refusal FIFO is full, so a port that floods refusals into a slice
-  delays the other ports' requests there: in `rsp_reject_flood` an otherwise idle
-  port's ERROR came 4 to 15 cycles after its handshake beside the flood, against 4
-  without it (both within the bound). A room signal per port from the ingress to the
-  distributor's slice arbitration would remove this and is not built.
+- The time from a port's handshake to its slice is bounded by reasoning, and by a proof
+  of the distributor alone, not by a proof of the whole path. `dist_req` proves that a
+  header whose slice keeps its ready and its port's refusal room high is granted within
+  14 cycles. The slice drops ready only for maintenance, after two completed requests
+  in a row, so that cycle never makes a round of the other seven ports longer than seven
+  two-transfer writes. A header has at most two transfers ahead of it in its port queue,
+  so with S = 0 we reason its ERROR or RETRY within three such rounds and their own
+  transfers (45 cycles), the 3 cycles of the unloaded path and at most 12 more on the
+  refusal lane (the 13 cycles proved for `lgn_dist_rsp`), 60 cycles in all. The worst
+  seen is 48 (`rsp_reject_contend`). A port's own refusals held at a slice while its
+  response ready is low hold back its later requests to that slice, and the S term
+  covers that wait.
+- The across-slice variants of `rsp_path_*` (`rsp_path_reads`, `rsp_path_writes`,
+  `rsp_path_retry`) pass on the version before the refusal room as well, because a
+  writer port is head-of-line too and meets the probe at only one slice at a time. The
+  longest waits come when all of the probe's requests go to one busy slice
+  (`rsp_reject_contend`, `rsp_path_walk`, `rsp_path_scrub`). Likewise
+  `rsp_reject_room_error` and its variants with the flooding port's response ready high
+  pass on that version, and only the `slow` variants, in which the flooding port holds
+  its response ready low half the time, fail there.
+- A clean of every line is slower while seven ports stream full-line writes to its
+  slice, because the requests now keep the slice busier. In `rsp_reject_maint_write` the
+  clean of 1,024 dirty lines took 214,845 cycles under that load against 17,298 alone
+  (61,080 under the same load in the version before). The test's limit of 16 times the
+  time alone is derived from the walk's share of one tag pipeline slot in 16, and the
+  specification gives no bound of its own for a maintenance command.
 - `rsp_retry_same_slice` probes a WRITE RETRY beside the port's own read-hit stream, but
   that stream keeps only two reads outstanding, because by the admission rule a deeper
   stream would have its own reads retried.
