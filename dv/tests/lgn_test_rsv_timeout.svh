@@ -7,6 +7,9 @@ class lgn_test_rsv_timeout extends lgn_test;
   localparam int unsigned COMPETITORS = 4;  // full-line writes per other port beside the contended read
   localparam int unsigned HELD_PORT = 6;  // holds its response ready low while its ERRORs queue
   localparam int unsigned HELD_ERRORS = 24;
+  // The contended port's output buffer and its refusal queue at the slice take four of its
+  // ERRORs, and its distributor queue takes the fifth and the credited read behind it
+  localparam int unsigned OWN_ERRORS = 5;
   localparam int unsigned HELD_AFTER = 60;  // cycles after the contended offer that ready stays low
   localparam longint KEEP_LIMIT = RSV_TIMEOUT - 1;  // latest handshake after the pulse that keeps it
   localparam longint LOSE_FROM = RSV_TIMEOUT;  // earliest handshake after the pulse that loses it
@@ -15,7 +18,7 @@ class lgn_test_rsv_timeout extends lgn_test;
     lgn_tb_request request;
     int unsigned port;
     longint offset;
-    int unsigned contention;  // 0 none, 1 writes of the other ports, 2 ERRORs of a stalled port
+    int unsigned contention;  // 0 none, 1 writes of the other ports, 2 its own held ERRORs
     longint seen;  // handshake cycle minus grant pulse cycle
     bit keep;
     bit lose;
@@ -26,6 +29,7 @@ class lgn_test_rsv_timeout extends lgn_test;
   int unsigned next_set;
   int unsigned kept;
   int unsigned lost;
+  longint ar_cycle[line_addr_t];
 
   function new(string name);
     super.new(name);
@@ -47,6 +51,9 @@ class lgn_test_rsv_timeout extends lgn_test;
       env.mem[index].latency_min = 20;
       env.mem[index].latency_max = 40;
     end
+    fork
+      watch_reads();
+    join_none
     env.wait_ready();
     for (int unsigned round_index = 0; round_index < 2; round_index++) begin
       longint round_offsets[lgn_pkg::NUM_PORTS];
@@ -65,6 +72,15 @@ class lgn_test_rsv_timeout extends lgn_test;
     end
     lgn_report::info($sformatf("slice %0d: %0d credited reads kept their reservation, %0d lost it",
                                slice, kept, lost));
+  endtask
+
+  // First AR handshake of every line of the slice
+  task watch_reads();
+    forever begin
+      env.wait_cycles(1);
+      if (env.mem[slice].last_ar_cycle == env.cycle && !ar_cycle.exists(env.mem[slice].last_ar_line))
+        ar_cycle[env.mem[slice].last_ar_line] = env.cycle;
+    end
   endtask
 
   // FILL
@@ -159,18 +175,28 @@ class lgn_test_rsv_timeout extends lgn_test;
   endtask
 
   // The contended read waits in front of the slice after its handshake, either behind
-  // legal writes of every other port or while one port holds its response ready low with
-  // ERRORs of its illegal requests queued in the slice
+  // legal writes of every other port or behind ERRORs of its own port. In the second case
+  // the port sends illegal requests just before the read and holds its response ready low,
+  // so it has no refusal room at the slice and the read stays in the distributor until
+  // the hold ends. Another port's refusals hold back only that port, so the held port's
+  // ERRORs are load beside it.
   task contend(attempt_t attempt, longint grant);
     longint offer = grant + attempt.offset;
     if (attempt.contention == 2) begin
+      env.port[attempt.port].response_ready_percent = 0;
       env.port[HELD_PORT].response_ready_percent = 0;
+      for (int unsigned index = 0; index < OWN_ERRORS; index++) begin
+        lgn_tb_request request = lgn_tb_request::make(4'hC, lgn_env::addr_of(fresh_line()), 0, 0);
+        request.not_before = offer - 30;
+        env.port[attempt.port].send(request);
+      end
       for (int unsigned index = 0; index < HELD_ERRORS; index++) begin
         lgn_tb_request request = lgn_tb_request::make(4'hC, lgn_env::addr_of(fresh_line()), 0, 0);
         request.not_before = offer - 30;
         env.port[HELD_PORT].send(request);
       end
       while (env.cycle < offer + HELD_AFTER) env.wait_cycles(1);
+      env.port[attempt.port].response_ready_percent = 100;
       env.port[HELD_PORT].response_ready_percent = 100;
       return;
     end
@@ -192,13 +218,13 @@ class lgn_test_rsv_timeout extends lgn_test;
     lgn_err_code_e code;
     int unsigned count;
     logic [51:0] info;
-    int unsigned others;  // events of the stalled port's illegal requests
+    int unsigned others;  // events of the held illegal requests
     string beside[3] = '{"", " behind writes of every other port",
-                         " while another port's ERRORs stall the slice"};
+                         " behind its own port's held ERRORs"};
     while (!request.done && env.cycle < grant + attempts[index].offset + 2000) env.wait_cycles(1);
     env.wait_cycles(20);
     attempt = attempts[index];
-    others = (attempt.contention == 2) ? HELD_ERRORS : 0;
+    others = (attempt.contention == 2) ? HELD_ERRORS + OWN_ERRORS : 0;
     env.regs.read_record(0, 0, valid, code, count, info);
     env.regs.clear_record(0, 0);
     if (!request.done) begin
@@ -272,6 +298,46 @@ class lgn_test_rsv_timeout extends lgn_test;
     end
   endfunction
 
+  // CASE REACHED
+  // The contended read's arrival at the slice is taken as its AR less the fastest
+  // handshake-to-AR time of the round's uncontended credited reads
+  function void check_wait();
+    longint unloaded = -1;
+    foreach (attempts[index]) begin
+      lgn_tb_request request = attempts[index].request;
+      if (attempts[index].contention != 0 || !attempts[index].keep) continue;
+      if (!ar_cycle.exists(request.line()) || request.accept_cycle < 0) continue;
+      if (unloaded < 0 || ar_cycle[request.line()] - request.accept_cycle < unloaded)
+        unloaded = ar_cycle[request.line()] - request.accept_cycle;
+    end
+    foreach (attempts[index]) begin
+      lgn_tb_request request = attempts[index].request;
+      longint ar;
+      longint waited;
+      if (attempts[index].contention == 0) continue;
+      ar = ar_cycle.exists(request.line()) ? ar_cycle[request.line()] : -1;
+      if (unloaded < 0 || ar < 0 || attempts[index].seen < 0) begin
+        fail($sformatf("%s: no AR of the contended read or of an uncontended one to compare",
+                       request.describe()));
+        continue;
+      end
+      waited = ar - request.accept_cycle - unloaded;
+      lgn_report::info($sformatf(
+                       "port %0d: contended read's AR %0d cycles after its handshake, unloaded %0d, so it waited %0d cycles and reached the slice %0d cycles after its grant",
+                       attempts[index].port,
+                       ar - request.accept_cycle,
+                       unloaded,
+                       waited,
+                       attempts[index].seen + waited
+                       ));
+      if (attempts[index].contention == 2 &&
+          (!attempts[index].keep || attempts[index].seen + waited <= KEEP_LIMIT))
+        fail($sformatf(
+             "case not reached: the contended read's handshake came %0d and its arrival at the slice %0d cycles after its grant, expected at most %0d and later than %0d",
+             attempts[index].seen, attempts[index].seen + waited, KEEP_LIMIT, KEEP_LIMIT));
+    end
+  endfunction
+
   task round(int unsigned round_index, longint offsets[lgn_pkg::NUM_PORTS],
              int unsigned contention);
     longint last_grant;
@@ -314,6 +380,7 @@ class lgn_test_rsv_timeout extends lgn_test;
       end
       judge(index, grant);
     end
+    check_wait();
 
     // No used reservation times out later, and every port is idle
     while (env.cycle < last_grant + RSV_TIMEOUT + 200) env.wait_cycles(1);
