@@ -1983,8 +1983,9 @@ cost table above, M13, M28 and M38 by a bound assertion and the others by the ve
 M2, M13 and M17 keep their text on lines 221, 548 and 303 of ``lgn_ingress.sv``, where
 ``smoke_write_miss`` kills each of them.
 
-Rows M42 to M51 were not in that run, and their tests and results in the table are those
-of the row notes in ``dv/mutants.tsv``. M45 to M51 carry faults of the request path:
+Rows M42 to M51 were not in that run. The results of M42 to M44 are those of the row
+notes in ``dv/mutants.tsv``, and M45 to M51 were run on their own with
+``scripts/mutants.sh run``. M45 to M51 carry faults of the request path:
 
 - M45, the room count leaves out the refusal pushed in the same cycle;
 - M46, the distributor ignores the room flag;
@@ -2218,13 +2219,41 @@ of the row notes in ``dv/mutants.tsv``. M45 to M51 carry faults of the request p
      - data
      - ``req_credit``
      - killed (verdict)
+   * - M45
+     - ``lgn_ingress.sv``
+     - control
+     - ``rsp_reject_room_slow_error``
+     - killed (bound assertion ``a_rej_room_flag``)
+   * - M46
+     - ``lgn_dist.sv``
+     - control
+     - ``rsp_reject_room_slow_error``
+     - killed (bound assertion ``a_header_room``)
+   * - M47
+     - ``lgn_ingress.sv``
+     - control
+     - ``rsp_reject_room_slow_error``
+     - killed (bound assertion ``a_rej_room_flag``)
    * - M48
      - ``lgn_ingress.sv``
      - data
      - ``smoke_write_miss``
-     - killed (verdict)
-
-.. M45-M51 results to be filled
+     - killed (bound assertion ``a_write_order``)
+   * - M49
+     - ``lgn_ingress.sv``
+     - control
+     - ``rand_mix``
+     - killed (bound assertion ``a_write_queued``)
+   * - M50
+     - ``lgn_ingress.sv``
+     - control
+     - ``maint_load_mix``
+     - killed (bound assertion ``a_mt_wait_bound``)
+   * - M51
+     - ``lgn_ingress.sv``
+     - control
+     - ``maint_load_mix``
+     - killed (bound assertion ``a_ready_drop``)
 
 Cover points
 ------------
