@@ -89,8 +89,8 @@ stalls between them never holds a slice. A slice takes at most one transfer per 
 
 The slice keeps its ready high after the start-up sweep except for one cycle that it
 gives to maintenance. The maintenance engine takes the tracker allocation port in any
-cycle in which no request completes: an idle cycle, a refused request's cycle or the
-first transfer of a two-transfer request. When requests have completed in two cycles
+cycle in which no request completes, such as an idle cycle or the first transfer of a
+two-transfer request. When requests have completed in two cycles
 in a row while it waited, the ingress drops ready for the next cycle, so requests lose
 at most one cycle in three to maintenance. Write beats wait in a two-entry queue in
 front of the line buffer's write port, which writes one beat a cycle. A two-transfer

@@ -337,8 +337,8 @@ module lgn_ingress
 
   assign alloc_req = complete && (outcome == OUT_ADMIT);
 
-  // Maintenance takes the allocation port in a cycle without a completed request: an idle
-  // cycle, a refusal's, or the first transfer of a two-beat request. After MT_WAIT cycles in
+  // Maintenance takes the allocation port in a cycle without a completed request, such as
+  // an idle cycle or the first transfer of a two-beat request. After MT_WAIT cycles in
   // which a request was in the way, the next cycle is kept free by dropping ready, so the
   // requests lose at most one cycle in MT_WAIT + 1 to maintenance.
   assign mt_ready = mt_ing_alloc_req_i && maint_ok && free_any;
