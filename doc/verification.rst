@@ -136,19 +136,22 @@ PASSED`` or ``TEST FAILED`` with its first reason.
        rounds, every port is owed a READ credit of one slice and is granted on its
        own, 300 cycles after the port before, and sends its credited read 4087 to
        4100 cycles after its grant pulse. One more read waits in front of the slice
-       after its handshake: 4086 cycles after its pulse behind four full-line writes
-       of each other port, and 4080 cycles after its pulse behind five illegal
-       requests that its own port sends just before it. That port holds its response
-       ready low until 60 cycles after the handshake, so it has no refusal room at the
-       slice and the read waits in the distributor. Another port does the same with
-       24 ERRORs as load beside it. The bench takes the pulse and the handshake cycles
-       at the port. A read whose handshake is at most 4095 cycles after the pulse
-       claims the reservation and must get DATA with nothing logged beyond the illegal
-       requests' own errors, and a later one must get ERROR with
-       ``ERR_REQ_RSV_TIMEOUT`` and ``ERR_REQ_CREDIT`` logged. The
-       read behind its own port's ERRORs is taken to reach the slice at its AR less the
-       fastest handshake-to-AR time of the round's other claiming reads, and the test
-       fails unless that is later than 4095 cycles after its pulse.
+       after its handshake. In the first round it is sent 4086 cycles after its pulse,
+       20 cycles after a full-line write of its own port, which leaves the slice's
+       round-robin pointer just past that port. Every other port queues four full-line
+       writes two cycles before the read, so one write of each, at two cycles each,
+       goes to the slice before the read. In the second round it is sent 4080 cycles after its pulse behind
+       five illegal requests that its own port sends just before it. That port holds
+       its response ready low until 60 cycles after the handshake, so it has no refusal
+       room at the slice and the read waits in the distributor. Another port does the
+       same with 24 ERRORs as load beside it. The bench takes the pulse and the
+       handshake cycles at the port. A read whose handshake is at most 4095 cycles
+       after the pulse claims the reservation and must get DATA with nothing logged
+       beyond the illegal requests' own errors, and a later one must get ERROR with
+       ``ERR_REQ_RSV_TIMEOUT`` and ``ERR_REQ_CREDIT`` logged. Each waiting read is
+       taken to reach the slice at its AR less the fastest handshake-to-AR time of the
+       round's other claiming reads, and the test fails unless its handshake is at
+       most 4095 and its arrival later than 4095 cycles after its pulse.
        ``claim_port_*``: one port is owed two READ credits of a slice whose READ share
        is held by 58 stashes without allocation (B held) and 4 held fills, and each
        grant follows a released fill. The test runs the claim rule itself from the

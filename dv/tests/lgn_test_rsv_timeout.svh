@@ -5,6 +5,8 @@ class lgn_test_rsv_timeout extends lgn_test;
   localparam int unsigned CONTENDED_PORT = 7;
   localparam int unsigned GRANT_SPACING = 300;  // cycles between grants, so records stay apart
   localparam int unsigned COMPETITORS = 4;  // full-line writes per other port beside the contended read
+  localparam int unsigned PRIME_LEAD = 20;  // cycles before the contended offer of its own port's write
+  localparam int unsigned WRITE_LEAD = 2;  // cycles before the contended offer of the other writes
   localparam int unsigned HELD_PORT = 6;  // holds its response ready low while its ERRORs queue
   localparam int unsigned HELD_ERRORS = 24;
   // The contended port's output buffer and its refusal queue at the slice take four of its
@@ -30,6 +32,8 @@ class lgn_test_rsv_timeout extends lgn_test;
   int unsigned kept;
   int unsigned lost;
   longint ar_cycle[line_addr_t];
+  lgn_tb_request prime;  // own port's write in front of the contended read
+  lgn_tb_request competitors[$];
 
   function new(string name);
     super.new(name);
@@ -175,11 +179,19 @@ class lgn_test_rsv_timeout extends lgn_test;
   endtask
 
   // The contended read waits in front of the slice after its handshake, either behind
-  // legal writes of every other port or behind ERRORs of its own port. In the second case
-  // the port sends illegal requests just before the read and holds its response ready low,
-  // so it has no refusal room at the slice and the read stays in the distributor until
-  // the hold ends. Another port's refusals hold back only that port, so the held port's
-  // ERRORs are load beside it.
+  // legal writes of every other port or behind ERRORs of its own port.
+  //
+  // In the first case one full-line write of the read's own port goes to the slice alone
+  // just before, which leaves the slice's round-robin pointer just past that port. The
+  // seven other ports' first writes have both transfers queued a cycle before the read's
+  // header, so every one of them is taken before it, at two cycles each. Without the write
+  // in front the pointer is wherever the previous request left it, and the read can go
+  // ahead of most of them.
+  //
+  // In the second case the port sends illegal requests just before the read and holds its
+  // response ready low, so it has no refusal room at the slice and the read stays in the
+  // distributor until the hold ends. Another port's refusals hold back only that port, so
+  // the held port's ERRORs are load beside it.
   task contend(attempt_t attempt, longint grant);
     longint offer = grant + attempt.offset;
     if (attempt.contention == 2) begin
@@ -200,12 +212,17 @@ class lgn_test_rsv_timeout extends lgn_test;
       env.port[HELD_PORT].response_ready_percent = 100;
       return;
     end
+    competitors.delete();
+    prime = lgn_tb_request::make_write(lgn_env::addr_of(fresh_line()), 63, 0);
+    prime.not_before = offer - PRIME_LEAD;
+    env.port[attempt.port].send(prime);
     for (int unsigned port = 0; port < lgn_pkg::NUM_PORTS; port++) begin
       if (port == attempt.port) continue;
       for (int unsigned index = 0; index < COMPETITORS; index++) begin
         lgn_tb_request request = lgn_tb_request::make_write(lgn_env::addr_of(fresh_line()), 63, 0);
-        request.not_before = offer - 1;
+        request.not_before = offer - WRITE_LEAD;
         env.port[port].send(request);
+        competitors.push_back(request);
       end
     end
   endtask
@@ -330,12 +347,30 @@ class lgn_test_rsv_timeout extends lgn_test;
                        waited,
                        attempts[index].seen + waited
                        ));
-      if (attempts[index].contention == 2 &&
-          (!attempts[index].keep || attempts[index].seen + waited <= KEEP_LIMIT))
+      if (attempts[index].contention == 1) report_writes(request);
+      if (!attempts[index].keep || attempts[index].seen + waited <= KEEP_LIMIT)
         fail($sformatf(
              "case not reached: the contended read's handshake came %0d and its arrival at the slice %0d cycles after its grant, expected at most %0d and later than %0d",
              attempts[index].seen, attempts[index].seen + waited, KEEP_LIMIT, KEEP_LIMIT));
     end
+  endfunction
+
+  // Write handshakes before the contended read's
+  function void report_writes(lgn_tb_request read);
+    longint first = -1;
+    longint latest = -1;
+    foreach (competitors[index]) begin
+      longint accepted = competitors[index].accept_cycle;
+      if (accepted < 0) continue;
+      if (first < 0 || accepted < first) first = accepted;
+      if (index % COMPETITORS == 0 && accepted > latest) latest = accepted;
+    end
+    lgn_report::info($sformatf(
+                     "own port's write %0d cycles before the contended read's handshake, other ports' first writes %0d to %0d",
+                     read.accept_cycle - prime.accept_cycle, read.accept_cycle - first,
+                     read.accept_cycle - latest));
+    if (prime.accept_cycle < 0 || first < 0 || latest < 0)
+      fail($sformatf("%s: a write in front of it had no handshake", read.describe()));
   endfunction
 
   task round(int unsigned round_index, longint offsets[lgn_pkg::NUM_PORTS],
