@@ -10,9 +10,9 @@ cells=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/stdcell
 mkdir -p "$build"
 
 # Port lists come from the netlist, which flattens every packed struct into one vector.
-# Single-bit outputs and valid, ready, done, grant, pop, busy, free and full vectors are control
-# outputs, and an unknown bit on one fails the test. Other outputs are counted, and those
-# unknown in the last cycle are printed with an x on each unknown bit.
+# Single-bit outputs and valid, ready, done, grant, pop, busy, free, full and room vectors
+# are control outputs, and an unknown bit on one fails the test. Other outputs are
+# counted, and those unknown in the last cycle are printed with an x on each unknown bit.
 awk -v top="$top" '
   $0 ~ "^module " top "\\(" { inside = 1; next }
   inside && /^endmodule/ { exit }
@@ -25,7 +25,7 @@ awk -v top="$top" '
       print "reg " range name " = 0;" > ports
     } else {
       print "wire " range name ";" > ports
-      control = range == "" || name ~ /(valid|ready|done|grant|gnt|pop|busy|free|full|can_rsv|irq)/
+      control = range == "" || name ~ /(valid|ready|done|grant|gnt|pop|busy|free|full|can_rsv|irq|room)/
       if (control)
         print "if (^" name " === 1'\''bx) begin control_errors = control_errors + 1; " \
               "$display(\"cycle %0d: unknown control output " name " = %b\", cycle, " name "); end" > check

@@ -278,23 +278,22 @@ buffers of about 30 ps each. The unbuffered figure is given beside it.
 
 The slice figures are of this version's RTL (`make synth-slice` and
 `make synth-sta-slice`, run with the machine's other work limited to test runs, proofs
-and one bench build at a time; synthesis took 30 minutes). The netlist was made at the
-commit that added the refusal queues, and later commits changed only comments in the
+and one bench build at a time; synthesis took 20 minutes). The netlist was made at the
+commit that added the refusal room flags, and later commits changed only comments in the
 RTL. The previous version's figures are given beside them:
 
 | Measure (one slice, 2048 sets, 450 MHz) | This version | Previous version | Make target |
 |---|---|---|---|
-| Cells, macros | 696,782 (781,208 after buffering), 364 | 708,854 (795,079 after buffering), 364 | `make synth-slice` |
-| Setup WNS, slow corner, buffered | +142.0 ps, no failing endpoint | +106.2 ps, no failing endpoint | `make synth-sta-slice` |
+| Cells, macros | 698,231 (782,634 after buffering), 364 | 696,782 (781,208 after buffering), 364 | `make synth-slice` |
+| Setup WNS, slow corner, buffered | +138.9 ps, no failing endpoint | +142.0 ps, no failing endpoint | `make synth-sta-slice` |
 | Setup WNS, slow corner, unbuffered | -73.1 ps, 896 endpoints | -73.1 ps, 896 endpoints | `make synth-sta-slice` |
 | Hold WNS, fast corner, ideal clocks, buffered | -7.6 ps, 22 endpoints (tag RAM address pins) | -7.6 ps, 22 endpoints | `make synth-sta-slice` |
-| Recovery WNS, slow corner, buffered | +1,247.2 ps, no failing endpoint | +1,256.0 ps, no failing endpoint | `make synth-sta-slice` |
-| Removal WNS, fast corner, buffered | +155.1 ps, no failing endpoint | +151.6 ps, no failing endpoint | `make synth-sta-slice` |
-| Recovery WNS, slow corner, unbuffered | -84,370.3 ps, 28,052 endpoints (one net from `rst_ni` to every reset pin) | -84,270.4 ps, 28,019 endpoints | `make synth-sta-slice` |
+| Recovery WNS, slow corner, buffered | +1,258.2 ps, no failing endpoint | +1,247.2 ps, no failing endpoint | `make synth-sta-slice` |
+| Removal WNS, fast corner, buffered | +150.1 ps, no failing endpoint | +155.1 ps, no failing endpoint | `make synth-sta-slice` |
+| Recovery WNS, slow corner, unbuffered | -84,414.8 ps, 28,063 endpoints (one net from `rst_ni` to every reset pin) | -84,370.3 ps, 28,052 endpoints | `make synth-sta-slice` |
 
-- The slice has 12,072 cells fewer than before. The refusal queues hold 11 bits an
-  entry where the ingress's one response FIFO held whole response entries, and the
-  response selection has lost its third source.
+- The slice has 1,449 cells more than before, for the room flags, the second line
+  buffer write slot and the maintenance wait.
 
 - The previous version's two failing paths inside `lgn_repl_part` are gone. The interval
   miss is held in a flop and counted a cycle later, with the boundary compared against
@@ -304,10 +303,13 @@ RTL. The previous version's figures are given beside them:
   for that count. Every output of the unit is the same cycle by cycle as before (an
   equivalence proof by k-induction at depth 2 against the previous module, whose harness
   is not kept).
-- The worst buffered setup path runs from the ingress's class queue head into the
-  tracker entries (+142.0 ps).
-- The refusal queues, the distributor's refusal lane, the response source turns, the
-  claim of reservations and the readies gated in reset added no failing path.
+- The worst buffered setup path runs from the slice's request input, with its 30%
+  budget, through the ingress's admission into the tracker entries (+138.9 ps). Under
+  the top level that input comes from the distributor's slice register, and the worst
+  path there is the one from the ingress's class queue head into the tracker entries.
+- The refusal queues and their room flags, the distributor's refusal lane, the response
+  source turns, the claim of reservations and the readies gated in reset added no
+  failing path.
 - The reset release is timed from the slice's `rst_ni` with its 30% input budget.
   `syn/lgn_slice.sdc` sets no exception, and `syn/lgn_llc.sdc` sets a false path only
   from the asynchronous `rst_ni` port, which reaches only the synchronizer `u_rst_sync`.
@@ -494,7 +496,7 @@ have our own behavioural models (`dv/netlist/lgn_macro_models.v`).
   Icarus with the platform's cell models as shipped. Every flop starts unknown, every input
   is held at zero, reset is held for eight cycles, and for 64 cycles after reset every
   control output must be known. Control outputs are the single-bit ports and the valid,
-  ready, done, grant, pop, busy, free and full vectors. The other ports are counted, and
+  ready, done, grant, pop, busy, free, full and room vectors. The other ports are counted, and
   those still unknown in the last cycle are printed bit by bit.
 - Top-level test (`make netlist-top`). `smoke_read_miss` runs on the 2048-set bench with
   the slice netlist in place of the RTL of all eight slices, and the checkers bound inside
