@@ -337,11 +337,12 @@ changes, with the unit port budgets, so they do not bound the paths that cross u
 The eight slices under the top level (`make synth-sta-top`) were timed on this version,
 with this version's slice netlist in all eight instances (made at the same commit as the
 slice's). Each of the four runs needs 18
-to 20 GB with nothing else on the machine (about 10 minutes each). Before buffering, the
+to 20 GB, so they ran with the machine's other work limited to test runs (about 8 minutes
+each). Before buffering, the
 top level's own logic hangs every reset pin of `u_dist` and `u_regs` and the eight
 slices' `rst_ni` on one net from `u_rst_sync` (12,027 sinks). The buffered runs therefore
-link three buffered parts under the top level's wiring: the slice, `u_dist` (108,093 cells
-before buffering, 137,639 after) and `u_regs` (43,933 before, 53,236 after), each buffered
+link three buffered parts under the top level's wiring: the slice, `u_dist` (108,251 cells
+before buffering, 137,489 after) and `u_regs` (44,317 before, 53,769 after), each buffered
 from its inputs by `syn/buffer.tcl` as the slice is. The nets left at the `lgn_llc` level
 are then point to point or drive a few buffered inputs (the synchronized reset reaches
 ten). `u_rst_sync` is timed as synthesized. Every report counts the register pins that
@@ -349,12 +350,12 @@ see no clock.
 
 | Measure (top level, eight slices, 450 MHz) | Result | Make target |
 |---|---|---|
-| Setup WNS, slow corner, buffered | +142.0 ps, no failing endpoint (worst path inside each slice, from the ingress head valid flop into a tracker entry) | `make synth-sta-top` |
-| Recovery, slow corner, buffered | +1,787.0 ps, no failing endpoint (worst from `u_rst_sync` into the slices) | `make synth-sta-top` |
+| Setup WNS, slow corner, buffered | +170.4 ps, no failing endpoint (worst path inside each slice, from the ingress head valid flop into a tracker entry) | `make synth-sta-top` |
+| Recovery, slow corner, buffered | +1,787.5 ps, no failing endpoint (worst from `u_rst_sync` into the slices) | `make synth-sta-top` |
 | Setup WNS, slow corner, unbuffered | -73.1 ps on 7,168 endpoints, eight times the slice's 896 (replacement RAM address fanout), none outside the slices | `make synth-sta-top` |
 | Hold WNS, fast corner, ideal clocks, buffered | -7.6 ps on 176 endpoints, eight times the slice's 22 (tag RAM address pins) | `make synth-sta-top` |
 | Removal, fast corner, buffered | +75.2 ps, no failing endpoint (worst at `u_dist`) | `make synth-sta-top` |
-| Hold WNS, fast corner, ideal clocks, unbuffered | -1.0 ps on 76,400 endpoints, all at macro write-data pins inside the slices | `make synth-sta-top` |
+| Hold WNS, fast corner, ideal clocks, unbuffered | -1.0 ps on 76,320 endpoints, all at macro write-data pins inside the slices | `make synth-sta-top` |
 | Register pins without a clock | 0 in every run | `make synth-sta-top` |
 
 `syn/report.py` (`make synth-report`) checks every failing endpoint of the buffered runs,
@@ -556,8 +557,8 @@ Each line is a failing test, a missed or unmeasured target, a check that is weak
 asked, or a feature not built, with its reason. Tests named here are marked `known` in
 their list.
 
-- Timing is judged before placement, on the buffered runs of one slice (+142.0 ps) and
-  of the eight slices under the top level (+142.0 ps). The unbuffered runs miss by
+- Timing is judged before placement, on the buffered runs of one slice (+138.9 ps) and
+  of the eight slices under the top level (+170.4 ps). The unbuffered runs miss by
   73.1 ps on the replacement RAM's address fanout, which the buffering repairs. The whole
   slice and the top level are not laid out, so no figure after placement covers the paths
   between units.
