@@ -122,7 +122,10 @@ What is built, with what has been run on it (all at the top level unless said):
 - Distributor with XOR slice hash and per-slice round-robin over the port heads. It
   decodes each header before the slice register and follows every request to its
   `last`, passing at most two transfers to the slice and dropping the rest at the port.
-  On the return side every slice keeps one response queue per port, and every port
+  A header competes for its slice only while the slice's refusal queue of its port has
+  room, so one port's RETRY and ERROR answers never hold other ports' requests
+  (`rsp_reject_room_*`), and a slice's ready drops only for a maintenance allocation
+  (`rsp_reject_contend`, `rsp_path_*`, `rsp_reject_maint_*`). On the return side every slice keeps one response queue per port, and every port
   picks its own slice round-robin, so a slice can serve several ports in one cycle.
   Within a slice the line buffer, the trackers and the ingress take turns at each port's
   queue, and a source that has waited 16 cycles withholds that port's hit reservations
