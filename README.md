@@ -522,12 +522,12 @@ have our own behavioural models (`dv/netlist/lgn_macro_models.v`).
 
 | Netlist | Result | Make target |
 |---|---|---|
-| `lgn_slice`, 2048 sets, 696,418 cells and 364 macros (this version) | every control output known, 5 data outputs unknown in the last cycle (the response, refusal, AR, AW and W payloads), 138 s and 7.7 GB in Icarus | `make netlist-xcheck-lgn_slice` |
+| `lgn_slice`, 2048 sets, 698,231 cells and 364 macros (this version) | every control output known, room flags included, 5 data outputs unknown in the last cycle (the response, refusal, AR, AW and W payloads), 159 s and 7.7 GB in Icarus | `make netlist-xcheck-lgn_slice` |
 | `lgn_maint`, 512 sets, 4,027 cells | every control output known, no data output unknown | `make netlist-xcheck-lgn_maint` |
 | `lgn_axi_master`, 64 trackers, 9,628 cells | every control output known, 5 data outputs unknown in the last cycle (line buffer read and fill, AR, AW and W payloads) | `make netlist-xcheck-lgn_axi_master` |
 | Folded cells | 169 combinational cells proved equal to their models, 9 flop cells (10 forms) matched over 20,000 steps | `make netlist-fold-check` |
 | Folded netlists | `lgn_maint` and `lgn_axi_master` matched their netlists over 4,000 cycles, `lgn_slice` over 200 cycles (452 s, 11.5 GB) | `make netlist-fold-compare-<unit>` |
-| `smoke_read_miss` with the slice netlist in all eight slices (2048 sets, this version) | passed in 132 s of CPU time. The bench build took 11 min 6 s and its largest process 5.2 GB | `make netlist-top` |
+| `smoke_read_miss` with the slice netlist in all eight slices (2048 sets, this version) | passed in 158 s of CPU time. The bench build took 11 min 35 s and its largest process 5.2 GB | `make netlist-top` |
 
 The slice netlist of these two runs is this version's (`make synth-slice`, at the
 commit that added the refusal queues). The other five smoke tests (`smoke_read_hit`, `smoke_write_hit`, `smoke_write_miss`,
@@ -550,7 +550,7 @@ check, on which RTL it was run.
 | Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version |
 | Eight slices under the top level | `make synth-top`, `make synth-sta-top` | this version |
 | Netlist tests | `make netlist-xcheck-lgn_slice`, `make netlist-top` | this version's slice netlist; the other netlist checks and five smoke tests on older versions |
-| Unit layouts | `make pnr-<unit>` | this version for `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue`, `lgn_slice_resp_ctrl`, `lgn_axi_master`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished); `lgn_tag_pipe` not run |
+| Unit layouts | `make pnr-<unit>` | this version for `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue`, `lgn_slice_resp_ctrl`, `lgn_axi_master`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished); `lgn_tag_pipe` not laid out (its one run was killed by the machine's memory limit) |
 | Protocol models | `make model` | the credit model of this version's claim rule (10 runs, each alone on a loaded machine), the tag pipeline model of the previous version |
 | Synthesis report | `make synth-report` | this version |
 
@@ -572,7 +572,9 @@ their list.
 - Layout: `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue`,
   `lgn_slice_resp_ctrl` and `lgn_axi_master` are laid out from this version's RTL with
   the reset release timed, each with every net routed, no DRC violation and setup and
-  hold met at both corners. `lgn_tag_pipe` has never been laid out. `lgn_data_bank`
+  hold met at both corners. `lgn_tag_pipe` has never been laid out: its one run on this
+  version was killed by the machine's memory limit in detailed routing while other work
+  shared the machine, and it needs about 15 GB or more there. `lgn_data_bank`
   stopped in clock tree synthesis in both of its attempts, on hold at its macros'
   write-data pins: the best figures are -550.6 ps after hold repair in the first attempt
   and, in the second, setup met (+0.2 ps) with hold at -560.8 ps. `lgn_line_buffer` did
