@@ -1977,18 +1977,12 @@ lines that hold their faults.
 
 The results below come from the ``make mutants`` run of ``.ci/run`` on this version, with
 ``MUTANT_JOBS`` of 2 beside the proofs and the tests on the 8-core build machine. It took
-1,102 s and 2,914 CPU seconds. All 40 rows ran: 34 were killed, 3 proved equivalent by
-eqy (M3, M23 and M36), 3 are retired (M21, M31 and M34), and none survived, was waived,
-gone or without a test. The table gives the tests of that run. Since then M2, M13 and
-M17 name ``smoke_write_miss``, M14 ``req_credit``, M20 ``line_buffer_err_priority``, and
-M28 and M38 ``ecc_tag_busy_join_alone``. Each of these killed its row in the runs of the
-cost table above, M13, M28 and M38 by a bound assertion and the others by the verdict.
-M2, M13 and M17 keep their text on lines 221, 548 and 303 of ``lgn_ingress.sv``, where
-``smoke_write_miss`` kills each of them.
+1,342 s and 2,781 CPU seconds. All 50 rows ran: 43 were killed, 3 proved equivalent by
+eqy (M3, M23 and M36), 4 are retired (M21, M31, M34 and M43), and none survived, was
+waived, gone or without a test. M2, M13 and M17 keep their text on lines 221, 548 and
+303 of ``lgn_ingress.sv``, where ``smoke_write_miss`` kills each of them.
 
-Rows M42 to M51 were not in that run. The results of M42 to M44 are those of the row
-notes in ``dv/mutants.tsv``, and M45 to M51 were run on their own with
-``scripts/mutants.sh run``. M45 to M51 carry faults of the request path:
+M45 to M51 carry faults of the request path:
 
 - M45, the room count leaves out the refusal pushed in the same cycle;
 - M46, the distributor ignores the room flag;
