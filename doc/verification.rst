@@ -2009,7 +2009,7 @@ M45 to M51 carry faults of the request path:
    * - M2
      - ``lgn_ingress.sv``
      - control
-     - ``smoke_read_miss``
+     - ``smoke_write_miss``
      - killed (verdict)
    * - M3
      - ``lgn_tracker_cam.sv``
@@ -2044,7 +2044,7 @@ M45 to M51 carry faults of the request path:
    * - M9
      - ``lgn_tracker_slot.sv``
      - control
-     - ``tracker_writeback``
+     - ``tracker_small_random_1``
      - killed (verdict)
    * - M10
      - ``lgn_data_array.sv``
@@ -2054,7 +2054,7 @@ M45 to M51 carry faults of the request path:
    * - M11
      - ``lgn_tracker_cam.sv``
      - control
-     - ``tracker_random_1``
+     - ``tracker_small_random_1``
      - killed (cycle watchdog)
    * - M12
      - ``lgn_line_buffer.sv``
@@ -2064,12 +2064,12 @@ M45 to M51 carry faults of the request path:
    * - M13
      - ``lgn_ingress.sv``
      - control
-     - ``smoke_partial_write``
+     - ``smoke_write_miss``
      - killed (bound assertion)
    * - M14
      - ``lgn_ingress_credit.sv``
      - control
-     - ``req_owed_saturation``
+     - ``req_credit``
      - killed (verdict)
    * - M15
      - ``lgn_data_bank.sv``
@@ -2084,7 +2084,7 @@ M45 to M51 carry faults of the request path:
    * - M17
      - ``lgn_ingress.sv``
      - data
-     - ``smoke_write_hit``
+     - ``smoke_write_miss``
      - killed (verdict)
    * - M18
      - ``lgn_data_bank.sv``
@@ -2099,7 +2099,7 @@ M45 to M51 carry faults of the request path:
    * - M20
      - ``lgn_line_buffer.sv``
      - data
-     - ``line_buffer_random_1``
+     - ``line_buffer_err_priority``
      - killed (verdict)
    * - M21
      - ``lgn_tracker_entry.sv``
@@ -2109,7 +2109,7 @@ M45 to M51 carry faults of the request path:
    * - M22
      - ``lgn_tracker_entry.sv``
      - data
-     - ``tracker_memory``
+     - ``tracker_small_memory``
      - killed (cycle watchdog)
    * - M23
      - ``lgn_data_bank.sv``
@@ -2124,12 +2124,12 @@ M45 to M51 carry faults of the request path:
    * - M25
      - ``lgn_tracker_entry.sv``
      - data
-     - ``tracker_memory``
+     - ``tracker_small_memory``
      - killed (verdict)
    * - M26
      - ``lgn_tracker_age.sv``
      - data
-     - ``tracker_random_1``
+     - ``tracker_small_random_1``
      - killed (verdict)
    * - M27
      - ``lgn_data_bank.sv``
@@ -2139,7 +2139,7 @@ M45 to M51 carry faults of the request path:
    * - M28
      - ``lgn_tag_outcome.sv``
      - data
-     - ``ecc_tag_busy_rebuilt_join``
+     - ``ecc_tag_busy_join_alone``
      - killed (bound assertion)
    * - M29
      - ``lgn_data_array.sv``
@@ -2174,7 +2174,7 @@ M45 to M51 carry faults of the request path:
    * - M35
      - ``lgn_tracker_entry.sv``
      - data
-     - ``tracker_wakes``
+     - ``tracker_small_random_1``
      - killed (cycle watchdog)
    * - M36
      - ``lgn_tracker_entry.sv``
@@ -2184,12 +2184,12 @@ M45 to M51 carry faults of the request path:
    * - M38
      - ``lgn_tag_pipe.sv``
      - data
-     - ``ecc_tag_busy_dirty``
+     - ``ecc_tag_busy_join_alone``
      - killed (bound assertion)
    * - M39
      - ``lgn_tracker_age.sv``
      - data
-     - ``tracker_random_1``
+     - ``tracker_small_random_1``
      - killed (verdict)
    * - M40
      - ``lgn_ingress_credit.sv``
