@@ -1818,8 +1818,10 @@ own bench, and its notes name the test it had before. All top-level builds of a 
 through one call of ``MUTANT_BUILD_WRAPPER`` when it is set, ``MUTANT_TOP_JOBS`` at once
 with ``MUTANT_BUILD_JOBS`` compiler jobs each, beside the unit rows, and the top-level
 tests run once they are built. Where one test kills several top-level rows, they share
-it, so the reference runs only four top-level tests (``smoke_write_miss``,
-``req_credit``, ``axi_bresp_twice`` and ``ecc_tag_busy_join_alone``).
+it, so the reference runs seven top-level tests (``smoke_write_miss``,
+``req_credit``, ``axi_bresp_twice``, ``ecc_tag_busy_join_alone``, ``maint_load_mix``,
+``rsp_reject_room_slow_error`` and ``rsp_reject_flood``). All of them run at 512 sets,
+so the reference builds one top-level bench.
 
 The report of a run ends with the CPU seconds (user and system, from ``/usr/bin/time``)
 of every step: the reference's unit builds, top-level build, unit tests and top-level
@@ -1981,6 +1983,17 @@ The results below come from the ``make mutants`` run of ``.ci/run`` on this vers
 eqy (M3, M23 and M36), 4 are retired (M21, M31, M34 and M43), and none survived, was
 waived, gone or without a test. M2, M13 and M17 keep their text on lines 221, 548 and
 303 of ``lgn_ingress.sv``, where ``smoke_write_miss`` kills each of them.
+
+M42 and M49 have since moved to cheaper tests, and their results in the table come
+from ``scripts/mutants.sh run DIR 'M42|M49'``. M42 named ``rsp_reject_error``, the only
+row test at 2048 sets, and M49 named ``rand_mix``, whose reference run took about 227 CPU
+seconds at ``-O0``. ``rsp_reject_flood`` now kills M42 by ``a_rej_wait`` and
+``maint_load_mix`` kills M49 by ``a_write_queued``, so the reference builds one bench
+instead of two and runs no ``rand_mix``. We expect the run to save about 450 CPU
+seconds: about 225 of the reference build (524 for both benches in the run above, 299
+for the 512-set bench alone in ours), 227 for ``rand_mix`` and 18 for
+``rsp_reject_error``, less 16 for ``rsp_reject_flood``, with M42's own build and run
+about as before. ``make mutants`` was not run again with these rows.
 
 M45 to M51 carry faults of the request path:
 
@@ -2204,7 +2217,7 @@ M45 to M51 carry faults of the request path:
    * - M42
      - ``lgn_dist_rsp.sv``
      - control
-     - ``rsp_reject_error``
+     - ``rsp_reject_flood``
      - killed (bound assertion)
    * - M43
      - ``lgn_ingress.sv``
@@ -2239,7 +2252,7 @@ M45 to M51 carry faults of the request path:
    * - M49
      - ``lgn_ingress.sv``
      - control
-     - ``rand_mix``
+     - ``maint_load_mix``
      - killed (bound assertion ``a_write_queued``)
    * - M50
      - ``lgn_ingress.sv``
