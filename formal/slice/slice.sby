@@ -23,7 +23,9 @@ busy_cover: vcd off
 own: smtbmc yices
 quota: smtbmc yices
 cover: smtbmc yices
-busy: smtbmc yices
+# From the busy start yices needs minutes for the assertions of step 6 with the present
+# ingress, with or without the room rule, and bitwuzla about ten seconds a step
+busy: smtbmc bitwuzla
 busy_cover: smtbmc yices
 
 [script]
