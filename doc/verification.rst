@@ -3550,10 +3550,19 @@ times recorded in that run are these:
      - passed, 61 CPU s
    * - ``slice_busy``
      - 10
-     - passed, 403 CPU s, about twice its time before E12
+     - passed, 403 CPU s with yices, 126 to 142 CPU s with bitwuzla
    * - ``flow_credit``
      - 13
      - passed, 145 CPU s
+
+``slice_busy`` now runs on ``smtbmc`` with bitwuzla. With yices it spent nearly all of
+its time on the assertions of step 6, on the ingress of this version whether or not E12
+is assumed (the RTL before the refusal room flags solved in 54 CPU s of yices).
+Boolector took 125 s and ``abc bmc3`` 184 s for the same model. With ``--stbv``, yices
+reports a failure at step 1 on ``owned_match`` in ``lgn_slice_own_fv.sv`` whose witness
+passes on the plain model, so the busy start's memory contents seem to be lost in that
+encoding. ``flush_cover`` and ``maint_walk_cover`` run with ``--stbv``, and whether
+their covers are reached on the intended start state has not been checked.
 
 The other eight tasks (``flush_cover`` at 28 cycles, ``slice_cover``,
 ``slice_busy_cover``, ``flow_credit_cover``, ``flow_grant``, ``flow_grant_cover``,
