@@ -828,13 +828,22 @@ each probe judged against 64 + S cycles from its handshake:
   to another slice, and in the slow tests A holds its response ready at 50% during the
   flood.
 - ``rsp_reject_maint_write`` and ``_read`` (seeds 811 and 812, 450,000 cycles) fill one
-  slice with 1,024 dirty lines (16 ways of 64 sets) and time a clean of every line alone
-  (17,298 cycles). The lines are made dirty again, and ports 1 to 7 stream full-line
-  writes, or one-transfer reads of resident lines, to that slice during a second clean of
-  every line. Port 0 sends an illegal request every 35 to 45 cycles (a bad opcode, a bad
-  partition, a range across the line, a write with too few transfers). The clean must end
-  within 16 times its time alone, because the walk gets at least one tag pipeline slot in
-  16 issue cycles, and every line dirty at its start must be written back.
+  slice with 1,024 dirty lines (16 ways of sets 0 to 63, which the walk reaches first)
+  and time a clean of every line alone (17,298 cycles, with the 1,024 write-backs in the
+  first 3,081). The lines are made dirty again, and ports 1 to 7 stream full-line writes,
+  or one-transfer reads of resident lines, to that slice for the first 12,000 cycles of a
+  second clean of every line. During that window port 0 sends an illegal request every 35
+  to 45 cycles (a bad opcode, a bad partition, a range across the line, a write with too
+  few transfers), about 300 in all, and each ERROR is judged against 64 + S. The streams
+  then stop and the clean runs on alone.
+
+  Because the walk gets at least one tag pipeline slot in 16 issue cycles, the rate of
+  write-backs in the window must be at least a 16th of the rate alone, less the four
+  steps that can still be in flight when the window ends. The clean must end within 16
+  times its time alone, which is a loose bound now that the load covers only part of it,
+  and every line dirty at its start must be written back. The test prints the
+  write-backs per 1,000 cycles under load and alone, and the fewest in any 1,000 cycles
+  of the window.
 
 The table gives the worst time of each test on this design and on the design before the
 refusal room flag, to show which tests can fail. Times are in cycles from the handshake,
@@ -908,19 +917,32 @@ hit).
    * - ``rsp_reject_maint_write``, clean
      - 16 times the clean alone
      - 61,080
-     - 214,845
+     - 28,326
+   * - ``rsp_reject_maint_write``, write-backs per 1,000 cycles
+     - a 16th of 332.4 alone
+     - not run
+     - 32.2
    * - ``rsp_reject_maint_read``, ERROR
      - 64 + S
      - 14
-     - 13
+     - 11
    * - ``rsp_reject_maint_read``, clean
      - 16 times the clean alone
      - 41,259
-     - 49,059
+     - 27,462
+   * - ``rsp_reject_maint_read``, write-backs per 1,000 cycles
+     - a 16th of 332.4 alone
+     - not run
+     - 52.3
 
 Every test of the table passes on this design. ``rsp_reject_contend`` also passed at seeds
-11, 22, 33 and 44, and the path tests at seeds 1 to 3. Under the write stream the clean
-of every line stays within its limit of 276,768 cycles (16 x 17,298).
+11, 22, 33 and 44, the path tests at seeds 1 to 3, and the maintenance tests at seeds 3
+and 4. The maintenance figures before the room flag were taken with the load held for
+the whole clean and with the dirty lines in sets 64 to 127, so the walk first crossed 64
+clean sets under load. In that form the clean of every line under the write stream took
+214,845 cycles on this design, within its limit of 276,768 (16 x 17,298), and 49,059
+under the read stream. The write-back rate was not measured on the design before the room
+flag.
 
 Victim line flips
 ~~~~~~~~~~~~~~~~~

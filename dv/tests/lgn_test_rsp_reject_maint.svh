@@ -1,19 +1,27 @@
-// ERROR time and clean-all progress while seven ports keep one slice busy
+// ERROR time and clean-all progress while seven ports keep one slice busy. Checked: every
+// ERROR to port 0 within 64 + S of its handshake while the load lasts, the clean done within
+// 16 x its time alone, every line dirty at its start written back, and the write-back rate
+// of the walk during the load at least a 16th of its rate alone.
 class lgn_test_rsp_reject_maint extends lgn_test;
   localparam longint ANSWER_BOUND = 64;  // plus S
   localparam longint LATE_LIMIT = 2000;  // a late answer is still waited for, to report its time
   localparam int unsigned PROBE_PORT = 0;
-  localparam int unsigned SET_BASE = 64;
+  localparam int unsigned SET_BASE = 0;  // the walk meets the dirty lines first
   localparam int unsigned DIRTY_SETS = 64;  // every way of each, so 1024 dirty lines
   localparam int unsigned STREAM_LINES = 16;  // per streaming port
   localparam int unsigned WARM_UP = 200;
   localparam int unsigned PROBE_GAP_MIN = 35;
   localparam int unsigned PROBE_GAP_MAX = 45;
   localparam int unsigned PROBE_KINDS = 4;
+  localparam longint LOAD_WINDOW = 12_000;  // about 300 probes
+  localparam longint RATE_SPAN = 1000;
+  localparam int unsigned STEPS_IN_FLIGHT = 4;
 
   // The walk gets at least one tag pipeline slot in every 16 cycles in which the pipeline
   // can issue, however many requests wait, so each slot that the command takes alone
-  // can cost at most 16 cycles under load.
+  // can cost at most 16 cycles under load. The load is held only for LOAD_WINDOW cycles
+  // of the clean, so the bound on the whole clean is loose, and the write-back rate while
+  // the load lasts is held to the same share of the rate alone.
   localparam longint SLOT_SHARE = 16;
 
   typedef struct {
@@ -35,6 +43,8 @@ class lgn_test_rsp_reject_maint extends lgn_test;
   bit probing;
   int unsigned probe_count;
   probe_t probes[$];
+  longint writeback_cycles[$];  // AW of every write burst of the slice
+  longint load_end;
 
   function new(string name, string variant);
     super.new(name);
@@ -48,6 +58,8 @@ class lgn_test_rsp_reject_maint extends lgn_test;
     longint start;
     int unsigned writes_before[line_addr_t];
     bit done;
+    longint alone_span;
+    real alone_rate;
 
     if (variant != "write" && variant != "read") begin
       fail($sformatf("unknown variant %s", variant));
@@ -73,6 +85,9 @@ class lgn_test_rsp_reject_maint extends lgn_test;
         last_sent[port].push_back(null);
       end
     dirty_all();
+    fork
+      watch_writebacks();
+    join_none
 
     // Clean alone
     start = env.cycle;
@@ -81,8 +96,12 @@ class lgn_test_rsp_reject_maint extends lgn_test;
     alone = env.regs.maint_done_cycle - start;
     if (env.model.compare_memory() != 0) fail("memory differs from the model after the clean alone");
     budget = SLOT_SHARE * alone;
-    lgn_report::info($sformatf("clean of every line alone took %0d cycles, budget under load %0d",
-                               alone, budget));
+    alone_span = writeback_span(start, env.cycle);
+    alone_rate = rate(writebacks(start, env.cycle), alone_span);
+    lgn_report::info($sformatf(
+                     "clean of every line alone took %0d cycles, budget under load %0d, %0d write-backs in %0d cycles, %0.1f per %0d cycles",
+                     alone, budget, writebacks(start, env.cycle), alone_span, alone_rate,
+                     RATE_SPAN));
 
     // Clean under load
     dirty_all();
@@ -101,17 +120,24 @@ class lgn_test_rsp_reject_maint extends lgn_test;
       send_probes();
     join_none
     start = env.cycle;
+    fork
+      begin
+        env.wait_cycles(LOAD_WINDOW);
+        stop_load();
+      end
+    join_none
     clean_all(budget, done);
+    stop_load();
     loaded = env.cycle - start;
     if (done) loaded = env.regs.maint_done_cycle - start;
     if (done)
-      lgn_report::info($sformatf("clean of every line under %s load took %0d cycles, alone %0d, budget %0d",
-                                 variant, loaded, alone, budget));
+      lgn_report::info($sformatf(
+                       "clean of every line with %s load for its first %0d cycles took %0d cycles, alone %0d, budget %0d",
+                       variant, load_end - start, loaded, alone, budget));
     else
       fail($sformatf("clean of every line under %s load not done within %0d cycles (16 x %0d alone)",
                      variant, budget, alone));
-    probing = 0;
-    streaming = 0;
+    check_progress(start, alone_rate);
     foreach (dirty_lines[index])
       if (env.mem[slice].writes_of(dirty_lines[index]) <= writes_before[dirty_lines[index]] && done)
         fail($sformatf("line %h was dirty when the clean was accepted and not written back",
@@ -166,6 +192,67 @@ class lgn_test_rsp_reject_maint extends lgn_test;
       end
     end
   endtask
+
+  // PROGRESS
+  task watch_writebacks();
+    int unsigned seen = env.mem[slice].writes;
+    forever begin
+      env.wait_cycles(1);
+      while (seen < env.mem[slice].writes) begin
+        writeback_cycles.push_back(env.cycle);
+        seen++;
+      end
+    end
+  endtask
+
+  function int unsigned writebacks(longint from, longint to);
+    int unsigned count = 0;
+    foreach (writeback_cycles[index])
+      if (writeback_cycles[index] >= from && writeback_cycles[index] < to) count++;
+    return count;
+  endfunction
+
+  // Ends at the last write-back once every dirty line has left, otherwise at the end given
+  function longint writeback_span(longint from, longint to);
+    longint last = from;
+    if (writebacks(from, to) < dirty_lines.size()) return to - from;
+    foreach (writeback_cycles[index])
+      if (writeback_cycles[index] >= from && writeback_cycles[index] < to)
+        last = writeback_cycles[index] + 1;
+    return last - from;
+  endfunction
+
+  function real rate(int unsigned count, longint span);
+    return span > 0 ? real'(count) * RATE_SPAN / span : 0.0;
+  endfunction
+
+  function void stop_load();
+    if (!streaming) return;
+    load_end = env.cycle;
+    streaming = 0;
+    probing = 0;
+  endfunction
+
+  // The write-backs of up to STEPS_IN_FLIGHT steps may not have left when the load ends
+  function void check_progress(longint start, real alone_rate);
+    longint span = writeback_span(start, load_end);
+    int unsigned count = writebacks(start, load_end);
+    real required = alone_rate * span / (SLOT_SHARE * RATE_SPAN) - STEPS_IN_FLIGHT;
+    int unsigned fewest = count;
+    int unsigned empty = 0;
+    for (longint from = start; from + RATE_SPAN <= start + span; from += RATE_SPAN) begin
+      int unsigned in_span = writebacks(from, from + RATE_SPAN);
+      if (in_span < fewest) fewest = in_span;
+      if (in_span == 0) empty++;
+    end
+    lgn_report::info($sformatf(
+                     "under %s load: %0d write-backs in %0d cycles, %0.1f per %0d cycles, alone %0.1f, fewest in %0d cycles %0d, spans without one %0d",
+                     variant, count, span, rate(count, span), RATE_SPAN, alone_rate, RATE_SPAN,
+                     fewest, empty));
+    if (real'(count) < required)
+      fail($sformatf("%0d write-backs in %0d cycles under load, at least %0.1f expected (%0.1f per %0d cycles alone, one slot in %0d)",
+                     count, span, required, alone_rate, RATE_SPAN, SLOT_SHARE));
+  endfunction
 
   // STREAMS
   task step();
