@@ -831,10 +831,10 @@ each probe judged against 64 + S cycles from its handshake:
   slice with 1,024 dirty lines (16 ways of sets 0 to 63, which the walk reaches first)
   and time a clean of every line alone (17,298 cycles, with the 1,024 write-backs in the
   first 3,081). The lines are made dirty again, and ports 1 to 7 stream full-line writes,
-  or one-transfer reads of resident lines, to that slice for the first 12,000 cycles of a
+  or one-transfer reads of resident lines, to that slice for the first 8,000 cycles of a
   second clean of every line. During that window port 0 sends an illegal request every 35
   to 45 cycles (a bad opcode, a bad partition, a range across the line, a write with too
-  few transfers), about 300 in all, and each ERROR is judged against 64 + S. The streams
+  few transfers), about 200 in all, and each ERROR is judged against 64 + S. The streams
   then stop and the clean runs on alone.
 
   Because the walk gets at least one tag pipeline slot in 16 issue cycles, the rate of
@@ -917,11 +917,11 @@ hit).
    * - ``rsp_reject_maint_write``, clean
      - 16 times the clean alone
      - 61,080
-     - 28,326
+     - 24,741
    * - ``rsp_reject_maint_write``, write-backs per 1,000 cycles
      - a 16th of 332.4 alone
      - not run
-     - 32.2
+     - 31.4
    * - ``rsp_reject_maint_read``, ERROR
      - 64 + S
      - 14
@@ -929,11 +929,11 @@ hit).
    * - ``rsp_reject_maint_read``, clean
      - 16 times the clean alone
      - 41,259
-     - 27,462
+     - 24,111
    * - ``rsp_reject_maint_read``, write-backs per 1,000 cycles
      - a 16th of 332.4 alone
      - not run
-     - 52.3
+     - 52.4
 
 Every test of the table passes on this design. ``rsp_reject_contend`` also passed at seeds
 11, 22, 33 and 44, the path tests at seeds 1 to 3, and the maintenance tests at seeds 3

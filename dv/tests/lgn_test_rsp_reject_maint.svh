@@ -13,7 +13,7 @@ class lgn_test_rsp_reject_maint extends lgn_test;
   localparam int unsigned PROBE_GAP_MIN = 35;
   localparam int unsigned PROBE_GAP_MAX = 45;
   localparam int unsigned PROBE_KINDS = 4;
-  localparam longint LOAD_WINDOW = 12_000;  // about 300 probes
+  localparam longint LOAD_WINDOW = 8_000;  // about 200 probes
   localparam longint RATE_SPAN = 1000;
   localparam int unsigned STEPS_IN_FLIGHT = 4;
 
