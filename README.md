@@ -642,12 +642,19 @@ their list.
   `rsp_reject_room_error` and its variants with the flooding port's response ready high
   pass on that version, and only the `slow` variants, in which the flooding port holds
   its response ready low half the time, fail there.
-- A clean of every line is slower while seven ports stream full-line writes to its
-  slice, because the requests now keep the slice busier. In `rsp_reject_maint_write` the
-  clean of 1,024 dirty lines took 214,845 cycles under that load against 17,298 alone
-  (61,080 under the same load in the version before). The test's limit of 16 times the
-  time alone is derived from the walk's share of one tag pipeline slot in 16, and the
-  specification gives no bound of its own for a maintenance command.
+- A clean of every line makes slow progress while seven ports stream full-line writes
+  to its slice, because the requests keep the slice busy. In `rsp_reject_maint_write`
+  the walk wrote back 31 to 34 dirty lines per 1,000 cycles under that load against 332
+  alone, and 52 under a stream of one-transfer read hits (`rsp_reject_maint_read`). The
+  tests require at least a sixteenth of the rate alone, from the walk's share of one tag
+  pipeline slot in 16, and the specification gives no bound of its own for a maintenance
+  command. Under the write load the clean of every line also ran about 3.5 times longer
+  than on the version before the refusal room flags (214,845 cycles against 61,080, in a
+  form of the test that kept the load to the clean's end).
+- Among the proofs, `flush_cover` and `maint_walk_cover` run `smtbmc` with `--stbv`, in
+  which yices gave a false failure of `slice_busy` at its first step whose witness passes
+  on the plain model. Whether those two covers are reached from their intended start
+  states has not been checked.
 - `rsp_retry_same_slice` probes a WRITE RETRY beside the port's own read-hit stream, but
   that stream keeps only two reads outstanding, because by the admission rule a deeper
   stream would have its own reads retried.
