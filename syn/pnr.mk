@@ -6,7 +6,7 @@ PNR_ORFS = env TMPDIR=/tmp NUM_CORES=$(PNR_THREADS) $(MAKE) --no-print-directory
 
 # Smallest first, at the sizes set in syn/pnr/config.mk
 PNR_UNITS ?= lgn_maint lgn_axi_master lgn_slice_resp_ctrl lgn_ingress lgn_slice_resp_queue \
-             lgn_tracker lgn_data_bank lgn_tag_pipe lgn_line_buffer
+             lgn_tag_outcome lgn_repl lgn_tracker lgn_data_bank lgn_tag_pipe lgn_line_buffer
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 

@@ -13,7 +13,9 @@ export SDC_FILE = $(LGN_ROOT)/syn/pnr/lgn_unit.sdc
 # Every unit is laid out at 512 sets. The units that would not route here in reasonable
 # time are laid out with fewer ways or trackers, set here and nowhere else. The slice
 # response buffer is laid out as one port's queue and the selection logic in front of the
-# queues, both at the slice's size, and the data array as one of its four banks.
+# queues, both at the slice's size, and the data array as one of its four banks. The tag
+# pipeline, past 40,000 cells at its smallest size, is also laid out as its replacement
+# unit and its outcome logic.
 # The line buffer keeps 64 trackers, because with fewer its line RAMs fall back to flops
 # and the unit grows. lgn_slice is synthesized whole only for the netlist tests.
 LGN_SETS := 512
@@ -24,6 +26,8 @@ LGN_PARAMS_lgn_ingress ?= TRACKERS 9
 LGN_PARAMS_lgn_slice_resp_queue ?= DEPTH 10
 LGN_PARAMS_lgn_slice_resp_ctrl ?=
 LGN_PARAMS_lgn_tag_pipe ?= SETS $(LGN_SETS) WAYS 4
+LGN_PARAMS_lgn_repl ?= SETS $(LGN_SETS) WAYS 4
+LGN_PARAMS_lgn_tag_outcome ?= WAYS 4 SET_W 9
 LGN_PARAMS_lgn_data_bank ?= SETS $(LGN_SETS) WAYS 16
 LGN_PARAMS_lgn_tracker ?= SETS $(LGN_SETS) TRACKERS 9
 LGN_PARAMS_lgn_slice ?= SETS $(LGN_SETS) WAYS 4 TRACKERS 9
@@ -71,6 +75,11 @@ LGN_CLOCK_INSERTION_lgn_data_bank ?= 750
 # at clock tree synthesis), which its read data outputs lost against ideal port budgets.
 LGN_CLOCK_INSERTION_lgn_line_buffer ?= 450
 export LGN_CLOCK_INSERTION = $(LGN_CLOCK_INSERTION_$(LGN_UNIT))
+# The whole tag pipeline missed hold by 3.3 ps at the fast corner after routing, at the
+# write address and data pins of the replacement RAM macros, so hold is repaired with a
+# margin in the replacement unit's own run.
+LGN_HOLD_MARGIN_lgn_repl ?= 15
+export HOLD_SLACK_MARGIN = $(or $(LGN_HOLD_MARGIN_$(LGN_UNIT)),0)
 export CORE_UTILIZATION ?= $(or $(LGN_UTILIZATION_$(LGN_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
