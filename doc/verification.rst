@@ -2001,21 +2001,17 @@ lines that hold their faults.
 
 The results below come from the ``make mutants`` run of ``.ci/run`` on this version, with
 ``MUTANT_JOBS`` of 2 beside the proofs and the tests on the 8-core build machine. It took
-1,342 s and 2,781 CPU seconds. All 50 rows ran: 43 were killed, 3 proved equivalent by
+890 s and 2,060 CPU seconds. All 50 rows ran: 43 were killed, 3 proved equivalent by
 eqy (M3, M23 and M36), 4 are retired (M21, M31, M34 and M43), and none survived, was
 waived, gone or without a test. M2, M13 and M17 keep their text on lines 221, 548 and
 303 of ``lgn_ingress.sv``, where ``smoke_write_miss`` kills each of them.
 
-M42 and M49 have since moved to cheaper tests, and their results in the table come
-from ``scripts/mutants.sh run DIR 'M42|M49'``. M42 named ``rsp_reject_error``, the only
-row test at 2048 sets, and M49 named ``rand_mix``, whose reference run took about 227 CPU
-seconds at ``-O0``. ``rsp_reject_flood`` now kills M42 by ``a_rej_wait`` and
-``maint_load_mix`` kills M49 by ``a_write_queued``, so the reference builds one bench
-instead of two and runs no ``rand_mix``. We expect the run to save about 450 CPU
-seconds: about 225 of the reference build (524 for both benches in the run above, 299
-for the 512-set bench alone in ours), 227 for ``rand_mix`` and 18 for
-``rsp_reject_error``, less 16 for ``rsp_reject_flood``, with M42's own build and run
-about as before. ``make mutants`` was not run again with these rows.
+M42 names ``rsp_reject_flood``, which kills it by ``a_rej_wait``, and M49 names
+``maint_load_mix``, which kills it by ``a_write_queued``. With ``rsp_reject_error`` and
+``rand_mix`` before, the reference built a second bench at 2048 sets and ran
+``rand_mix`` for about 227 CPU seconds at ``-O0``. The reference now builds one bench
+(249 CPU seconds, against 524 for two) and its top-level tests take 122 CPU seconds
+(against 360).
 
 M45 to M51 carry faults of the request path:
 

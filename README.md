@@ -237,9 +237,9 @@ each was at its quota in 326 to 423 of 500 samples and below it in the rest.
 | Tests | 279 of 279 pass: top level 197 of 197 (at 512 sets, `rand_long` and the three `rsp_reject` probes of the port's read-hit stream at 2048), performance 11 of 11 (2048 sets, four at 512), unit benches 71 of 71 (replacement 19, trackers 19 and 6 at 9 trackers, registers 6, line buffer 6, data array 5 and 5 at 4 ways, SECDED 1, one slice at 9 trackers 4). Every top-level test also checks the answer time of each RETRY and of each ERROR to an illegal or badly framed request against 64 + S | `make test` (run as `make test COVERAGE=1`) |
 | Code coverage of the shipped RTL (target 90%) | 99.1% of lines (1,985 of 2,003) and 99.3% of branches (1,130 of 1,138) over all 279 tests, 18 exclusions with their reasons | `make test COVERAGE=1`, `make coverage` |
 | Cover points (covergroups) | every bin hit | `make test COVERAGE=1`, `make coverage` |
-| Mutants (deliberate test bugs), 50 rows | 43 killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in their row) and 4 retired because their lines left the design (M21, M31, M34 and M43), none surviving, waived, gone or without a check, in 1,342 s and 2,781 CPU seconds beside the tests and proofs | `make mutants` |
-| Proofs | 33 tasks passed in 1,204 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping in four tasks of four partitions each with a lemma on the count of removed lines, the least-key victim, owed credits and reservations, the distributor's response return (beat order, no refusal inside a response, and the wait of a refusal and of a data response at the head of a slice's queue) and its request side (no header granted without refusal room, the second beat behind its header, and a header's wait of at most 14 cycles while its slice's ready and room stay high) (depth 2), victim choice (depth 4), and the maintenance engine's walk of a clean of every line at 4 sets and 2 ways and at 2048 sets, 16 ways and 64 trackers (depth 4). Bounded: credit totals (10 cycles), slice line ownership and quota (11 cycles from a symbolic idle state), ownership, occupancy and quota (10 cycles from a busy start, with installs, failed fills, a dirty eviction and drain steps reached), slice credits with the claim at the port (13 cycles from the busy start, an admission on a claimed reservation reached) and grant timing (11 cycles, grants reached), no phantom or duplicate response on either lane (10 cycles from the busy start, with ERROR and RETRY on the refusal lane, ACK and DATA reached), and one dirty line's clean step to memory (26 cycles from a symbolic start in a walk). Every cover of the cover tasks reached | `make formal` |
-| CI (limits: 30 minutes on eight cores, 11,000 CPU seconds) | run on a fresh clone with an unwritable HOME and nothing else running: lint, elaboration, proofs, mutants, tests and coverage passed in 1,597 s (26 min 37 s) on this eight-core machine, within its limit, and took 12,267 CPU seconds (11,657 user, 610 system; tests with their coverage builds 6,212, proofs 2,896, mutants 2,781, lint 204, elaboration 166, coverage 4), over the limit of 11,000 (see Known issues). A two-core machine needs about 102 minutes of CPU time per core | `.ci/run` |
+| Mutants (deliberate test bugs), 50 rows | 43 killed, 3 proved equivalent by eqy (M3, M23 and M36, each under the assumptions in their row) and 4 retired because their lines left the design (M21, M31, M34 and M43), none surviving, waived, gone or without a check, in 890 s and 2,060 CPU seconds beside the tests and proofs | `make mutants` |
+| Proofs | 33 tasks passed in 902 s beside the other checks. Proved by k-induction: SECDED at five sizes (depth 1), partition bookkeeping in four tasks of four partitions each with a lemma on the count of removed lines, the least-key victim, owed credits and reservations, the distributor's response return (beat order, no refusal inside a response, and the wait of a refusal and of a data response at the head of a slice's queue) and its request side (no header granted without refusal room, the second beat behind its header, and a header's wait of at most 14 cycles while its slice's ready and room stay high) (depth 2), victim choice (depth 4), and the maintenance engine's walk of a clean of every line at 4 sets and 2 ways and at 2048 sets, 16 ways and 64 trackers (depth 4). Bounded: credit totals (10 cycles), slice line ownership and quota (11 cycles from a symbolic idle state), ownership, occupancy and quota (10 cycles from a busy start, with installs, failed fills, a dirty eviction and drain steps reached), slice credits with the claim at the port (13 cycles from the busy start, an admission on a claimed reservation reached) and grant timing (11 cycles, grants reached), no phantom or duplicate response on either lane (10 cycles from the busy start, with ERROR and RETRY on the refusal lane, ACK and DATA reached), and one dirty line's clean step to memory (26 cycles from a symbolic start in a walk). Every cover of the cover tasks reached | `make formal` |
+| CI (limits: 30 minutes on eight cores, 11,000 CPU seconds) | run on a fresh clone with an unwritable HOME and nothing else running: lint, elaboration, proofs, mutants, tests and coverage passed in 1,293 s (21 min 33 s) on this eight-core machine and 9,935 CPU seconds (9,419 user, 516 system; tests with their coverage builds 5,327, proofs 2,234, mutants 2,060, lint 164, elaboration 146, coverage 4), so both limits are met, and a two-core machine needs about 83 minutes of CPU time per core | `.ci/run` |
 | Protocol models | 16 runs in one `make model`, every one passing (no lost credit, no starvation, no error): the credit model of this version's ingress and credit block, with the ingress deciding from the owed counts and reservations of the start of the cycle and a maintenance step taking a tracker only in a cycle without a request (10 runs, the longest 271 s), and the tag pipeline model with the quota replay bound (6 runs, the longest 211 s); 1,530 s and 1,913 CPU seconds on a loaded machine. No run gave a counterexample, so none became a top-level test (`doc/models.rst`) | `make model` |
 
 The proofs are listed task by task, with their start state, assumptions, depth and
@@ -560,14 +560,6 @@ Each line is a failing test, a missed or unmeasured target, a check that is weak
 asked, or a feature not built, with its reason. Tests named here are marked `known` in
 their list.
 
-- `.ci/run` took 12,267 CPU seconds on this version, over its limit of 11,000, while its
-  wall time of 1,597 s stays within 30 minutes. Against the version before (9,646) the
-  tests with their coverage builds grew by 1,244 s (the new refusal tests, the largest
-  `rsp_reject_maint_write` at 386 s, and larger benches), the mutant run by 881 s (seven
-  new rows, among them a distributor row that rebuilds the whole bench) and the proofs
-  by 460 s (`slice_busy` took 497 s against about half of that before, with the room
-  rule in its environment). This is the first run of this version, and no cut has been
-  made yet.
 - Timing is judged before placement, on the buffered runs of one slice (+138.9 ps) and
   of the eight slices under the top level (+170.4 ps). The unbuffered runs miss by
   73.1 ps on the replacement RAM's address fanout, which the buffering repairs. The whole
