@@ -399,6 +399,13 @@ smallest legal size is laid out as its parts, and the logic around them as a run
   and the reservation decode). The two runs stand for the buffer, with
   the queue counted eight times. The queue is laid out at the slice's depth of ten
   entries, because `lgn_slice` builds it at no other depth.
+- The tag pipeline at 512 sets and 4 ways has 46,864 cells after synthesis and 60,141
+  after the flow's buffering and hold repair. It is laid out as its replacement unit,
+  `lgn_repl` (33,258 cells after synthesis and 41,884 laid out, with the partition
+  bookkeeping, the victim choice and the replacement RAM macros), and its outcome logic,
+  `lgn_tag_outcome`. The issue stage, the tag RAM and the stage registers around them
+  (about 11,700 cells after synthesis) are in `lgn_tag_pipe` itself, so they are laid out
+  only in the run of the whole unit, which the table also gives.
 - The data array is laid out as one bank, `lgn_data_bank` at 512 sets and 16 ways with its
   macros, which stands for each of its four banks. The request steering, write-data fetch
   and in-order hit return around the banks are in `lgn_data_array` itself, so they are not
@@ -410,7 +417,9 @@ smallest legal size is laid out as its parts, and the logic around them as a run
 | `lgn_axi_master` | 64 trackers | 11,274 | 0 | 3,618 | 47.1% | all 11,869, 0 | +631.6 / +1,005.5 | +11.1 / +18.9 |
 | `lgn_ingress` | 9 trackers | 20,093 | 0 | 6,061 | 45.6% | all 20,495, 0 | +117.2 / +448.3 | +27.6 / +13.1 |
 | `lgn_tracker` | 512 sets, 9 trackers | 29,139 | 0 | 8,617 | 42.8% | all 29,475, 0 | +131.3 / +413.6 | +37.7 / +17.2 |
-| `lgn_tag_pipe` | 512 sets, 4 ways | not run | | | | | | |
+| `lgn_tag_outcome` | 4 ways, 512 sets | 2,649 | 0 | 708 | 52.3% | all 3,017, 0 | +9.7 / +403.0 | +22.3 / +19.9 |
+| `lgn_repl` | 512 sets, 4 ways, hold margin 15 ps | 41,884 | 8 | 16,684 | 44.3% | all 42,570, 0 | +84.4 / +592.4 | +58.0 / +15.7 |
+| `lgn_tag_pipe` (whole) | 512 sets, 4 ways | 60,141 | 10 | 35,702 | 43.0% | all 61,417, 0 | +22.9 / +407.1 | +57.8 / -3.3 |
 | `lgn_line_buffer` | 64 trackers | 43,717 placed | 24 | 28,763 | 42% (core) | not routed: stopped in detailed routing after its first pass (13,791 violations) | +4.2 / not timed (after global routing) | -7.0 / not timed (after global routing) |
 | `lgn_slice_resp_ctrl` | 8 ports, at 35% utilization | 12,367 | 0 | 3,241 | 42.5% | all 13,202, 0 | +67.3 / +372.3 | +17.4 / +19.7 |
 | `lgn_slice_resp_queue` | 10 entries | 21,528 | 0 | 7,053 | 42.6% | all 21,947, 0 | +380.1 / +842.5 | +36.3 / +27.9 |
@@ -477,15 +486,24 @@ at both corners:
 | `lgn_axi_master` | +1,273.9 / +1,359.7 | +37.5 / +46.7 | 42 min |
 | `lgn_slice_resp_queue` | +1,356.4 / +1,426.9 | +62.6 / +52.0 | 19 min |
 | `lgn_slice_resp_ctrl` | +1,179.3 / +1,311.6 | +65.5 / +64.4 | 13 min |
+| `lgn_tag_outcome` | +1,359.6 / +1,404.6 | +22.3 / +53.4 | 5 min |
+| `lgn_repl` | +818.6 / +1,121.2 | +138.9 / +84.3 | 35 min |
+| `lgn_tag_pipe` (whole) | +757.3 / +1,120.7 | +249.7 / +122.3 | 70 min |
 
 The ingress layout includes the claim of reservations at the port, the refusal queues
 of three entries per port with their room flags to the distributor, the two-entry queue
 of line buffer writes and the maintenance wait, and the queue's layout has the
 two-source withhold. The data bank's and line buffer's attempts are of this version's
-RTL. `lgn_tag_pipe` (40,479 cells at its layout size in an older version) has not been
-laid out. Its one run on this version was killed by the machine's memory limit in
-detailed routing (14.9 GB at 30% of the first pass) while other work shared the
-machine, so it does not count as an attempt.
+RTL.
+
+The whole tag pipeline was laid out once on this version, with every net routed and no
+DRC violation, and missed hold at the fast corner by 3.3 ps (TNS -6.4 ps) at the write
+address and data pins of the replacement RAM macros, after routing. The run of
+`lgn_repl` repairs hold with a margin of 15 ps (`HOLD_SLACK_MARGIN`, set for that unit in
+`syn/pnr/config.mk`) and meets it at both corners (+15.7 ps at the fast corner). An
+earlier start of the whole unit was killed by the machine's memory limit in detailed
+routing while other work shared the machine, and its detailed routing alone needs about
+20 GB.
 
 ## Netlist tests
 
@@ -550,7 +568,7 @@ check, on which RTL it was run.
 | Slice synthesis and timing | `make synth-slice`, `make synth-sta-slice` | this version |
 | Eight slices under the top level | `make synth-top`, `make synth-sta-top` | this version |
 | Netlist tests | `make netlist-xcheck-lgn_slice`, `make netlist-top` | this version's slice netlist; the other netlist checks and five smoke tests on older versions |
-| Unit layouts | `make pnr-<unit>` | this version for `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue`, `lgn_slice_resp_ctrl`, `lgn_axi_master`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished); `lgn_tag_pipe` not laid out (its one run was killed by the machine's memory limit) |
+| Unit layouts | `make pnr-<unit>` | this version for `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue`, `lgn_slice_resp_ctrl`, `lgn_axi_master`, `lgn_data_bank` and `lgn_line_buffer` (the last two unfinished), `lgn_repl`, `lgn_tag_outcome` and the whole `lgn_tag_pipe` (hold missed by 3.3 ps) |
 | Protocol models | `make model` | the credit model of this version's claim rule (10 runs, each alone on a loaded machine), the tag pipeline model of the previous version |
 | Synthesis report | `make synth-report` | this version |
 
@@ -570,11 +588,13 @@ their list.
   (-9.6 ps buffered, `make synth-unit-lgn_data_bank`). Hold repair by the flow has closed
   in the unit layouts that finished, but not in the data bank's (next item).
 - Layout: `lgn_maint`, `lgn_tracker`, `lgn_ingress`, `lgn_slice_resp_queue`,
-  `lgn_slice_resp_ctrl` and `lgn_axi_master` are laid out from this version's RTL with
-  the reset release timed, each with every net routed, no DRC violation and setup and
-  hold met at both corners. `lgn_tag_pipe` has never been laid out: its one run on this
-  version was killed by the machine's memory limit in detailed routing while other work
-  shared the machine, and it needs about 15 GB or more there. `lgn_data_bank`
+  `lgn_slice_resp_ctrl`, `lgn_axi_master`, `lgn_repl` and `lgn_tag_outcome` are laid out
+  from this version's RTL with the reset release timed, each with every net routed, no
+  DRC violation and setup and hold met at both corners. The whole `lgn_tag_pipe` (60,141
+  cells, past the 40,000 of a run) misses hold at the fast corner by 3.3 ps at the
+  replacement RAM's write pins, which the run of `lgn_repl` alone meets with its hold
+  margin. The tag pipeline's issue stage, tag RAM and stage registers are laid out only in
+  that whole run, because they are not a module of their own. `lgn_data_bank`
   stopped in clock tree synthesis in both of its attempts, on hold at its macros'
   write-data pins: the best figures are -550.6 ps after hold repair in the first attempt
   and, in the second, setup met (+0.2 ps) with hold at -560.8 ps. `lgn_line_buffer` did
